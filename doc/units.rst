@@ -1,0 +1,183 @@
+Unit interfaces
+===============
+
+The top level ``grd_gnss`` is built from five units that meet at the
+interfaces below. Types are those of ``rtl/grd_pkg.sv``. Everything runs on
+``i_clk`` with the synchronous active-low ``i_rst_n``, except the sample side
+of the front end. ``P`` is ``NUM_PORTS`` and ``E`` is ``NUM_ENGINES``.
+
+.. code-block:: text
+
+   smp ports -> grd_frontend --(sbuf read, slot)--> grd_engine[E] --dumps--> grd_dma -> AXI4
+                     |  W[p], port up/down, tic            ^   |
+                     v                                     |   v pass done
+                  grd_chan  --------- pass start ----------+
+                     ^   reg bus                     grd_code_ram <- host window
+                  grd_host (AXI4-Lite, registers, interrupts)
+
+Front end (``grd_frontend``)
+----------------------------
+
+Contains ``grd_ingest``, ``grd_sbuf`` and ``grd_timebase``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``i_smp_clk``, ``i_smp_rst_n``, ``i_smp_i``, ``i_smp_q``,
+       ``i_time_mark``
+     - as the top
+     - Sample ports
+   * - ``i_port_cfg``
+     - ``port_cfg_t [P]``
+     - Ingest settings from the registers
+   * - ``i_tb_cfg``
+     - ``tb_cfg_t``
+     - Time-base settings; ``tic_next_wr`` and ``pps_next_wr`` are one-cycle
+       load strobes for ``tic_next`` and ``pps_next``
+   * - ``o_port_status``
+     - ``port_status_t [P]``
+     - Levels and counters; ``overflow`` is the live drop indication
+   * - ``o_hist``
+     - ``[P][16][32]``
+     - Published histogram banks
+   * - ``o_tb_status``
+     - ``tb_status_t``
+     - Time base, tic and mark state
+   * - ``o_pps``
+     - 1
+     - PPS output
+   * - ``o_wr_index``
+     - ``[P][64]``
+     - ``W[p]``
+   * - ``o_port_up``, ``o_port_down``
+     - ``[P]``
+     - Port state, and a one-cycle pulse when a port goes down
+   * - ``o_tic``, ``o_tic_index``
+     - 1, 64
+     - One-cycle tic pulse and the tic's index
+   * - ``o_evt_overflow``, ``o_evt_mark``
+     - ``[P]``, 1
+     - One-cycle event pulses for the interrupt causes
+   * - ``o_slot``
+     - 2
+     - Read slot; engine ``e`` reads only when ``o_slot == e``
+   * - ``i_sbuf_req``, ``o_sbuf_rsp``
+     - ``sbuf_rd_req_t [E]``, ``sbuf_rd_rsp_t [E]``
+     - Buffer read. A request in the engine's slot returns its word
+       ``SBUF_RD_LAT`` (2) cycles later. ``stale`` is set when
+       ``W[port] >= 256 (block + 4)`` in the request cycle. Sample ``k`` of the
+       word is at bits ``[9k + 8 : 9k]``.
+
+Engine (``grd_engine``)
+-----------------------
+
+One engine runs one pass at a time and can hold the next pass while it
+streams.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``i_slot``
+     - 2
+     - Read slot from the front end
+   * - ``i_pass_valid``, ``o_pass_ready``, ``i_pass``
+     - ``pass_in_t``
+     - Next pass; taken when valid and ready are both high
+   * - ``o_done_valid``, ``o_done``
+     - ``pass_out_t``
+     - One-cycle pulse at the end of each pass with the context to write back;
+       always accepted
+   * - ``o_sbuf_req``, ``i_sbuf_rsp``
+     - 
+     - Buffer read port
+   * - ``o_code_req``, ``i_code_gnt``, ``i_code_rsp``
+     - ``code_rd_req_t``, 1, ``code_rd_rsp_t``
+     - Code RAM read; a request is held until granted, and its 256-bit word
+       arrives ``CODE_RD_LAT`` (2) cycles after the grant
+   * - ``o_dump_valid``, ``i_dump_ready``, ``o_dump``
+     - ``dump_t``
+     - Output of the engine's dump FIFO
+   * - ``o_stall_count``
+     - 32
+     - Cycles stalled on a full dump FIFO
+
+Pass contents. The pass processes samples ``256 block + start_ofs`` to
+``256 block + 255``. ``ctx`` and ``cfg`` are the channel's state and active
+configuration. With ``cmd_valid``, ``cmd`` is the one command whose target
+lies in the block. For START, ``cfg`` is already the new configuration,
+``ctx`` is ignored and ``start_ofs`` is the target's offset. With
+``commit_valid``, ``cfg_new`` is the frozen shadow and ``commit_tic`` its tic
+index. With ``upd_valid``, ``upd`` is the loop update to apply at the pass
+start. The engine reports in ``pass_out_t`` the new context, whether it
+dumped, applied the commit or the command, and a stop reason
+(``STOP_OVERRUN`` or ``STOP_CONFIG``). A pass with an overrun gives no dump,
+so the engine holds its dump until the pass's last read has been checked.
+
+Code RAM (``grd_code_ram``)
+---------------------------
+
+Sixteen 256 x 256 one-port macros, 4,096 words of 256 chips. Word
+``64 s + w`` holds chips ``256 w`` to ``256 w + 255`` of slot ``s``. Clients
+are the engines and the acquisition engine (``i_req [E+1]``, ``o_gnt``,
+``o_rsp``), served round robin, and the host window (``i_host_req`` of
+``code_host_req_t``, ``o_host_rsp`` of ``reg_rsp_t``), which is served at
+least once every eight cycles. A host write is a read-modify-write of the
+256-bit word.
+
+Channel control (``grd_chan``)
+------------------------------
+
+Contains the scheduler, context store, configuration store and the
+vector-tracking command port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``i_reg_req``, ``o_reg_rsp``
+     - ``reg_req_t``, ``reg_rsp_t``
+     - Register window 0x0500 to 0x06FF and 0x1000 to 0x3FFF. ``addr`` is
+       the byte address bits [13:2]. A one-cycle request gets exactly one
+       response within 8 cycles; ``error`` answers SLVERR.
+   * - ``i_wr_index``, ``i_port_up``, ``i_port_down``
+     - 
+     - From the front end
+   * - ``i_tic``, ``i_tic_index``
+     - 
+     - From the front end
+   * - ``o_pass_valid``, ``i_pass_ready``, ``o_pass``
+     - ``[E]``
+     - Pass start to each engine
+   * - ``i_done_valid``, ``i_done``
+     - ``[E]``
+     - Pass end from each engine
+   * - ``i_upd_valid``, ``i_upd``
+     - ``loop_upd_t``
+     - Loop updates, one per dump
+   * - ``i_ext_cmd_valid``, ``o_ext_cmd_ready``, ``i_ext_cmd``,
+       ``o_ext_cmd_rsp``
+     - ``cmd_t``, ``cmd_rsp_t``
+     - Commands from the command ring and the acquisition hand-off; the
+       verdict follows acceptance
+   * - ``o_evt_overrun``, ``o_evt_cfg_error``, ``o_evt_cmd_reject``,
+       ``o_evt_frozen_write``
+     - 1
+     - One-cycle event pulses
+
+Host (``grd_host``) and DMA (``grd_dma``)
+-----------------------------------------
+
+``grd_host`` is the AXI4-Lite slave, the register file for everything not
+behind ``grd_chan`` or the code RAM, the sticky status bits and the interrupt
+output. ``grd_dma`` takes dumps from the engines round robin (and, later,
+measurement and acquisition records), writes them to their rings and reads
+the command ring. Until the loop engine is built, the top returns an empty
+loop update for each dump as the dump path takes it.
