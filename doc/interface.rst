@@ -232,7 +232,7 @@ Tic
   reaches ``TIC_NEXT``. The tic's index is the value of ``TIC_NEXT``.
   ``TIC_NEXT`` then advances by ``TIC_PERIOD``, ``TIC_COUNT`` is incremented and
   ``IRQ_TIC`` is set. ``TIC_PERIOD`` must be a multiple of 4 from 32,736 to
-  3,273,600. A write outside that range is refused with SLVERR and changes
+  3,273,600. A write of any other value is refused with SLVERR and changes
   nothing. ``TIC_NEXT`` must be a multiple of 4; its two low bits are forced to
   zero.
 
@@ -369,8 +369,7 @@ Loop updates
   is applied at the start of the channel's next pass: it replaces the loop rate
   terms and adds its phase steps. An update carries the configuration version
   of its dump. When that version is no longer the channel's current one, its
-  subcarrier terms and phase steps are discarded (a tap spacing carried by the
-  update too). In ``CTRL_VECTOR`` the loop terms are held at zero. The loop
+  subcarrier terms and phase steps are discarded. In ``CTRL_VECTOR`` the loop terms are held at zero. The loop
   engine is not built yet: every update is returned at once with no change, so
   loop terms stay zero.
 

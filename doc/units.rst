@@ -1,7 +1,7 @@
 Unit interfaces
 ===============
 
-The top level ``grd_gnss`` is built from five units that meet at the
+The top level ``grd_gnss`` is built from six units that meet at the
 interfaces below. Types are those of ``rtl/grd_pkg.sv``. Everything runs on
 ``i_clk`` with the synchronous active-low ``i_rst_n``, except the sample side
 of the front end. ``P`` is ``NUM_PORTS`` and ``E`` is ``NUM_ENGINES``.

@@ -1,0 +1,389 @@
+Gridley-GNSS architecture
+=========================
+
+Gridley-GNSS is a tracking baseband for a multi-band GNSS receiver. Samples
+from up to four front ends cross into the 400 MHz core clock, are cleaned and
+requantized, and are written into a small circular buffer per port. A few
+correlator engines share the channels between them and visit each channel in
+passes of 256 samples. Between passes a channel's whole state sits in SRAM, so
+one engine serves 24 channels and every channel moves through the buffer at
+its own pace. Dumps go to memory through an AXI4 master, and software reaches
+the registers through an AXI4-Lite slave.
+
+What is seen at the ports and registers is specified in
+``doc/interface.rst``, and the signals between the units in
+``doc/units.rst``. This document explains how the pieces fit and why they are
+sized as they are.
+
+.. code-block:: text
+
+     i_smp_clk[p], 4-bit I/Q, i_time_mark
+          |
+   +------v------------------------ grd_frontend -----------------------+
+   | async FIFO -> DC removal -> blanking -> notch x2 -> requantize      |
+   | 16 per port   one pipeline, four-slot round robin       histograms  |
+   |                               |                                     |
+   | sample buffer, 1,024 samples per port   time base, tic, PPS, mark   |
+   +-------------------------------+-------------------------------------+
+                                   | 16-sample words, engine e in slot e
+                                   v
+   +------ grd_chan ------+ pass +-- grd_engine x E --+ code +--------------+
+   | scheduler, contexts, |----->| NCOs, replica,     |<-----| grd_code_ram |
+   | configuration,       |<-----| wipe-off, 8 taps   |      +--------------+
+   | commands             | done +--------------------+             ^
+   +----------------------+               | dumps                   |
+      ^           ^                       v                         |
+      |           +-- loop updates -- loop engine --> grd_dma --> AXI4 master
+      |                                                             |
+   grd_host: AXI4-Lite slave, registers, o_irq ----- host window ---+
+
+Builds
+------
+
+One top module, ``grd_gnss``, takes the port, channel, engine and FFT sizes as
+parameters, and two wrappers set them. The large build has four ports, 96
+channels and four engines. The small build has two ports, 24 channels and one
+engine. Channel ``c`` always runs on engine ``c mod NUM_ENGINES``, so every
+engine owns 24 channels in both builds and a channel is never wanted by two
+engines at once.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Contents
+   * - Front end
+     - ``grd_frontend``
+     - ``grd_ingest`` (FIFOs, DC removal, blanking, requantization,
+       histograms), ``grd_sbuf`` (sample buffer) and ``grd_timebase``
+   * - Channel control
+     - ``grd_chan``
+     - Scheduler, context store, configuration store with shadows, command
+       checks and queues, commit
+   * - Correlator engine
+     - ``grd_engine``
+     - NCOs, code and subcarrier replica, carrier wipe-off, eight complex
+       taps, dump FIFO
+   * - Code RAM
+     - ``grd_code_ram``
+     - 64 code slots of 16,384 chips and the arbiter
+   * - Host
+     - ``grd_host``
+     - AXI4-Lite slave, global registers, sticky status, interrupt
+   * - DMA
+     - ``grd_dma``
+     - AXI4 master and record rings (only the dump ring so far), command
+       ring reader (not built yet)
+
+The loop engine, the lock supervisor with the measurements, and the
+acquisition engine come later. They are described at the end.
+
+Dataflow
+--------
+
+Each port's samples arrive on their own clock and go through a 16-entry
+asynchronous FIFO. In the core one pipeline serves all ports in a fixed
+four-slot round robin, one sample per cycle, so every port's recursive filters
+(the DC estimate and, later, the notches) get four cycles per sample. The
+pipeline removes the DC offset, blanks pulses above a programmed magnitude and
+requantizes to the 4-bit codes of the buffer. The two notch filters per port
+have their place between blanking and requantization but are not built yet, and
+samples pass them unchanged. A histogram of the raw input codes is kept beside
+it for the external AGC. When the FIFO overflows, the write side counts the
+dropped samples and the read side writes one erased sample for each, so the
+buffer's index still counts sample periods.
+
+Ingest collects 16 samples and writes them as one word into the port's sample
+buffer. The buffer holds four blocks of 256 samples. Engines read it in
+time-division slots. In core cycle ``t`` only engine ``t mod 4`` may read, and
+it reads one 16-sample word from the port of its current channel. An engine
+therefore sees four samples per cycle on average, and each port's RAM gets at
+most one read per cycle.
+
+``grd_chan`` hands each engine one pass at a time, with the channel's context,
+its active configuration, and any command, commit or loop update due in that
+pass. The engine streams the block through its NCOs and correlators and
+returns the updated context at the end of the pass. A dump leaves through the
+engine's dump FIFO. ``grd_dma`` takes dumps from the engines round robin and
+writes them into the dump ring. Every dump is also answered by a loop update,
+which ``grd_chan`` holds until the channel's next pass. Until the loop engine
+is built the top answers each dump with an empty update at once.
+
+Passes
+------
+
+A pass is one channel over one block. For each engine, ``grd_chan`` keeps the
+engine's 24 channels in round robin and starts the next one that is eligible.
+A channel is eligible when it is running, its next block is complete in the
+buffer, its loop update has returned, and it is not already in flight in the
+engine. The last rule matters for a channel with a backlog. Without it the
+scheduler could prefetch the channel's next pass before the current one has
+written its context back and run block ``k + 1`` from stale state.
+
+While a pass streams, the engine can already hold the next one, so the context
+load is hidden and a pass costs its 64 streaming cycles plus a short bubble.
+At the end the new context comes back on ``o_done`` and is written into the
+context store, and only then is the channel eligible again.
+
+Inside the engine the NCO datapath produces four sample phases per cycle. It
+adds the rate and precomputed multiples of it to a base phase, so every phase
+is an exact integer and nothing accumulates. The chip, epoch and carrier-cycle
+counters run one cycle behind the 48-bit phase adders on registered carries,
+because an adder, a counter and a compare against the code length do not fit
+one 2.5 ns cycle in series. The epoch flag is delayed to match.
+
+For each sample and tap the replica is the code chip at the tap's code offset,
+times the overlay bit of the current epoch, times the subcarrier sign at the
+tap's subcarrier offset. Each of the eight taps is placed independently in
+code delay and in subcarrier delay, which is what the double estimator needs
+("Advanced Receiver Design for Modernised GNSS Signals", section 2.4.5). In
+conventional and bump-jumping modes the subcarrier is slaved to the code
+phase, so it follows code steps exactly. In double-estimator mode it has its
+own rate.
+
+The carrier is wiped off with a 32-entry sine and cosine table of values from
+-15 to 15, indexed by the top five bits of the carrier phase. The four
+products of a vector are summed per tap and added into the accumulator, scaled
+by the channel's ``SHIFT``. Accumulators are 31 bits wide with seven
+fractional bits, so a shift of up to 7 loses nothing, and the dump reports the
+top 24 bits. Saturation clamps and sets a flag in the dump.
+
+An integration closes on the code epoch that completes ``INT_EPOCHS`` epochs.
+Epochs fall anywhere, often inside a four-sample vector. The engine then adds
+the samples before the epoch to the closing integration and starts the next
+one from the epoch on.
+
+As an example, take a GPS L1 C/A channel at 32.736 Msps. The code rate is
+exactly 1/32 chip per sample, and an epoch comes every 32,736 samples, which is
+127.875 blocks. Suppose an epoch falls at offset 245 of a block. The vector at
+offsets 244 to 247 then adds sample 244 to the closing integration and samples
+245 to 247 to the new one. The dump reports index ``256 b + 245`` and the NCO
+state at that sample.
+
+Because code lengths are at least 256 chips and code rates below half a chip
+per sample, an epoch comes at most once every 512 samples and a pass closes at
+most one integration. Only a forward code step can break this. A pass that
+would close a second integration stops the channel with a configuration error
+rather than carrying two dumps.
+
+Code phase steps (from a RATE command or a loop update, at most two chips)
+move the chip and epoch counters together. A dump is taken when the epoch
+count first passes the count at which the integration began, so a backward
+step never repeats a dump and a forward step across an epoch dumps at the
+step.
+
+Changes to a channel
+--------------------
+
+Every change to a channel takes effect at a defined sample, so the reference
+model can predict each dump exactly.
+
+A START or RATE command names a target sample index, a multiple of 4. The
+command is checked when it arrives, against the current write index of the
+channel's port, and is either queued in the channel's two-entry queue or
+rejected and counted. Nothing ever waits on a channel, so neither the register
+bus nor the command ring can block behind a stopped channel. Because an
+accepted target is never in the past, the pass holding it always finds the
+command queued. STOP takes its own path, flushes the queue and stops the
+channel at its next pass boundary.
+
+A configuration commit lets the host change a running channel without tearing
+an integration. The host writes the shadow and arms the channel. At the next
+tic the shadow is frozen, and further writes to it are refused with SLVERR. The
+new configuration becomes active at the switch sample, the first sample at or
+after the tic at which an integration closes. With ``ALIGN_EN`` set it is
+instead the first epoch whose overlay index equals ``ALIGN_RES``, which lets a
+long integration start on a data bit edge. The dump closed at the switch
+carries ``COMMIT``.
+
+Dumps and loop updates carry a two-bit configuration version. An update
+produced from the last dump before a switch arrives after the switch. When its
+version is stale it still sets the carrier and code loop rates, but its
+subcarrier terms and phase steps are dropped, because they were computed for
+the old tap layout.
+
+Memories
+--------
+
+Every memory sits behind ``grd_ram_1rw`` or ``grd_ram_1r1w``. Arrays up to
+4,096 bits are built from flops, and larger ones are tiled from the ASAP7
+fakeram and fakeregfile macros with the smallest footprint. No logic relies on
+RAM contents after reset. START writes a channel's whole context, and the code
+RAM keeps its contents through a core reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Organization (large build)
+     - Ports
+   * - Sample buffer
+     - 4 ports x 64 words x 144 bits (16 samples of 9 bits)
+     - 1R1W
+   * - Code RAM
+     - 16 macros of 256 x 256 bits, 1 Mbit
+     - 1RW, arbitrated
+   * - Context store
+     - 4 banks x 24 contexts x 1,072 bits
+     - 1RW per bank
+   * - Configuration store
+     - 96 x 417 bits, active and shadow
+     - 1RW
+   * - Async FIFOs
+     - 4 x 16 entries, flops
+     - one write and one read clock
+   * - Loop state, acquisition capture and spectrum cache
+     - not built yet
+     - 
+
+The sample buffer word carries an erased flag per sample, which is why a
+sample takes 9 bits. The code RAM is arbitrated round robin between the engines
+and the acquisition engine, and the host window is served at least once every
+eight cycles. A host write is a read-modify-write of the 256-bit word.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Clock
+     - Reset
+     - Logic
+   * - Core
+     - ``i_clk``, 400 MHz
+     - ``i_rst_n``
+     - Everything except the items below
+   * - Sample, per port
+     - ``i_smp_clk[p]``, 32.736 MHz nominal
+     - ``i_smp_rst_n[p]``
+     - FIFO write side, drop-run counter, time-mark synchronizer, reset link
+
+Every reset is synchronous and active low, and the integrator synchronizes
+each one to its own clock. Between a sample domain and the core the only
+crossing is the port's asynchronous FIFO, whose gray-coded pointers and reset
+handshake pass through ``grd_sync``. The asynchronous time mark is
+synchronized with two flops in each port's sample domain and then travels
+through the FIFO as a flag on its sample, so the core needs no synchronizer of
+its own for it.
+
+A reset of either side of a FIFO is passed to the other side by a four-phase
+handshake (``grd_async_fifo_link``). Until both exchanges are over, both sides
+hold their pointers at zero and take nothing, so the FIFO comes back empty even
+after a one-cycle reset.
+
+A sample-domain reset of one port takes that port down. Its channels stop with
+reason ``PORT`` at their next pass boundary, the time base fails over to the
+lowest-numbered live port if this was the reference, and the tic and PPS keep
+running. A port whose FIFO delivers nothing for 2,048 core cycles is also
+taken down, which covers a stopped sample clock whose reset stays high. When
+samples arrive again, the port's write index is set to the time base, so it is
+aligned to within one sample.
+
+A core reset stops every channel and empties every core queue. The AXI4-Lite
+slave holds its ready signals low and the AXI4 master drives no valid. Each
+port's write side drops samples while the core is in reset. Both AXI
+interfaces take a transfer in the first cycle after the reset ends.
+
+Budgets
+-------
+
+The figures below are for the large build at the nominal clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Arithmetic
+     - Figure
+   * - Core cycles per sample
+     - 400 / 32.736
+     - 12.22
+   * - Block period
+     - 256 x 12.22
+     - 3,128 cycles
+   * - Streaming per pass
+     - 256 samples / 4 per cycle
+     - 64 cycles
+   * - Demand
+     - 96 channels x 32.736 Msps
+     - 3.14 G channel-samples/s
+   * - Capacity
+     - 4 engines x 4 samples x 400 MHz
+     - 6.4 G channel-samples/s (49% used)
+   * - Engine load per block period
+     - 24 passes x (64 + 16 bubble)
+     - 1,920 cycles (61% of 3,128)
+   * - Buffer slack
+     - block complete at ``W = 256 (b + 1)``, overwritten at
+       ``W = 256 (b + 4)``, 3 x 3,128
+     - 9,384 cycles
+   * - Worst wait for a pass
+     - 24 passes x 80 + loop update under 1,700
+     - under 3,620 cycles
+   * - Ingest rate
+     - 400 MHz / 4 slots
+     - 100 Msps per port
+   * - Loop engine (planned)
+     - 96 dumps x 16 cycles
+     - 1,536 cycles per block period
+   * - Port watchdog
+     - 2,048 / 12.22
+     - about 168 sample periods
+   * - Largest vector sum per tap
+     - 4 samples x 15 x (12 + 10)
+     - 1,320
+   * - Full-scale vectors to fill 24 bits at ``SHIFT`` 0
+     - 2^23 / 1,320
+     - 6,355 (0.78 ms)
+   * - Throughput run
+     - 10 ms x 400 MHz
+     - 4,000,000 core cycles
+
+The bubble of 16 cycles per pass is an allowance, not a measured figure. The
+worst wait assumes a channel just missed its turn and must also wait for its
+loop update, which leaves more than 5,700 cycles of the buffer slack in hand.
+Every stage is sized for the 2.5 ns cycle at the slow corner, which allows one
+48-bit add or one 16 x 16 multiply per stage.
+
+Units still to come
+-------------------
+
+The loop engine is one pipelined fixed-point datapath shared by all channels.
+It takes dumps round robin, forms the discriminators with a 24-stage CORDIC
+and a pipelined divider, runs the carrier, code and subcarrier filters, and
+returns one update per dump. It implements the FLL-to-PLL handover ("SoC-Based
+Real-Time Vector Tracking GPS Receiver", section 4.4), the double-estimator
+combination with the improved DLL-to-SLL correction and the four-point
+discriminators ("Advanced Receiver Design for Modernised GNSS Signals",
+sections 7.4 and 7.7), and bump-jumping with its counters (same document,
+section 2.4.4). In vector control the loop terms are held at zero and the
+processor steers the NCOs with RATE commands ("SoC-Based Real-Time Vector
+Tracking GPS Receiver", section 4.5).
+
+The lock supervisor follows in the same pipeline. It estimates C/N0, keeps the
+lock indicators, finds bit and overlay synchronization, and watches for false
+lock. A suspected false lock forces a re-jump, and repeated failures stop the
+channel with reason ``LOCK`` and a reacquisition request.
+
+At each tic every running channel delivers exactly one token, its snapshot or a
+note that it stopped before the tic, and the measurement assembler writes the
+record set when all have arrived. Since an accepted START is never in the past,
+the set of channels running at a tic is fixed once the time base has passed
+it, so every tic closes and all its snapshots share one sample index. The
+measurement record carries the combined range and an ambiguity-valid flag,
+because a range one subcarrier cycle wrong must never be taken for a good
+one.
+
+The acquisition engine decimates a port by 8 to 4.092 Msps, captures the span
+it needs, and searches code phase with a radix-2^2 FFT and Doppler by bin
+shift and fine rotation. Codes longer than half the FFT are split into
+segments, and each segment product is multiplied by ``(-1)^(k m)`` for bin
+shift ``k`` and segment ``m``. Without that sign the segments cancel at odd
+bins. A result can start a channel through the same command checks as the
+host.

@@ -1,0 +1,202 @@
+Design review
+=============
+
+The architecture was reviewed before design work began, by working concrete
+cases through it step by step and recomputing its budgets. Each row below is a
+case that failed, with its severity, the fix that the specification now carries
+and the test or run that covers it. Rows DR-11 to DR-16 come from a second
+reading of the architecture. A covering test marked "planned" has not been
+written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-1
+     - A BOCs(1,1) channel in bump-jumping mode at 32 samples per chip has its
+       epoch at offset 245 of a pass, and the update from that dump jumps the
+       code back by one sub-chip (16 samples) at the next pass. The epoch is
+       crossed again five samples later, which gives either a second dump or
+       an epoch count that no longer matches the code phase.
+     - high
+     - A code step of up to two chips moves the chip and epoch counts
+       together. An integration closes only when the epoch count first
+       passes the count at which it began, so a backward step never repeats a
+       dump and a forward step across an epoch dumps at the step.
+     - planned: backward and forward steps with the epoch at offsets 240 to
+       255, dumps and NCO phase against the model
+   * - DR-2
+     - An overrun stops channel 9. A RATE for it then fills its command slot
+       and is never consumed, because a stopped channel has no pass. The next
+       START for channel 9 waits for the slot, and the STOP that would free
+       it is queued behind it on the same bus, so the register bus deadlocks.
+       The command ring and the acquisition hand-off block in the same way.
+     - high
+     - Every command is checked on arrival and either queued or rejected with
+       a reason, counted and answered with SLVERR on the register path. No
+       command source ever waits on a channel. STOP has its own path and
+       flushes the queue.
+     - planned: commands to a stopped channel, to a full queue and out of
+       order, SLVERR and counters checked, the next access completes
+   * - DR-3
+     - The command ring holds a command for channel 0 at T1, another for
+       channel 0 at T1 + 5 ms and one for channel 1 at T1. With one slot per
+       channel and a reader that waits, the second channel 0 command holds the
+       reader until channel 0 reaches T1, and the channel 1 command then
+       arrives late and is dropped.
+     - medium
+     - Each channel has a two-entry queue, and the reader never waits because
+       a full queue rejects.
+     - planned: that ring order and a ring grouped by channel, every on-time
+       command applied at its target
+   * - DR-4
+     - Port 1's sample domain is reset for 0.5 us in mid-traffic. Its index
+       pauses for about 16 samples while port 0 runs on, and every port 1
+       channel resumes half a chip late with a precise but wrong range. One
+       FIFO drop shifts a port by one sample, and a reset of port 0 stops the
+       tic and PPS for every port.
+     - high
+     - Each dropped sample is replaced by an erased sample. A port reset takes
+       the port down and stops its channels with reason ``PORT``, and the
+       index is set to the time base when the port returns. The time base
+       fails over from a down reference port.
+     - ``async_fifo`` (FIFO flush after a reset of either side), and planned:
+       each port's reset alone in mid-traffic, port 0 included, and FIFO overflow
+       from a fast sample clock, with an access in the first cycle after each
+       reset
+   * - DR-5
+     - A tic fires while channel 17 runs two blocks behind, and an overrun
+       stops it before it reaches the tic. A rule that waits for every running
+       channel to pass the tic never closes it, and every later tic stalls. A
+       hand-off START with a target before a tic that has already fired joins
+       after the record has closed, and its snapshot is lost.
+     - high
+     - An accepted START target is never in the past, so the channels running
+       at a tic are fixed once the time base has passed it. Each of them
+       delivers exactly one token, a snapshot or a note that it stopped
+       before the tic, and the tic closes when all have arrived.
+     - planned: STOP, overrun and START within one block of a tic, every tic
+       record closes with the model's membership
+   * - DR-6
+     - Channel 8 runs double-estimator mode with 4 ms integrations, and the
+       host commits bump-jumping mode with a new tap table. Applied at a pass
+       boundary inside an integration, one dump mixes two tap layouts. A host
+       that writes the next configuration in its tic handler gets part of it
+       applied a tic early.
+     - medium
+     - Shadows are frozen at the tic and writes to them are refused with
+       SLVERR until applied. The switch happens at the first integration close
+       at or after the tic (or at the aligned epoch), selected per sample
+       inside the vector. START applies the shadow, and a slaved subcarrier is
+       forced to the code phase on mode entry.
+     - planned: mode switch in both directions mid-track, a write to a frozen
+       shadow refused, dumps around the switch against the model
+   * - DR-7
+     - One channel on an engine has blocks k and k + 1 both complete. While
+       pass k streams, the scheduler picks the same channel again and loads
+       its context before pass k has written it back, so pass k + 1 runs from
+       stale state.
+     - medium
+     - A channel is not eligible from its context load until its write-back,
+       and an assertion checks it.
+     - planned: one channel with a backlog of blocks on one engine, the
+       exactly-once and phase invariants checked
+   * - DR-8
+     - Galileo E1 in the small build has a code period of 16,368 decimated
+       samples. Capture and spectrum cache grow with the code period rather
+       than with the FFT, so the small build needs 0.8 to 1.2 Mbit against
+       the 0.375 Mbit first allowed.
+     - high
+     - Acquisition memory is sized from the longest code searched. The
+       capture holds 65,536 samples in the large build and 32,768 in the
+       small one, the spectrum cache holds four segments with recompute
+       beyond them, and a longer code is rejected.
+     - planned: E1 and C/A searches in both builds and an over-long code
+       rejected
+   * - DR-9
+     - With 24-bit accumulators at 55 dB-Hz the prompt reaches 2^23 after
+       about 20.6 ms, so a 20 ms bit integration saturates. A clamped prompt
+       beside unclamped very-early and very-late taps then upsets the
+       bump-jumping comparison.
+     - medium
+     - A per-channel ``SHIFT`` of 0 to 7 scales each vector sum down before
+       accumulation. Saturation still clamps and sets ``SAT``.
+     - planned: a 20 ms integration at 55 dB-Hz with a shift does not
+       saturate, and a forced saturation is clamped and flagged as the model
+       predicts
+   * - DR-10
+     - In the code NCO a 48-bit add, the chip count increment and the compare
+       against the code length take about 2.9 ns in series against the 2.5 ns
+       cycle.
+     - low
+     - The chip, epoch and carrier-cycle counters run one cycle behind the
+       phase adders on registered carries, and the epoch flag is delayed to
+       match.
+     - planned: synthesis and timing of the engine at 400 MHz at the slow
+       corner
+   * - DR-11
+     - A double-estimator channel's tic record held only the code phase and
+       carrier. Software could neither form the precise range from the
+       subcarrier estimate nor tell whether the sub-chip ambiguity had been
+       resolved, so a range one subcarrier cycle wrong would pass as good.
+     - high
+     - The measurement record carries the subcarrier phase, the combined
+       range and an ambiguity-valid flag. The flag is cleared at START, at
+       each jump and on false-lock suspicion.
+     - planned: measurement records in each tracking mode against the model
+       (measurements not built yet)
+   * - DR-12
+     - A GPS L1 C/A channel is committed to 20 ms integrations. The switch
+       falls on the first epoch after the tic, anywhere inside a data bit, so
+       every later integration straddles a bit edge and a data transition
+       cancels the prompt.
+     - medium
+     - With ``ALIGN_EN`` the commit waits for the epoch whose overlay index
+       equals ``ALIGN_RES``, and ``OVL_OFFSET`` lines the overlay code up
+       with that index.
+     - planned: commits with ``ALIGN_EN`` at several residues and data
+       transitions at bit edges, switch sample against the model
+   * - DR-13
+     - The four-sample sum was shifted right before accumulation. The floor
+       of that shift takes about half an LSB off every vector, about 64 per
+       vector with ``SHIFT`` 7 on every tap, which can exceed the signal's
+       share of the sum.
+     - medium
+     - Accumulators keep seven fractional bits, so the scaled sum is exact,
+       and a dump reports the top 24 bits.
+     - planned: bit-exact dumps with random shifts in the engine testbench,
+       SNR loss over 200 random dumps by ``make snr``
+   * - DR-14
+     - The last dump before a mode switch produces a loop update that is
+       applied at the channel's next pass, after the switch. A subcarrier
+       step computed from double-estimator taps then lands on a slaved
+       subcarrier, or a bump-jumping jump on a double-estimator channel.
+     - medium
+     - Dumps and updates carry the configuration version. A stale update keeps
+       its carrier and code rates but loses its subcarrier terms, phase steps
+       and tap spacing.
+     - planned: mode switch with an update from the last dump of the old
+       version (every update is empty until the loop engine is built)
+   * - DR-15
+     - The reference port's sample clock stops while its reset stays high.
+       The port never goes down, so the time base stops and with it every
+       tic and the PPS.
+     - high
+     - A per-port watchdog takes a port down when its FIFO delivers nothing
+       for 2,048 core cycles, and the time base fails over.
+     - planned: the reference port's sample clock stopped in mid-traffic, tic
+       and PPS continue, the port returns aligned
+   * - DR-16
+     - A code longer than half the FFT is searched in segments, and a Doppler
+       bin shift ``k`` is applied without each segment's start phase. At odd
+       ``k`` neighboring segments add with opposite signs and cancel, so the
+       signal is missed at every odd bin.
+     - high
+     - Each segment product is multiplied by ``(-1)^(k m)`` for segment ``m``.
+     - planned: segmented search with the Doppler at odd and even bins against
+       the model (acquisition not built yet)
