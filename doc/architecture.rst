@@ -272,10 +272,15 @@ synchronized with two flops in each port's sample domain and then travels
 through the FIFO as a flag on its sample, so the core needs no synchronizer of
 its own for it.
 
-A reset of either side of a FIFO is passed to the other side by a four-phase
-handshake (``grd_async_fifo_link``). Until both exchanges are over, both sides
-hold their pointers at zero and take nothing, so the FIFO comes back empty even
-after a one-cycle reset.
+A reset of either side of a FIFO is passed to the other side as a flush
+request (``grd_async_fifo_link``). A side flushes only on its own reset or on
+its partner's request, and comes back up only after both requests have fallen
+and four more cycles have passed. The pointers cross through three flops and
+the requests through two, so a flush request always arrives no later than the
+pointer jump it causes. The FIFO therefore comes back empty even after a
+one-cycle reset. A side may accept entries for up to three of its own clocks
+after its partner's reset begins, before it notices, and those entries are
+flushed.
 
 A sample-domain reset of one port takes that port down. Its channels stop with
 reason ``PORT`` at their next pass boundary, the time base fails over to the

@@ -1101,7 +1101,9 @@ Core reset (``i_rst_n``)
   accepts nothing while it is low (all ready signals low), and the AXI4 master
   drives every valid low. In-flight AXI transactions are abandoned, so the
   interconnect must be reset with the core. Each port's write side drops
-  samples and counts nothing. After the reset every port is down and comes up
+  samples and counts nothing. Samples captured in the first three sample
+  clocks after the core reset begins may be taken into the FIFO before the
+  write side notices, and are flushed. After the reset every port is down and comes up
   when its FIFO next delivers a sample. The first port up starts at ``W = T``
   with ``T = 0``. Both AXI interfaces can take a transfer in the first cycle
   after the reset ends. The code RAM keeps its contents.

@@ -1,0 +1,100 @@
+#!/usr/bin/env bash
+# Draw mutant rows for one unit and append them to the mutant table
+#
+# usage: draw.sh UNIT N SEED TEST [TABLE]
+# UNIT is a folder under rtl/ with a files.f. Lines are drawn with shuf from a
+# stream seeded by SEED, skipping blank, comment, declaration and assertion
+# lines and lines already in the table. Each line gets one fault from a fixed
+# list of operators, alternating between control and datapath faults where the
+# line allows. TEST is the test that must catch the rows.
+set -euo pipefail
+
+cd "$(dirname "$0")/../.."
+unit=$1 count=$2 seed=$3 test=$4 table=${5:-dv/mutants/mutants.tsv}
+list=rtl/$unit/files.f
+[[ -f $list ]] || { echo "draw.sh: no file list $list" >&2; exit 2; }
+[[ -f $table ]] || { echo "draw.sh: no table $table" >&2; exit 2; }
+
+# Candidate lines as FILE:LINE, assertion sections cut off at the first assertion
+candidates=$(grep -v '^[[:space:]]*-' "$list" | grep '\.sv$' | while read -r file; do
+  awk -v f="$file" '
+    /assert property|^ *a_[a-z0-9_]+ *:/ { stop = 1 }
+    stop || /^[[:space:]]*$/ || /^[[:space:]]*\/\// || /\$(error|fatal|warning|info|display)/ { next }
+    /^[[:space:]]*['"'"'{}0-9, ]+;?$/ { next }
+    /^[[:space:]]*(input|output|logic|wire|bit|int|longint|genvar|localparam|parameter|typedef|import|module|endmodule|end|begin|else|endcase|endfunction|endpackage|package|function|\) *;|\)|#\()/ { next }
+    { print f ":" NR }' "$file"
+done)
+
+stream() { python3 -c "import random,sys; sys.stdout.buffer.write(random.Random($seed).randbytes(1 << 20))"; }
+
+DRAWN=$(echo "$candidates" | shuf --random-source=<(stream)) \
+  python3 - "$unit" "$count" "$seed" "$test" "$table" <<'EOF'
+import os
+import random, re, sys
+
+unit, count, seed, test, table = sys.argv[1], int(sys.argv[2]), int(sys.argv[3]), sys.argv[4], sys.argv[5]
+rows = [l.rstrip("\n").split("\t") for l in open(table) if l.strip() and not l.startswith("#")]
+taken = {(r[2], r[3]) for r in rows}
+next_id = max([int(r[0][1:]) for r in rows] + [0]) + 1
+rng = random.Random(seed)
+
+def sub(pattern, repl):
+    return lambda s: re.sub(pattern, repl, s, count=1) if re.search(pattern, s) else None
+
+def invert_if(s):
+    m = re.search(r"\bif \((.*)\) begin$", s)
+    return s[:m.start(1)] + "!(" + m.group(1) + ")" + s[m.end(1):] if m else None
+
+def constant(delta):
+    def apply(s):
+        m = re.search(r"(?<![\w'.])(\d+)(?![\w'.])", s)
+        if not m or int(m.group(1)) + delta < 0:
+            return None
+        return s[:m.start()] + str(int(m.group(1)) + delta) + s[m.end():]
+    return apply
+
+def reset_value(s):
+    flips = {"'0": "'1", "'1": "'0", "1'b0": "1'b1", "1'b1": "1'b0"}
+    m = re.search(r"<= ('0|'1|1'b0|1'b1);", s)
+    return s[:m.start(1)] + flips[m.group(1)] + s[m.end(1):] if m else None
+
+operand = r"(\d*'[sS]?[bdhoBDHO][\w]+|'[01]|[\w.]+(?:\[[^\]]*\])?)"
+operators = [
+    ("control", "invert a condition", invert_if),
+    ("control", "swap == and !=", lambda s: sub(r" == ", " != ")(s) or sub(r" != ", " == ")(s)),
+    ("control", "swap < and <=", lambda s: sub(r" < ", " <= ")(s) or sub(r" > ", " >= ")(s)
+        or (sub(r" <= ", " < ")(s) if re.match(r"\s*(assign|if|else if)\b", s) else None)),
+    ("control", "swap && and ||", lambda s: sub(r" && ", " || ")(s) or sub(r" \|\| ", " && ")(s)),
+    ("control", "replace a reset value", reset_value),
+    ("datapath", "add 1 to a constant", constant(1)),
+    ("datapath", "subtract 1 from a constant", constant(-1)),
+    ("datapath", "swap & and |", lambda s: sub(r" & ", " | ")(s) or sub(r" \| ", " & ")(s)),
+    ("datapath", "swap the operands of -", sub(operand + r" - " + operand, r"\2 - \1")),
+    ("datapath", "drop a term", sub(r" [-+^|&] " + operand, "")),
+]
+
+added = 0
+for entry in os.environ["DRAWN"].split():
+    if added == count:
+        break
+    path, line = entry.strip().rsplit(":", 1)
+    if (path, line) in taken:
+        continue
+    old = open(path).read().split("\n")[int(line) - 1]
+    if "\t" in old:
+        continue
+    want = "control" if added % 2 == 0 else "datapath"
+    faults = [(k, n, f(old)) for k, n, f in operators]
+    faults = [x for x in faults if x[2] and x[2] != old]
+    if not faults:
+        continue
+    preferred = [x for x in faults if x[0] == want] or faults
+    kind, name, new = rng.choice(preferred)
+    with open(table, "a") as out:
+        out.write("\t".join([f"M{next_id:02d}", unit, path, line, old, new, test, kind, ""]) + "\n")
+    print(f"M{next_id:02d} {kind:8} {name:28} {path}:{line}")
+    next_id += 1
+    added += 1
+if added < count:
+    sys.exit(f"draw.sh: only {added} of {count} lines could be drawn")
+EOF

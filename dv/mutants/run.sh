@@ -1,0 +1,85 @@
+#!/usr/bin/env bash
+# Run the mutant rows of the enabled units, each in its own copy of the repository
+#
+# usage: run.sh -o OUTDIR [-j JOBS] [-t TABLE] [-u UNITS]
+# A row is killed when its test fails (its watchdog included) and survives when
+# the test passes. A row whose copy does not build, whose line is gone or whose
+# test runs out of wall-clock time is reported as such, never as killed. The run
+# fails on any of these and on a survivor that the table does not waive.
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+
+# One row, called back through xargs
+if [[ ${1:-} == --row ]]; then
+  out=$2 id=$3
+  IFS=$'\t' read -r _ unit file line old new test kind waiver < <(awk -F'\t' -v id="$id" '$1 == id' "$TABLE")
+  copy=$out/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r Makefile rtl dv tools "$copy"/
+  report() { echo "$1|$unit|$file:$line|$test|$waiver" > "$out/$id.result"; exit 0; }
+
+  # The line must still read as the table says
+  current=$(sed -n "${line}p" "$copy/$file" 2> /dev/null || true)
+  [[ $current == "$old" ]] || report "line gone"
+  NEW=$new LINE=$line perl -i -pe '$_ = "$ENV{NEW}\n" if $. == $ENV{LINE}' "$copy/$file"
+
+  read -r top filelist _ < <(awk -v t="$test" '$1 == t { print $2, $3, $4 }' $(find dv -name tests.list))
+  [[ -n ${top:-} ]] || report "no test $test"
+  ! grep -q "^$test\b" dv/known_failing.list || report "test is known to fail"
+  check=${SIM_BUILD:-$SIM_ELAB}
+  check=${check//@DIR@/build/test/$test}
+  check=${check//@FILELIST@/$filelist}
+  check=${check//@TOP@/$top}
+  mkdir -p "$copy/build/test/$test"
+  (cd "$copy" && timeout -k 10 "${TEST_TIMEOUT:-900}" bash -c "$check") > "$copy/build.log" 2>&1 ||
+    report "does not build"
+
+  (cd "$copy" && dv/scripts/run_tests.sh -o build/test -j 1 -t "$test") > "$copy/test.log" 2>&1 || true
+  if grep -q 'timed out' "$copy/test.log"; then report "timed out"; fi
+  if grep -q '^FAIL' "$copy/test.log"; then report killed; fi
+  if grep -q ' passed, 0 failed$' "$copy/test.log"; then report survived; fi
+  report "test did not run"
+fi
+
+out="" jobs=4 units_file=dv/mutants/units.enabled
+export TABLE=dv/mutants/mutants.tsv
+while getopts "o:j:t:u:" opt; do
+  case $opt in
+    o) out=$OPTARG ;;
+    j) jobs=$OPTARG ;;
+    t) TABLE=$OPTARG ;;
+    u) units_file=$OPTARG ;;
+    *) exit 2 ;;
+  esac
+done
+[[ -n $out && -n ${SIM_RUN:-} ]] || { echo "run.sh: needs -o OUTDIR and SIM_RUN" >&2; exit 2; }
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+
+units=$(awk '!/^[[:space:]]*#/ && NF { print $1 }' "$units_file")
+ids=$(awk -F'\t' -v units=" $(echo $units) " '!/^#/ && NF && index(units, " " $2 " ") { print $1 }' "$TABLE")
+if [[ -z $ids ]]; then
+  echo "mutants: no rows to run (units enabled: ${units:-none})"
+  exit 0
+fi
+rm -f "$out"/*.result
+echo "$ids" | xargs -P "$jobs" -I{} "$0" --row "$out" {}
+
+killed=0 waived=0 bad=0
+for id in $ids; do
+  IFS='|' read -r verdict unit where test waiver < "$out/$id.result"
+  if [[ $verdict == killed ]]; then
+    killed=$((killed + 1))
+  elif [[ $verdict == survived && -n $waiver ]]; then
+    waived=$((waived + 1))
+    verdict="survived, waived: $waiver"
+  else
+    bad=$((bad + 1))
+  fi
+  printf '%-4s %-10s %-40s %-20s %s\n' "$id" "$unit" "$where" "$test" "$verdict"
+done
+echo "mutants: $killed killed, $waived waived, $bad survived or not run"
+((bad == 0))

@@ -1,0 +1,2 @@
+-f rtl/common/files.f
+dv/unit/async_fifo/tb_async_fifo.sv
