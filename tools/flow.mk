@@ -1,0 +1,50 @@
+# Tool commands for the Makefile: simulation, lint and the synthesis lint
+#
+# Simulation commands are templates that dv/scripts/run_tests.sh fills in:
+# @FILELIST@, @TOP@ and @SEED@ from the test line, @DIR@ the test's own build
+# folder. SIM_BUILD runs once per test and may be empty.
+
+SIM ?= poppy
+
+# The simulator compiles and runs in one call, and its cache spares a recompile
+# when only the seed changes.
+POPPY_RUN = poppy sim --threads 1 --build-threads 1 --timescale 1ns/1ps --cache @DIR@/cache \
+	-f @FILELIST@ --top @TOP@ --seed @SEED@ +seed=@SEED@
+
+# Verilator builds once per test and skips an unchanged rebuild itself.
+# The warning waivers are those that testbenches need:
+#   WIDTHTRUNC, WIDTHEXPAND: $urandom and loop counters assigned to narrower fields
+#   ZERODLY: clock half-periods held in variables, which change between phases
+VERILATOR_TB_WAIVERS = -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-ZERODLY
+VERILATOR_BUILD = verilator --binary --timing --assert -j 2 --timescale 1ns/1ps \
+	--x-initial unique --x-assign unique $(VERILATOR_TB_WAIVERS) \
+	-f @FILELIST@ --top-module @TOP@ --Mdir @DIR@/obj -o sim
+VERILATOR_RUN = @DIR@/obj/sim +verilator+seed+@SEED@ +verilator+rand+reset+2 +seed=@SEED@
+
+# Elaboration alone, for mutant rows that may not build
+POPPY_ELAB = poppy sim --lint-only --timescale 1ns/1ps -f @FILELIST@ --top @TOP@
+
+ifeq ($(SIM),poppy)
+SIM_BUILD =
+SIM_ELAB = $(POPPY_ELAB)
+SIM_RUN = $(POPPY_RUN)
+else ifeq ($(SIM),verilator)
+SIM_BUILD = $(VERILATOR_BUILD)
+SIM_ELAB = $(VERILATOR_BUILD)
+SIM_RUN = $(VERILATOR_RUN)
+else
+$(error SIM must be poppy or verilator, not '$(SIM)')
+endif
+
+# Lint of a shipped build: $(call LINT_*,TOP,FILELIST)
+LINT_VERILATOR = verilator --lint-only -Wall rtl/lint/verilator.vlt \
+	-f $(2) -f rtl/sim_macros.f --top-module $(1)
+LINT_SLANG = slang -q -Wextra -Werror -f rtl/lint/slang.f -f $(2) -f rtl/sim_macros.f --top $(1)
+
+# Synthesis lint: latches, combinational loops and undriven or multiply driven
+# nets are errors. The macro models are read as trusted black boxes.
+ELAB_MACROS = $(addprefix --ours ,$(shell cat rtl/sim_macros.f))
+ELAB = gatesyn lint --top $(1) --rules chip --no-latches $(ELAB_MACROS) -f $(2)
+
+# Tools that the flow expects on PATH
+FLOW_TOOLS = poppy gatesyn verilator slang verible-verilog-format yosys sby
