@@ -322,7 +322,13 @@ NCO recursion
   when a backward code step decrements ``E``.
 
 Dumps
-  An epoch occurs at sample ``n`` when ``E(n) > E(n - 1)``. The channel keeps
+  An epoch occurs at sample ``n`` when ``E(n) > E(n - 1)``, with ``E(n)``
+  taken after any step applied at ``n``. For the first sample of a pass,
+  ``E(n - 1)`` is recovered from the stored state: the code phase wrapped into
+  ``n`` when the stored chip count is 0 and the stored fraction is below the
+  code rate in use before the pass (command plus loop term). No context bit
+  is needed, because the code rate is below half a chip and the code at least
+  256 chips long. The channel keeps
   the epoch count ``D`` at which its current integration began. The
   integration closes before the first sample ``n`` with
   ``E(n) - D >= INT_EPOCHS`` (32-bit signed difference), and ``D`` becomes
@@ -389,7 +395,9 @@ Configuration commit
   If no integration was due at ``n``, one is closed there and its dump carries
   ``SHORT``. The dump closed at ``n`` carries ``COMMIT`` and the old version;
   samples from ``n`` on use the new configuration (tap offsets, shift, mode,
-  overlay, integration length), and the version is incremented. The port
+  overlay, integration length), and the version is incremented. The control
+  mode is the exception: like every change of the loop terms it applies from
+  the next pass start, where ``CTRL_VECTOR`` clears the loop terms. The port
   field of a commit is ignored. On entry to a slaved mode the subcarrier
   phase is forced to ``R`` times the code phase at ``n``. A commit whose shadow
   is invalid (see START rejections) stops the channel with reason ``CONFIG``
