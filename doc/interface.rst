@@ -337,11 +337,13 @@ Dumps
   and the channel's state at ``n``.
 
   An integration must span at least 512 samples, so at most one dump occurs
-  per pass. With code lengths of at least 256 chips and code rates below half
-  a chip per sample this always holds, except after forward steps. A channel
-  whose pass would close a second integration is stopped with reason
-  ``CONFIG`` and ``IRQ_CFG_ERROR``. The second dump and the open integration
-  are discarded.
+  per pass. Code lengths of at least 256 chips and a code rate in use below
+  half a chip per sample guarantee it: a second epoch needs 256 chips of
+  motion, against at most 128 chips plus two steps of two chips in one pass.
+  The code rate in use (command plus loop term) is therefore checked at every
+  pass start and at every RATE target. When it is 2^47 or more, the channel
+  is stopped there with reason ``CONFIG`` and ``IRQ_CFG_ERROR``, the pass
+  gives no dump and the open integration is discarded.
 
 START
   Takes effect at its target sample ``t``. The shadow configuration becomes
@@ -1193,7 +1195,7 @@ Errors
      - Counted per reason, SLVERR on the register path, ``IRQ_CMD_REJECT``
    * - Write to a frozen shadow
      - SLVERR, ``FROZEN_WRITES``, ``IRQ_FROZEN_WRITE``
-   * - Two dumps in one pass, invalid commit
+   * - Code rate in use of half a chip per sample or more, invalid commit
      - Channel stopped with ``CONFIG``, ``IRQ_CFG_ERROR``
    * - Accumulator saturation
      - Clamped, ``SAT`` in the dump
