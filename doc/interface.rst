@@ -477,9 +477,9 @@ write index, the pass that holds it always finds the command queued.
 Registers
 ---------
 
-All registers are 32 bits wide at word-aligned addresses. Writes must have all
-four strobes set; any other strobe pattern is refused with SLVERR and writes
-nothing. Reads of unmapped addresses return 0 with OKAY, and writes to
+All registers are 32 bits wide at word-aligned addresses, and address bits
+[1:0] are ignored. Writes must have all four strobes set. Any other strobe
+pattern is refused with SLVERR at every address and writes nothing. Reads of unmapped addresses return 0 with OKAY, and writes to
 unmapped or read-only addresses are ignored with OKAY. Only the cases named
 here answer SLVERR. Access types are RO (read only), RW, W1C (write one to
 clear), W1S (write one to set) and WO (write only, reads 0).
@@ -519,7 +519,13 @@ Global (0x0000)
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [13:0] enables. ``o_irq`` is the OR of status AND enable.
+     - [13:0] enables. ``o_irq`` is the OR of status AND enable, one cycle
+       after the cause.
+   * - 0x020 + 4e
+     - ``ENGINE_STALLS``
+     - RO
+     - 0
+     - Core cycles engine ``e`` stalled on its full dump FIFO, wraps
 
 .. list-table::
    :header-rows: 1
@@ -1078,6 +1084,13 @@ A ring is a region of ``2^SIZE_LOG2`` bytes at ``RING_BASE``. ``WPTR`` and
 ``RPTR`` are byte offsets. The ring is empty when they are equal and full when
 one more record would make them equal, so one record slot always stays free.
 
+``SIZE_LOG2`` reads back as written. A value outside 12 to 24 acts as the
+nearer limit. ``FULL`` is live: it is set while the next record would be
+dropped for lack of room, counting records in flight. ``CLEAR`` also makes
+the ring ignore the responses of records still in flight. For the command
+ring, ``RPTR``, ``RING_STATUS`` and ``RING_DROPS`` read 0 until its reader is
+built.
+
 Record rings
   A record is written at ``RING_BASE + WPTR`` as one INCR burst of its beats
   (``awsize`` 4, ``awlen`` beats - 1, ``awcache`` 0011, ``awprot`` 000,
@@ -1093,8 +1106,8 @@ Record rings
 Errors
   A SLVERR or DECERR response sets ``ERROR``, records the response, clears
   ``ENABLE`` and sets ``IRQ_AXI_ERROR``. The failing record and those behind
-  it do not advance ``WPTR``. Responses still outstanding are collected and
-  ignored. Setting ``ENABLE`` again clears ``ERROR``.
+  it do not advance ``WPTR``. Records already issued still complete on the
+  bus, and responses still outstanding are collected and ignored. Setting ``ENABLE`` again clears ``ERROR``.
 
 Command ring
   The reader fetches 64-byte commands from ``RPTR`` up to the software

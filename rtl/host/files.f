@@ -1,0 +1,5 @@
+rtl/host/grd_irq.sv
+rtl/host/grd_regs.sv
+rtl/host/grd_host.sv
+rtl/host/grd_ring_writer.sv
+rtl/host/grd_dma.sv

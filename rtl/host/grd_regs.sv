@@ -1,0 +1,586 @@
+// Register file of the host slave
+//
+// One access at a time arrives from the slave and gets exactly one response.
+// Registers held here answer in the next cycle. The command, commit and
+// channel windows are forwarded to the channel controller and CODE_DATA to the
+// code RAM, and their answers are passed back a cycle after they arrive.
+// Ring settings use one convention for all four rings: the pointer that
+// software owns travels as ring_cfg_t.rptr and the one the hardware owns comes
+// back as ring_status_t.wptr, so for the command ring they are WPTR and RPTR.
+module grd_regs
+  import grd_pkg::*;
+#(
+    parameter int NUM_PORTS = LARGE_PORTS,
+    parameter int NUM_CHANNELS = LARGE_CHANNELS,
+    parameter int NUM_ENGINES = LARGE_ENGINES,
+    parameter int FFT_POINTS = LARGE_FFT_POINTS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Access from the slave
+    input  logic                   i_req_valid,
+    input  logic                   i_req_write,
+    input  logic [AXIL_ADDR_W-1:0] i_req_addr,
+    input  logic [AXIL_DATA_W-1:0] i_req_wdata,
+    input  logic                   i_req_strb_full,
+    output logic                   o_rsp_valid,
+    output logic                   o_rsp_error,
+    output logic [AXIL_DATA_W-1:0] o_rsp_rdata,
+
+    // Front end
+    output port_cfg_t    [NUM_PORTS-1:0]                                o_port_cfg,
+    input  port_status_t [NUM_PORTS-1:0]                                i_port_status,
+    input  logic         [NUM_PORTS-1:0][HIST_BINS-1:0][HIST_CNT_W-1:0] i_hist,
+    output tb_cfg_t                                                     o_tb_cfg,
+    input  tb_status_t                                                  i_tb_status,
+    input  logic         [NUM_PORTS-1:0]                                i_set_overflow,
+    input  logic         [NUM_PORTS-1:0]                                i_set_discontinuity,
+
+    // Channel controller and code RAM
+    output reg_req_t       o_chan_req,
+    input  reg_rsp_t       i_chan_rsp,
+    output code_host_req_t o_code_req,
+    input  reg_rsp_t       i_code_rsp,
+
+    // Rings
+    output ring_cfg_t    [3:0]      o_ring_cfg,
+    output logic         [3:0]      o_ring_clear,
+    input  ring_status_t [3:0]      i_ring_status,
+    input  logic         [3:0]      i_ring_full,
+    input  logic         [3:0][1:0] i_ring_resp,
+    input  logic         [3:0]      i_ring_stop,
+
+    // Engines
+    input logic [NUM_ENGINES-1:0][31:0] i_stall_count,
+
+    // Interrupt registers
+    input  logic [IRQ_W-1:0] i_irq_status,
+    input  logic [IRQ_W-1:0] i_irq_enable,
+    output logic             o_irq_clear_valid,
+    output logic [IRQ_W-1:0] o_irq_clear,
+    output logic             o_irq_enable_valid,
+    output logic [IRQ_W-1:0] o_irq_enable
+);
+
+  localparam logic [31:0] BLOCK_ID = 32'h4752_4430;
+  localparam logic [31:0] BUILD_WORD = {
+    12'd0, 4'($clog2(FFT_POINTS)), 4'(NUM_ENGINES), 8'(NUM_CHANNELS), 4'(NUM_PORTS)
+  };
+  localparam logic [21:0] TIC_PERIOD_RESET = 22'(TIC_MIN);
+  localparam logic [23:0] PPS_WIDTH_RESET = 24'(TIC_MAX);
+  localparam logic [4:0] RING_SIZE_MIN = 5'd12;
+  localparam logic [4:0] RING_SIZE_MAX = 5'd24;
+  localparam int RINGS = 4;
+  localparam int PORT_IDX_W = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1;
+  localparam int ENG_IDX_W = NUM_ENGINES > 1 ? $clog2(NUM_ENGINES) : 1;
+
+  // Register pages, byte address bits [15:8]
+  localparam logic [7:0] PAGE_GLOBAL = 8'h00;
+  localparam logic [7:0] PAGE_PORT = 8'h01;
+  localparam logic [7:0] PAGE_HIST = 8'h02;
+  localparam logic [7:0] PAGE_TB = 8'h03;
+  localparam logic [7:0] PAGE_RING = 8'h04;
+  localparam logic [7:0] PAGE_CODE = 8'h07;
+
+  // Global words, byte address bits [7:2]
+  localparam logic [5:0] G_ID = 6'h00;
+  localparam logic [5:0] G_BUILD = 6'h01;
+  localparam logic [5:0] G_SCRATCH = 6'h03;
+  localparam logic [5:0] G_IRQ_STATUS = 6'h04;
+  localparam logic [5:0] G_IRQ_ENABLE = 6'h05;
+  localparam logic [5:0] G_STALLS = 6'h08;
+
+  // Port words, byte address bits [5:2]
+  localparam logic [3:0] P_CTRL = 4'h0;
+  localparam logic [3:0] P_BLANK_THR = 4'h1;
+  localparam logic [3:0] P_HIST_WINDOW = 4'h2;
+  localparam logic [3:0] P_STATUS = 4'h3;
+  localparam logic [3:0] P_DROP_COUNT = 4'h4;
+  localparam logic [3:0] P_BLANK_COUNT = 4'h5;
+  localparam logic [3:0] P_DC_EST = 4'h6;
+  localparam logic [3:0] P_HIST_SEQ = 4'h7;
+  localparam logic [3:0] P_DOWN_COUNT = 4'h8;
+
+  // Time base words, byte address bits [7:2]
+  localparam logic [5:0] T_NOW_LO = 6'h00;
+  localparam logic [5:0] T_NOW_HI = 6'h01;
+  localparam logic [5:0] T_CTRL = 6'h02;
+  localparam logic [5:0] T_STATUS = 6'h03;
+  localparam logic [5:0] T_TIC_PERIOD = 6'h04;
+  localparam logic [5:0] T_TIC_NEXT_LO = 6'h05;
+  localparam logic [5:0] T_TIC_NEXT_HI = 6'h06;
+  localparam logic [5:0] T_TIC_COUNT = 6'h07;
+  localparam logic [5:0] T_PPS_NEXT_LO = 6'h08;
+  localparam logic [5:0] T_PPS_NEXT_HI = 6'h09;
+  localparam logic [5:0] T_PPS_WIDTH = 6'h0A;
+  localparam logic [5:0] T_MARK_LO = 6'h0C;
+  localparam logic [5:0] T_MARK_HI = 6'h0D;
+  localparam logic [5:0] T_MARK_COUNT = 6'h0E;
+
+  // Ring words, byte address bits [4:2]
+  localparam logic [2:0] R_CTRL = 3'h0;
+  localparam logic [2:0] R_BASE = 3'h1;
+  localparam logic [2:0] R_WPTR = 3'h2;
+  localparam logic [2:0] R_RPTR = 3'h3;
+  localparam logic [2:0] R_THRESH = 3'h4;
+  localparam logic [2:0] R_STATUS = 3'h5;
+  localparam logic [2:0] R_DROPS = 3'h6;
+
+  // Code window words, byte address bits [7:2]
+  localparam logic [5:0] C_ADDR = 6'h00;
+  localparam logic [5:0] C_DATA = 6'h01;
+
+  // Address fields
+  logic [           7:0] page;
+  logic [           5:0] word;
+  logic [           1:0] port;
+  logic [PORT_IDX_W-1:0] port_idx;
+  logic [           3:0] port_word;
+  logic [           1:0] ring;
+  logic [           2:0] ring_word;
+  logic                  port_exists;
+  logic                  to_chan;
+  logic                  to_code;
+  logic                  wr;
+  logic                  rd;
+
+  assign page = i_req_addr[15:8];
+  assign word = i_req_addr[7:2];
+  assign port = i_req_addr[7:6];
+  assign port_word = i_req_addr[5:2];
+  assign ring = i_req_addr[6:5];
+  assign ring_word = i_req_addr[4:2];
+  assign port_exists = int'(port) < NUM_PORTS;
+  assign port_idx = port[PORT_IDX_W-1:0];
+
+  assign to_chan = (i_req_addr >= 16'h0500 && i_req_addr < 16'h0700)
+      || (i_req_addr >= 16'h1000 && i_req_addr < 16'h4000);
+  assign to_code = page == PAGE_CODE && word == C_DATA;
+
+  assign wr = i_req_valid && i_req_write && i_req_strb_full;
+  assign rd = i_req_valid && !i_req_write;
+
+  // Register state
+  logic      [     AXIL_DATA_W-1:0]                 scratch_r;
+  port_cfg_t [       NUM_PORTS-1:0]                 port_cfg_r;
+  logic      [       NUM_PORTS-1:0]                 overflow_r;
+  logic      [       NUM_PORTS-1:0]                 discontinuity_r;
+  logic      [          PORT_W-1:0]                 ref_port_r;
+  logic                                             tic_en_r;
+  logic                                             pps_en_r;
+  logic      [                21:0]                 tic_period_r;
+  logic      [                31:0]                 tic_next_lo_r;
+  logic                                             tic_next_wr_r;
+  logic      [       SMP_IDX_W-1:0]                 tic_next_r;
+  logic      [                31:0]                 pps_next_lo_r;
+  logic                                             pps_next_wr_r;
+  logic      [       SMP_IDX_W-1:0]                 pps_next_r;
+  logic      [                23:0]                 pps_width_r;
+  logic      [                31:0]                 now_hi_r;
+  logic      [                31:0]                 mark_hi_r;
+  logic      [           RINGS-1:0]                 ring_enable_r;
+  logic      [           RINGS-1:0][           4:0] ring_size_r;
+  logic      [           RINGS-1:0][AXI_ADDR_W-1:0] ring_base_r;
+  logic      [           RINGS-1:0][          23:0] ring_sw_ptr_r;
+  logic      [           RINGS-1:0][          23:0] ring_thresh_r;
+  logic      [CODE_HOST_ADDR_W-1:0]                 code_addr_r;
+
+  // Write checks
+  logic                                             tic_period_ok;
+  logic                                             refused;
+
+  assign tic_period_ok = i_req_wdata >= 32'(TIC_MIN) && i_req_wdata <= 32'(TIC_MAX)
+      && i_req_wdata[1:0] == 2'b00;
+  assign refused = i_req_write && (!i_req_strb_full
+      || (page == PAGE_TB && word == T_TIC_PERIOD && !tic_period_ok));
+
+  // Global and interrupt registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scratch_r <= '0;
+    end else if (wr && page == PAGE_GLOBAL && word == G_SCRATCH) begin
+      scratch_r <= i_req_wdata;
+    end
+  end
+
+  assign o_irq_clear_valid  = wr && page == PAGE_GLOBAL && word == G_IRQ_STATUS;
+  assign o_irq_clear        = i_req_wdata[IRQ_W-1:0];
+  assign o_irq_enable_valid = wr && page == PAGE_GLOBAL && word == G_IRQ_ENABLE;
+  assign o_irq_enable       = i_req_wdata[IRQ_W-1:0];
+
+  // Port settings and sticky status
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic sel;
+    assign sel = wr && page == PAGE_PORT && int'(port) == p;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        port_cfg_r[p]      <= '0;
+        overflow_r[p]      <= 1'b0;
+        discontinuity_r[p] <= 1'b0;
+      end else begin
+        if (sel && port_word == P_CTRL) begin
+          port_cfg_r[p].dc_en    <= i_req_wdata[0];
+          port_cfg_r[p].dc_shift <= i_req_wdata[7:4];
+          port_cfg_r[p].blank_en <= i_req_wdata[8];
+          port_cfg_r[p].notch_en <= i_req_wdata[9];
+        end
+        if (sel && port_word == P_BLANK_THR) begin
+          port_cfg_r[p].blank_thr <= i_req_wdata[15:0];
+        end
+        if (sel && port_word == P_HIST_WINDOW) begin
+          port_cfg_r[p].hist_window <= i_req_wdata[23:0];
+        end
+
+        // A status bit raised in the cycle the host clears it stays set
+        overflow_r[p] <= (overflow_r[p] && !(sel && port_word == P_STATUS && i_req_wdata[1]))
+            || i_set_overflow[p];
+        discontinuity_r[p] <= (discontinuity_r[p]
+            && !(sel && port_word == P_STATUS && i_req_wdata[2])) || i_set_discontinuity[p];
+      end
+    end
+  end
+
+  assign o_port_cfg = port_cfg_r;
+
+  // Time base settings
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_port_r    <= '0;
+      tic_en_r      <= 1'b0;
+      pps_en_r      <= 1'b0;
+      tic_period_r  <= TIC_PERIOD_RESET;
+      tic_next_lo_r <= 32'(TIC_MIN);
+      tic_next_wr_r <= 1'b0;
+      tic_next_r    <= SMP_IDX_W'(TIC_MIN);
+      pps_next_lo_r <= '0;
+      pps_next_wr_r <= 1'b0;
+      pps_next_r    <= '0;
+      pps_width_r   <= PPS_WIDTH_RESET;
+      now_hi_r      <= '0;
+      mark_hi_r     <= '0;
+    end else begin
+      tic_next_wr_r <= 1'b0;
+      pps_next_wr_r <= 1'b0;
+      if (wr && page == PAGE_TB) begin
+        case (word)
+          T_CTRL: begin
+            ref_port_r <= i_req_wdata[1:0];
+            tic_en_r   <= i_req_wdata[4];
+            pps_en_r   <= i_req_wdata[5];
+          end
+          T_TIC_PERIOD: begin
+            if (tic_period_ok) begin
+              tic_period_r <= i_req_wdata[21:0];
+            end
+          end
+          T_TIC_NEXT_LO: tic_next_lo_r <= i_req_wdata;
+          T_TIC_NEXT_HI: begin
+            tic_next_wr_r <= 1'b1;
+            tic_next_r    <= {i_req_wdata, tic_next_lo_r} & ~SMP_IDX_W'(3);
+          end
+          T_PPS_NEXT_LO: pps_next_lo_r <= i_req_wdata;
+          T_PPS_NEXT_HI: begin
+            pps_next_wr_r <= 1'b1;
+            pps_next_r    <= {i_req_wdata, pps_next_lo_r};
+          end
+          T_PPS_WIDTH: pps_width_r <= i_req_wdata[23:0];
+          default: ;
+        endcase
+      end
+
+      // Reads of the low words latch the high words
+      if (rd && page == PAGE_TB && word == T_NOW_LO) begin
+        now_hi_r <= i_tb_status.now[63:32];
+      end
+      if (rd && page == PAGE_TB && word == T_MARK_LO) begin
+        mark_hi_r <= i_tb_status.mark_index[63:32];
+      end
+    end
+  end
+
+  assign o_tb_cfg.ref_port    = ref_port_r;
+  assign o_tb_cfg.tic_en      = tic_en_r;
+  assign o_tb_cfg.tic_period  = tic_period_r;
+  assign o_tb_cfg.tic_next_wr = tic_next_wr_r;
+  assign o_tb_cfg.tic_next    = tic_next_r;
+  assign o_tb_cfg.pps_en      = pps_en_r;
+  assign o_tb_cfg.pps_next_wr = pps_next_wr_r;
+  assign o_tb_cfg.pps_next    = pps_next_r;
+  assign o_tb_cfg.pps_width   = pps_width_r;
+
+  // Ring settings
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring
+    logic sel;
+    logic clear;
+    assign sel = wr && page == PAGE_RING && !i_req_addr[7] && int'(ring) == r;
+    assign clear = sel && ring_word == R_CTRL && i_req_wdata[1] && !ring_enable_r[r];
+
+    // The clear reaches the DMA at the same edge as the new ENABLE, so a
+    // write that clears and enables never lets a record in at the old pointer
+    assign o_ring_clear[r] = clear;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ring_enable_r[r] <= 1'b0;
+        ring_size_r[r]   <= '0;
+        ring_base_r[r]   <= '0;
+        ring_sw_ptr_r[r] <= '0;
+        ring_thresh_r[r] <= '0;
+      end else begin
+        // An error response stops the ring even against a host write
+        if (i_ring_stop[r]) begin
+          ring_enable_r[r] <= 1'b0;
+        end else if (sel && ring_word == R_CTRL) begin
+          ring_enable_r[r] <= i_req_wdata[0];
+        end
+        if (sel && ring_word == R_CTRL) begin
+          ring_size_r[r] <= i_req_wdata[12:8];
+        end
+        if (sel && ring_word == R_BASE) begin
+          ring_base_r[r] <= i_req_wdata;
+        end
+        if (clear) begin
+          ring_sw_ptr_r[r] <= '0;
+        end else if (sel && ring_word == (r == RING_CMD ? R_WPTR : R_RPTR)) begin
+          ring_sw_ptr_r[r] <= i_req_wdata[23:0];
+        end
+        if (sel && ring_word == R_THRESH) begin
+          ring_thresh_r[r] <= i_req_wdata[23:0];
+        end
+      end
+    end
+
+    // Sizes outside 12 to 24 read back as written and act as the nearest limit
+    always_comb begin
+      o_ring_cfg[r].enable = ring_enable_r[r];
+      o_ring_cfg[r].base = ring_base_r[r];
+      o_ring_cfg[r].size_log2 = ring_size_r[r] < RING_SIZE_MIN ? RING_SIZE_MIN
+          : ring_size_r[r] > RING_SIZE_MAX ? RING_SIZE_MAX : ring_size_r[r];
+      o_ring_cfg[r].rptr = ring_sw_ptr_r[r];
+      o_ring_cfg[r].thresh = ring_thresh_r[r];
+    end
+  end
+
+
+  // Code window address, advanced by every CODE_DATA access
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_addr_r <= '0;
+    end else if (wr && page == PAGE_CODE && word == C_ADDR) begin
+      code_addr_r <= i_req_wdata[CODE_HOST_ADDR_W-1:0];
+    end else if (i_req_valid && to_code && !refused) begin
+      code_addr_r <= code_addr_r + 1'b1;
+    end
+  end
+
+  // Read data of the registers held here
+  logic [AXIL_DATA_W-1:0] local_rdata;
+
+  always_comb begin
+    local_rdata = '0;
+    case (page)
+      PAGE_GLOBAL: begin
+        case (word)
+          G_ID: local_rdata = BLOCK_ID;
+          G_BUILD: local_rdata = BUILD_WORD;
+          G_SCRATCH: local_rdata = scratch_r;
+          G_IRQ_STATUS: local_rdata = 32'(i_irq_status);
+          G_IRQ_ENABLE: local_rdata = 32'(i_irq_enable);
+          default: begin
+            if (word >= G_STALLS && 32'(word - G_STALLS) < NUM_ENGINES) begin
+              local_rdata = i_stall_count[ENG_IDX_W'(word-G_STALLS)];
+            end
+          end
+        endcase
+      end
+      PAGE_PORT: begin
+        if (port_exists) begin
+          case (port_word)
+            P_CTRL: begin
+              local_rdata[0]   = port_cfg_r[port_idx].dc_en;
+              local_rdata[7:4] = port_cfg_r[port_idx].dc_shift;
+              local_rdata[8]   = port_cfg_r[port_idx].blank_en;
+              local_rdata[9]   = port_cfg_r[port_idx].notch_en;
+            end
+            P_BLANK_THR: local_rdata = 32'(port_cfg_r[port_idx].blank_thr);
+            P_HIST_WINDOW: local_rdata = 32'(port_cfg_r[port_idx].hist_window);
+            P_STATUS: begin
+              local_rdata[0] = i_port_status[port_idx].up;
+              local_rdata[1] = overflow_r[port_idx];
+              local_rdata[2] = discontinuity_r[port_idx];
+            end
+            P_DROP_COUNT: local_rdata = i_port_status[port_idx].drop_count;
+            P_BLANK_COUNT: local_rdata = i_port_status[port_idx].blank_count;
+            P_DC_EST: local_rdata = {i_port_status[port_idx].dc_q, i_port_status[port_idx].dc_i};
+            P_HIST_SEQ: local_rdata = i_port_status[port_idx].hist_seq;
+            P_DOWN_COUNT: local_rdata = 32'(i_port_status[port_idx].down_count);
+            default: ;
+          endcase
+        end
+      end
+      PAGE_HIST: begin
+        if (port_exists) begin
+          local_rdata = i_hist[port_idx][port_word];
+        end
+      end
+      PAGE_TB: begin
+        case (word)
+          T_NOW_LO: local_rdata = i_tb_status.now[31:0];
+          T_NOW_HI: local_rdata = now_hi_r;
+          T_CTRL: begin
+            local_rdata[1:0] = ref_port_r;
+            local_rdata[4]   = tic_en_r;
+            local_rdata[5]   = pps_en_r;
+          end
+          T_STATUS: begin
+            local_rdata[1:0] = i_tb_status.active_ref;
+            local_rdata[2]   = i_tb_status.live;
+          end
+          T_TIC_PERIOD: local_rdata = 32'(tic_period_r);
+          T_TIC_NEXT_LO: local_rdata = i_tb_status.tic_next[31:0];
+          T_TIC_NEXT_HI: local_rdata = i_tb_status.tic_next[63:32];
+          T_TIC_COUNT: local_rdata = i_tb_status.tic_count;
+          T_PPS_NEXT_LO: local_rdata = i_tb_status.pps_next[31:0];
+          T_PPS_NEXT_HI: local_rdata = i_tb_status.pps_next[63:32];
+          T_PPS_WIDTH: local_rdata = 32'(pps_width_r);
+          T_MARK_LO: local_rdata = i_tb_status.mark_index[31:0];
+          T_MARK_HI: local_rdata = mark_hi_r;
+          T_MARK_COUNT: local_rdata = i_tb_status.mark_count;
+          default: ;
+        endcase
+      end
+      PAGE_RING: begin
+        if (!i_req_addr[7]) begin
+          case (ring_word)
+            R_CTRL: begin
+              local_rdata[0]    = ring_enable_r[ring];
+              local_rdata[12:8] = ring_size_r[ring];
+            end
+            R_BASE:   local_rdata = ring_base_r[ring];
+            R_WPTR: begin
+              local_rdata = 32'(ring == RING_CMD ? ring_sw_ptr_r[ring] : i_ring_status[ring].wptr);
+            end
+            R_RPTR: begin
+              local_rdata = 32'(ring == RING_CMD ? i_ring_status[ring].wptr : ring_sw_ptr_r[ring]);
+            end
+            R_THRESH: local_rdata = 32'(ring_thresh_r[ring]);
+            R_STATUS: begin
+              local_rdata[0]   = i_ring_status[ring].error;
+              local_rdata[1]   = i_ring_full[ring];
+              local_rdata[3:2] = i_ring_resp[ring];
+            end
+            R_DROPS:  local_rdata = i_ring_status[ring].drops;
+            default:  ;
+          endcase
+        end
+      end
+      PAGE_CODE: begin
+        if (word == C_ADDR) begin
+          local_rdata = 32'(code_addr_r);
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // Forwarded accesses
+  reg_req_t       chan_req_r;
+  code_host_req_t code_req_r;
+  logic           wait_chan_r;
+  logic           wait_code_r;
+  logic           forward;
+
+  assign forward = i_req_valid && !refused && (to_chan || to_code);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chan_req_r  <= '0;
+      code_req_r  <= '0;
+      wait_chan_r <= 1'b0;
+      wait_code_r <= 1'b0;
+    end else begin
+      chan_req_r.valid <= forward && to_chan;
+      code_req_r.valid <= forward && to_code;
+      if (forward && to_chan) begin
+        chan_req_r.write <= i_req_write;
+        chan_req_r.addr  <= i_req_addr[13:2];
+        chan_req_r.wdata <= i_req_wdata;
+      end
+      if (forward && to_code) begin
+        code_req_r.write <= i_req_write;
+        code_req_r.addr  <= code_addr_r;
+        code_req_r.wdata <= i_req_wdata;
+      end
+      if (forward && to_chan) begin
+        wait_chan_r <= 1'b1;
+      end else if (i_chan_rsp.valid) begin
+        wait_chan_r <= 1'b0;
+      end
+      if (forward && to_code) begin
+        wait_code_r <= 1'b1;
+      end else if (i_code_rsp.valid) begin
+        wait_code_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_chan_req = chan_req_r;
+  assign o_code_req = code_req_r;
+
+  // Responses
+  logic                   rsp_valid_r;
+  logic                   rsp_error_r;
+  logic [AXIL_DATA_W-1:0] rsp_rdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= 1'b0;
+      rsp_error_r <= 1'b0;
+      rsp_rdata_r <= '0;
+    end else begin
+      rsp_valid_r <= 1'b0;
+      if (i_req_valid && !forward) begin
+        rsp_valid_r <= 1'b1;
+        rsp_error_r <= refused;
+        rsp_rdata_r <= i_req_write ? '0 : local_rdata;
+      end else if (wait_chan_r && i_chan_rsp.valid) begin
+        rsp_valid_r <= 1'b1;
+        rsp_error_r <= i_chan_rsp.error;
+        rsp_rdata_r <= i_chan_rsp.rdata;
+      end else if (wait_code_r && i_code_rsp.valid) begin
+        rsp_valid_r <= 1'b1;
+        rsp_error_r <= i_code_rsp.error;
+        rsp_rdata_r <= i_code_rsp.rdata;
+      end
+    end
+  end
+
+  assign o_rsp_valid = rsp_valid_r;
+  assign o_rsp_error = rsp_error_r;
+  assign o_rsp_rdata = rsp_rdata_r;
+
+  // One access at a time, one answer each
+  logic busy;
+  assign busy = rsp_valid_r || wait_chan_r || wait_code_r || chan_req_r.valid || code_req_r.valid;
+
+  // verilog_format: off
+  a_one_access: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid |-> !busy)
+    else $error("%m: access while the previous one is unanswered");
+  a_chan_answer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_chan_rsp.valid |-> wait_chan_r)
+    else $error("%m: channel answer with no access forwarded");
+  a_code_answer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_code_rsp.valid |-> wait_code_r)
+    else $error("%m: code RAM answer with no access forwarded");
+  a_chan_in_time: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chan_req_r.valid |-> ##[0:8] i_chan_rsp.valid)
+    else $error("%m: channel controller did not answer within 8 cycles");
+  a_one_forward: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(wait_chan_r && wait_code_r))
+    else $error("%m: two forwarded accesses in flight");
+  // verilog_format: on
+
+endmodule

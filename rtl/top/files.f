@@ -1,0 +1,1 @@
+rtl/top/grd_gnss.sv

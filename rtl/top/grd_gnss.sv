@@ -1,0 +1,439 @@
+// Gridley-GNSS tracking baseband, top level
+//
+// The front end moves each port's samples into the core clock and the sample
+// buffers, the channel controller hands passes to the correlator engines, and
+// the engines' dumps leave through the DMA rings. The host reaches the units
+// through the register slave. Until the loop engine exists, every dump gets an
+// empty loop update in the cycle after the dump path takes it.
+module grd_gnss
+  import grd_pkg::*;
+#(
+    parameter int NUM_PORTS = LARGE_PORTS,
+    parameter int NUM_CHANNELS = LARGE_CHANNELS,
+    parameter int NUM_ENGINES = LARGE_ENGINES,
+    parameter int FFT_POINTS = LARGE_FFT_POINTS
+) (
+    // Core clock and reset
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Sample ports
+    input logic [NUM_PORTS-1:0]            i_smp_clk,
+    input logic [NUM_PORTS-1:0]            i_smp_rst_n,
+    input logic [NUM_PORTS-1:0][RAW_W-1:0] i_smp_i,
+    input logic [NUM_PORTS-1:0][RAW_W-1:0] i_smp_q,
+
+    // Time mark and PPS
+    input  logic i_time_mark,
+    output logic o_pps,
+
+    // AXI4-Lite slave
+    input  logic                   i_s_awvalid,
+    output logic                   o_s_awready,
+    input  logic [AXIL_ADDR_W-1:0] i_s_awaddr,
+    input  logic [            2:0] i_s_awprot,
+    input  logic                   i_s_wvalid,
+    output logic                   o_s_wready,
+    input  logic [AXIL_DATA_W-1:0] i_s_wdata,
+    input  logic [            3:0] i_s_wstrb,
+    output logic                   o_s_bvalid,
+    input  logic                   i_s_bready,
+    output logic [            1:0] o_s_bresp,
+    input  logic                   i_s_arvalid,
+    output logic                   o_s_arready,
+    input  logic [AXIL_ADDR_W-1:0] i_s_araddr,
+    input  logic [            2:0] i_s_arprot,
+    output logic                   o_s_rvalid,
+    input  logic                   i_s_rready,
+    output logic [AXIL_DATA_W-1:0] o_s_rdata,
+    output logic [            1:0] o_s_rresp,
+
+    // AXI4 master
+    output logic                    o_m_awvalid,
+    input  logic                    i_m_awready,
+    output logic [    AXI_ID_W-1:0] o_m_awid,
+    output logic [  AXI_ADDR_W-1:0] o_m_awaddr,
+    output logic [   AXI_LEN_W-1:0] o_m_awlen,
+    output logic [             2:0] o_m_awsize,
+    output logic [             1:0] o_m_awburst,
+    output logic [             3:0] o_m_awcache,
+    output logic [             2:0] o_m_awprot,
+    output logic                    o_m_wvalid,
+    input  logic                    i_m_wready,
+    output logic [  AXI_DATA_W-1:0] o_m_wdata,
+    output logic [AXI_DATA_W/8-1:0] o_m_wstrb,
+    output logic                    o_m_wlast,
+    input  logic                    i_m_bvalid,
+    output logic                    o_m_bready,
+    input  logic [    AXI_ID_W-1:0] i_m_bid,
+    input  logic [             1:0] i_m_bresp,
+    output logic                    o_m_arvalid,
+    input  logic                    i_m_arready,
+    output logic [    AXI_ID_W-1:0] o_m_arid,
+    output logic [  AXI_ADDR_W-1:0] o_m_araddr,
+    output logic [   AXI_LEN_W-1:0] o_m_arlen,
+    output logic [             2:0] o_m_arsize,
+    output logic [             1:0] o_m_arburst,
+    output logic [             3:0] o_m_arcache,
+    output logic [             2:0] o_m_arprot,
+    input  logic                    i_m_rvalid,
+    output logic                    o_m_rready,
+    input  logic [    AXI_ID_W-1:0] i_m_rid,
+    input  logic [  AXI_DATA_W-1:0] i_m_rdata,
+    input  logic [             1:0] i_m_rresp,
+    input  logic                    i_m_rlast,
+
+    // Interrupt
+    output logic o_irq
+);
+
+  localparam int CODE_CLIENTS = NUM_ENGINES + 1;
+  localparam int ACQ_CLIENT = NUM_ENGINES;
+
+  // Front end to the rest
+  port_cfg_t      [   NUM_PORTS-1:0]                                 port_cfg;
+  tb_cfg_t                                                           tb_cfg;
+  port_status_t   [   NUM_PORTS-1:0]                                 port_status;
+  logic           [   NUM_PORTS-1:0][ HIST_BINS-1:0][HIST_CNT_W-1:0] hist;
+  tb_status_t                                                        tb_status;
+  logic           [   NUM_PORTS-1:0][ SMP_IDX_W-1:0]                 wr_index;
+  logic           [   NUM_PORTS-1:0]                                 port_up;
+  logic           [   NUM_PORTS-1:0]                                 port_down;
+  logic                                                              tic;
+  logic           [   SMP_IDX_W-1:0]                                 tic_index;
+  logic           [   NUM_PORTS-1:0]                                 evt_overflow;
+  logic                                                              evt_mark;
+  logic           [             1:0]                                 slot;
+
+  // Engines
+  sbuf_rd_req_t   [ NUM_ENGINES-1:0]                                 sbuf_req;
+  sbuf_rd_rsp_t   [ NUM_ENGINES-1:0]                                 sbuf_rsp;
+  logic           [ NUM_ENGINES-1:0]                                 pass_valid;
+  logic           [ NUM_ENGINES-1:0]                                 pass_ready;
+  pass_in_t       [ NUM_ENGINES-1:0]                                 pass;
+  logic           [ NUM_ENGINES-1:0]                                 done_valid;
+  pass_out_t      [ NUM_ENGINES-1:0]                                 done;
+  logic           [ NUM_ENGINES-1:0]                                 dump_valid;
+  logic           [ NUM_ENGINES-1:0]                                 dump_ready;
+  dump_t          [ NUM_ENGINES-1:0]                                 dump;
+  logic           [ NUM_ENGINES-1:0][          31:0]                 stall_count;
+
+  // Code RAM clients
+  code_rd_req_t   [CODE_CLIENTS-1:0]                                 code_req;
+  logic           [CODE_CLIENTS-1:0]                                 code_gnt;
+  code_rd_rsp_t   [CODE_CLIENTS-1:0]                                 code_rsp;
+  code_host_req_t                                                    code_host_req;
+  reg_rsp_t                                                          code_host_rsp;
+
+  // Channel control
+  reg_req_t                                                          chan_reg_req;
+  reg_rsp_t                                                          chan_reg_rsp;
+  logic                                                              upd_valid_nxt;
+  logic                                                              upd_valid_r;
+  loop_upd_t                                                         upd_nxt;
+  loop_upd_t                                                         upd_r;
+  logic                                                              ext_cmd_valid;
+  logic                                                              ext_cmd_ready;
+  cmd_t                                                              ext_cmd;
+  cmd_rsp_t                                                          ext_cmd_rsp;
+  logic                                                              evt_overrun;
+  logic                                                              evt_cfg_error;
+  logic                                                              evt_cmd_reject;
+  logic                                                              evt_frozen_write;
+
+  // Rings
+  ring_cfg_t      [             3:0]                                 ring_cfg;
+  logic           [             3:0]                                 ring_clear;
+  ring_status_t   [             3:0]                                 ring_status;
+  logic           [             3:0]                                 ring_full;
+  logic           [             3:0][           1:0]                 ring_resp;
+  logic           [             2:0]                                 evt_ring_thresh;
+  logic           [             3:0]                                 ring_stop;
+  logic           [  MEAS_BEATS-1:0][AXI_DATA_W-1:0]                 meas_rec;
+  logic           [   ACQ_BEATS-1:0][AXI_DATA_W-1:0]                 acq_rec;
+  logic                                                              meas_ready;
+  logic                                                              acq_ready;
+
+  // Front end
+  grd_frontend #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_frontend (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_smp_clk     (i_smp_clk),
+      .i_smp_rst_n   (i_smp_rst_n),
+      .i_smp_i       (i_smp_i),
+      .i_smp_q       (i_smp_q),
+      .i_time_mark   (i_time_mark),
+      .i_port_cfg    (port_cfg),
+      .i_tb_cfg      (tb_cfg),
+      .o_port_status (port_status),
+      .o_hist        (hist),
+      .o_tb_status   (tb_status),
+      .o_pps         (o_pps),
+      .o_wr_index    (wr_index),
+      .o_port_up     (port_up),
+      .o_port_down   (port_down),
+      .o_tic         (tic),
+      .o_tic_index   (tic_index),
+      .o_evt_overflow(evt_overflow),
+      .o_evt_mark    (evt_mark),
+      .o_slot        (slot),
+      .i_sbuf_req    (sbuf_req),
+      .o_sbuf_rsp    (sbuf_rsp)
+  );
+
+  // Correlator engines
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
+    grd_engine #(
+        .ENGINE     (e),
+        .NUM_ENGINES(NUM_ENGINES)
+    ) u_engine (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_slot       (slot),
+        .i_pass_valid (pass_valid[e]),
+        .o_pass_ready (pass_ready[e]),
+        .i_pass       (pass[e]),
+        .o_done_valid (done_valid[e]),
+        .o_done       (done[e]),
+        .o_sbuf_req   (sbuf_req[e]),
+        .i_sbuf_rsp   (sbuf_rsp[e]),
+        .o_code_req   (code_req[e]),
+        .i_code_gnt   (code_gnt[e]),
+        .i_code_rsp   (code_rsp[e]),
+        .o_dump_valid (dump_valid[e]),
+        .i_dump_ready (dump_ready[e]),
+        .o_dump       (dump[e]),
+        .o_stall_count(stall_count[e])
+    );
+  end
+
+  // The acquisition engine is not built, so its code RAM client stays idle
+  assign code_req[ACQ_CLIENT] = '0;
+
+  // Code RAM
+  grd_code_ram #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_code_ram (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_req     (code_req),
+      .o_gnt     (code_gnt),
+      .o_rsp     (code_rsp),
+      .i_host_req(code_host_req),
+      .o_host_rsp(code_host_rsp)
+  );
+
+  // Channel control
+  grd_chan #(
+      .NUM_PORTS   (NUM_PORTS),
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ENGINES (NUM_ENGINES)
+  ) u_chan (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_reg_req         (chan_reg_req),
+      .o_reg_rsp         (chan_reg_rsp),
+      .i_wr_index        (wr_index),
+      .i_port_up         (port_up),
+      .i_port_down       (port_down),
+      .i_tic             (tic),
+      .i_tic_index       (tic_index),
+      .o_pass_valid      (pass_valid),
+      .i_pass_ready      (pass_ready),
+      .o_pass            (pass),
+      .i_done_valid      (done_valid),
+      .i_done            (done),
+      .i_upd_valid       (upd_valid_r),
+      .i_upd             (upd_r),
+      .i_ext_cmd_valid   (ext_cmd_valid),
+      .o_ext_cmd_ready   (ext_cmd_ready),
+      .i_ext_cmd         (ext_cmd),
+      .o_ext_cmd_rsp     (ext_cmd_rsp),
+      .o_evt_overrun     (evt_overrun),
+      .o_evt_cfg_error   (evt_cfg_error),
+      .o_evt_cmd_reject  (evt_cmd_reject),
+      .o_evt_frozen_write(evt_frozen_write)
+  );
+
+  // The command ring reader and the acquisition hand-off are not built, so
+  // no external command is ever offered
+  assign ext_cmd_valid = 1'b0;
+  assign ext_cmd       = '0;
+
+  // Empty loop updates
+  //
+  // The loop engine is not built. Each dump that the dump path takes gets an
+  // update with no rate and no step, carrying the dump's channel and
+  // configuration version, so the channel is scheduled again.
+  always_comb begin
+    upd_nxt = '0;
+    upd_valid_nxt = 1'b0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (dump_valid[e] && dump_ready[e]) begin
+        upd_valid_nxt   = 1'b1;
+        upd_nxt.ch      = dump[e].ch;
+        upd_nxt.cfg_ver = dump[e].cfg_ver;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_valid_r <= 1'b0;
+      upd_r       <= '0;
+    end else begin
+      upd_valid_r <= upd_valid_nxt;
+      upd_r       <= upd_nxt;
+    end
+  end
+
+  // Host registers and interrupts
+  grd_host #(
+      .NUM_PORTS   (NUM_PORTS),
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ENGINES (NUM_ENGINES),
+      .FFT_POINTS  (FFT_POINTS)
+  ) u_host (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_s_awvalid       (i_s_awvalid),
+      .o_s_awready       (o_s_awready),
+      .i_s_awaddr        (i_s_awaddr),
+      .i_s_awprot        (i_s_awprot),
+      .i_s_wvalid        (i_s_wvalid),
+      .o_s_wready        (o_s_wready),
+      .i_s_wdata         (i_s_wdata),
+      .i_s_wstrb         (i_s_wstrb),
+      .o_s_bvalid        (o_s_bvalid),
+      .i_s_bready        (i_s_bready),
+      .o_s_bresp         (o_s_bresp),
+      .i_s_arvalid       (i_s_arvalid),
+      .o_s_arready       (o_s_arready),
+      .i_s_araddr        (i_s_araddr),
+      .i_s_arprot        (i_s_arprot),
+      .o_s_rvalid        (o_s_rvalid),
+      .i_s_rready        (i_s_rready),
+      .o_s_rdata         (o_s_rdata),
+      .o_s_rresp         (o_s_rresp),
+      .o_port_cfg        (port_cfg),
+      .i_port_status     (port_status),
+      .i_hist            (hist),
+      .o_tb_cfg          (tb_cfg),
+      .i_tb_status       (tb_status),
+      .i_port_down       (port_down),
+      .i_evt_overflow    (evt_overflow),
+      .i_evt_mark        (evt_mark),
+      .i_tic             (tic),
+      .o_chan_req        (chan_reg_req),
+      .i_chan_rsp        (chan_reg_rsp),
+      .o_code_req        (code_host_req),
+      .i_code_rsp        (code_host_rsp),
+      .o_ring_cfg        (ring_cfg),
+      .o_ring_clear      (ring_clear),
+      .i_ring_status     (ring_status),
+      .i_ring_full       (ring_full),
+      .i_ring_resp       (ring_resp),
+      .i_evt_ring_thresh (evt_ring_thresh),
+      .i_ring_stop       (ring_stop),
+      .i_stall_count     (stall_count),
+      .i_evt_overrun     (evt_overrun),
+      .i_evt_cfg_error   (evt_cfg_error),
+      .i_evt_cmd_reject  (evt_cmd_reject),
+      .i_evt_frozen_write(evt_frozen_write),
+      .i_evt_acq_done    (1'b0),
+      .i_evt_reacq       (1'b0),
+      .o_irq             (o_irq)
+  );
+
+  // The measurement assembler and the acquisition engine are not built, so
+  // their rings get no records
+  assign meas_rec = '0;
+  assign acq_rec  = '0;
+
+  // DMA
+  grd_dma #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_dma (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_dump_valid (dump_valid),
+      .o_dump_ready (dump_ready),
+      .i_dump       (dump),
+      .i_meas_valid (1'b0),
+      .o_meas_ready (meas_ready),
+      .i_meas       (meas_rec),
+      .i_acq_valid  (1'b0),
+      .o_acq_ready  (acq_ready),
+      .i_acq        (acq_rec),
+      .i_ring_cfg   (ring_cfg),
+      .i_ring_clear (ring_clear),
+      .o_ring_status(ring_status),
+      .o_ring_full  (ring_full),
+      .o_ring_resp  (ring_resp),
+      .o_evt_thresh (evt_ring_thresh),
+      .o_ring_stop  (ring_stop),
+      .o_m_awvalid  (o_m_awvalid),
+      .i_m_awready  (i_m_awready),
+      .o_m_awid     (o_m_awid),
+      .o_m_awaddr   (o_m_awaddr),
+      .o_m_awlen    (o_m_awlen),
+      .o_m_awsize   (o_m_awsize),
+      .o_m_awburst  (o_m_awburst),
+      .o_m_awcache  (o_m_awcache),
+      .o_m_awprot   (o_m_awprot),
+      .o_m_wvalid   (o_m_wvalid),
+      .i_m_wready   (i_m_wready),
+      .o_m_wdata    (o_m_wdata),
+      .o_m_wstrb    (o_m_wstrb),
+      .o_m_wlast    (o_m_wlast),
+      .i_m_bvalid   (i_m_bvalid),
+      .o_m_bready   (o_m_bready),
+      .i_m_bid      (i_m_bid),
+      .i_m_bresp    (i_m_bresp),
+      .o_m_arvalid  (o_m_arvalid),
+      .i_m_arready  (i_m_arready),
+      .o_m_arid     (o_m_arid),
+      .o_m_araddr   (o_m_araddr),
+      .o_m_arlen    (o_m_arlen),
+      .o_m_arsize   (o_m_arsize),
+      .o_m_arburst  (o_m_arburst),
+      .o_m_arcache  (o_m_arcache),
+      .o_m_arprot   (o_m_arprot),
+      .i_m_rvalid   (i_m_rvalid),
+      .o_m_rready   (o_m_rready),
+      .i_m_rid      (i_m_rid),
+      .i_m_rdata    (i_m_rdata),
+      .i_m_rresp    (i_m_rresp),
+      .i_m_rlast    (i_m_rlast)
+  );
+
+  // Outputs that nothing reads yet: the acquisition engine, the command ring
+  // reader and the measurement assembler are not built
+  logic unused_outputs;
+  assign unused_outputs = ^{
+    code_gnt[ACQ_CLIENT],
+    code_rsp[ACQ_CLIENT],
+    ext_cmd_ready,
+    ext_cmd_rsp,
+    meas_ready,
+    acq_ready
+  };
+
+  // Loop update and reset checks
+  // verilog_format: off
+  a_update_per_dump: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      upd_valid_r == $past(|(dump_valid & dump_ready)))
+    else $error("%m: a dump taken without its loop update, or an update without a dump");
+  a_one_dump_taken: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(dump_valid & dump_ready))
+    else $error("%m: two dumps taken in one cycle");
+  a_quiet_in_reset: assert property (@(posedge i_clk)
+      !i_rst_n |-> !o_s_awready && !o_s_wready && !o_s_arready && !o_m_awvalid && !o_m_wvalid
+        && !o_m_arvalid)
+    else $error("%m: a handshake signal active during core reset");
+  // verilog_format: on
+
+endmodule

@@ -1,0 +1,387 @@
+/* Gridley-GNSS register map, record layouts and command format */
+#ifndef GRD_REGS_H
+#define GRD_REGS_H
+
+#include <stdint.h>
+
+/* Build parameters */
+#define GRD_LARGE_PORTS 4u
+#define GRD_LARGE_CHANNELS 96u
+#define GRD_LARGE_ENGINES 4u
+#define GRD_LARGE_FFT_POINTS 8192u
+#define GRD_SMALL_PORTS 2u
+#define GRD_SMALL_CHANNELS 24u
+#define GRD_SMALL_ENGINES 1u
+#define GRD_SMALL_FFT_POINTS 2048u
+
+/* Global */
+#define GRD_ID 0x0000u
+#define GRD_BUILD 0x0004u
+#define GRD_SCRATCH 0x000Cu
+#define GRD_IRQ_STATUS 0x0010u
+#define GRD_IRQ_ENABLE 0x0014u
+
+#define GRD_ID_VALUE 0x47524430u
+
+#define GRD_BUILD_PORTS_SHIFT 0
+#define GRD_BUILD_PORTS_MASK 0x0000000Fu
+#define GRD_BUILD_CHANNELS_SHIFT 4
+#define GRD_BUILD_CHANNELS_MASK 0x00000FF0u
+#define GRD_BUILD_ENGINES_SHIFT 12
+#define GRD_BUILD_ENGINES_MASK 0x0000F000u
+#define GRD_BUILD_FFT_LOG2_SHIFT 16
+#define GRD_BUILD_FFT_LOG2_MASK 0x000F0000u
+
+/* Interrupt causes, in IRQ_STATUS and IRQ_ENABLE */
+#define GRD_IRQ_DUMP_RING (1u << 0)
+#define GRD_IRQ_MEAS_RING (1u << 1)
+#define GRD_IRQ_ACQ_RING (1u << 2)
+#define GRD_IRQ_TIC (1u << 3)
+#define GRD_IRQ_ACQ_DONE (1u << 4)
+#define GRD_IRQ_REACQ (1u << 5)
+#define GRD_IRQ_OVERRUN (1u << 6)
+#define GRD_IRQ_FIFO_OVERFLOW (1u << 7)
+#define GRD_IRQ_CMD_REJECT (1u << 8)
+#define GRD_IRQ_AXI_ERROR (1u << 9)
+#define GRD_IRQ_CFG_ERROR (1u << 10)
+#define GRD_IRQ_PORT_DOWN (1u << 11)
+#define GRD_IRQ_TIME_MARK (1u << 12)
+#define GRD_IRQ_FROZEN_WRITE (1u << 13)
+#define GRD_IRQ_ALL 0x00003FFFu
+
+/* Ports */
+#define GRD_PORT_BASE(p) (0x0100u + 0x40u * (p))
+#define GRD_PORT_CTRL(p) (GRD_PORT_BASE(p) + 0x00u)
+#define GRD_BLANK_THR(p) (GRD_PORT_BASE(p) + 0x04u)
+#define GRD_HIST_WINDOW(p) (GRD_PORT_BASE(p) + 0x08u)
+#define GRD_PORT_STATUS(p) (GRD_PORT_BASE(p) + 0x0Cu)
+#define GRD_DROP_COUNT(p) (GRD_PORT_BASE(p) + 0x10u)
+#define GRD_BLANK_COUNT(p) (GRD_PORT_BASE(p) + 0x14u)
+#define GRD_DC_EST(p) (GRD_PORT_BASE(p) + 0x18u)
+#define GRD_HIST_SEQ(p) (GRD_PORT_BASE(p) + 0x1Cu)
+#define GRD_DOWN_COUNT(p) (GRD_PORT_BASE(p) + 0x20u)
+#define GRD_HIST_BIN(p, k) (0x0200u + 0x40u * (p) + 4u * (k))
+#define GRD_HIST_BINS 16u
+
+#define GRD_PORT_CTRL_DC_EN (1u << 0)
+#define GRD_PORT_CTRL_DC_SHIFT_SHIFT 4
+#define GRD_PORT_CTRL_DC_SHIFT_MASK 0x000000F0u
+#define GRD_PORT_CTRL_BLANK_EN (1u << 8)
+#define GRD_PORT_CTRL_NOTCH_EN (1u << 9)
+#define GRD_BLANK_THR_MASK 0x0000FFFFu
+#define GRD_HIST_WINDOW_MASK 0x00FFFFFFu
+#define GRD_PORT_STATUS_UP (1u << 0)
+#define GRD_PORT_STATUS_OVERFLOW (1u << 1)
+#define GRD_PORT_STATUS_DISCONTINUITY (1u << 2)
+#define GRD_DC_EST_I_SHIFT 0
+#define GRD_DC_EST_I_MASK 0x0000FFFFu
+#define GRD_DC_EST_Q_SHIFT 16
+#define GRD_DC_EST_Q_MASK 0xFFFF0000u
+#define GRD_DOWN_COUNT_MASK 0x0000FFFFu
+
+/* Time base */
+#define GRD_TB_NOW_LO 0x0300u
+#define GRD_TB_NOW_HI 0x0304u
+#define GRD_TB_CTRL 0x0308u
+#define GRD_TB_STATUS 0x030Cu
+#define GRD_TIC_PERIOD 0x0310u
+#define GRD_TIC_NEXT_LO 0x0314u
+#define GRD_TIC_NEXT_HI 0x0318u
+#define GRD_TIC_COUNT 0x031Cu
+#define GRD_PPS_NEXT_LO 0x0320u
+#define GRD_PPS_NEXT_HI 0x0324u
+#define GRD_PPS_WIDTH 0x0328u
+#define GRD_MARK_LO 0x0330u
+#define GRD_MARK_HI 0x0334u
+#define GRD_MARK_COUNT 0x0338u
+
+#define GRD_TB_CTRL_REF_PORT_SHIFT 0
+#define GRD_TB_CTRL_REF_PORT_MASK 0x00000003u
+#define GRD_TB_CTRL_TIC_EN (1u << 4)
+#define GRD_TB_CTRL_PPS_EN (1u << 5)
+#define GRD_TB_STATUS_ACTIVE_REF_SHIFT 0
+#define GRD_TB_STATUS_ACTIVE_REF_MASK 0x00000003u
+#define GRD_TB_STATUS_LIVE (1u << 2)
+#define GRD_TIC_PERIOD_MASK 0x003FFFFFu
+#define GRD_TIC_PERIOD_MIN 32736u
+#define GRD_TIC_PERIOD_MAX 3273600u
+#define GRD_PPS_WIDTH_MASK 0x00FFFFFFu
+#define GRD_PPS_PERIOD 32736000u
+
+/* Rings: 0 dumps, 1 measurements, 2 acquisition results, 3 commands */
+#define GRD_RING_DUMP 0u
+#define GRD_RING_MEAS 1u
+#define GRD_RING_ACQ 2u
+#define GRD_RING_CMD 3u
+#define GRD_RING_BASE_ADDR(r) (0x0400u + 0x20u * (r))
+#define GRD_RING_CTRL(r) (GRD_RING_BASE_ADDR(r) + 0x00u)
+#define GRD_RING_BASE(r) (GRD_RING_BASE_ADDR(r) + 0x04u)
+#define GRD_RING_WPTR(r) (GRD_RING_BASE_ADDR(r) + 0x08u)
+#define GRD_RING_RPTR(r) (GRD_RING_BASE_ADDR(r) + 0x0Cu)
+#define GRD_RING_THRESH(r) (GRD_RING_BASE_ADDR(r) + 0x10u)
+#define GRD_RING_STATUS(r) (GRD_RING_BASE_ADDR(r) + 0x14u)
+#define GRD_RING_DROPS(r) (GRD_RING_BASE_ADDR(r) + 0x18u)
+
+#define GRD_RING_CTRL_ENABLE (1u << 0)
+#define GRD_RING_CTRL_CLEAR (1u << 1)
+#define GRD_RING_CTRL_SIZE_LOG2_SHIFT 8
+#define GRD_RING_CTRL_SIZE_LOG2_MASK 0x00001F00u
+#define GRD_RING_SIZE_LOG2_MIN 12u
+#define GRD_RING_SIZE_LOG2_MAX 24u
+#define GRD_RING_PTR_MASK 0x00FFFFFFu
+#define GRD_RING_STATUS_ERROR (1u << 0)
+#define GRD_RING_STATUS_FULL (1u << 1)
+#define GRD_RING_STATUS_RESP_SHIFT 2
+#define GRD_RING_STATUS_RESP_MASK 0x0000000Cu
+
+/* Commands */
+#define GRD_CMD_DATA(i) (0x0500u + 4u * (i))
+#define GRD_CMD_ISSUE 0x0540u
+#define GRD_CMD_LAST 0x0544u
+#define GRD_REJ_COUNT(reason) (0x0544u + 4u * (reason))
+#define GRD_ACCEPT_COUNT 0x0560u
+
+#define GRD_CMD_LAST_REASON_SHIFT 0
+#define GRD_CMD_LAST_REASON_MASK 0x00000007u
+#define GRD_CMD_LAST_CHANNEL_SHIFT 8
+#define GRD_CMD_LAST_CHANNEL_MASK 0x00007F00u
+
+/* Command rejection reasons */
+#define GRD_REJ_NONE 0u
+#define GRD_REJ_MISALIGNED 1u
+#define GRD_REJ_LATE 2u
+#define GRD_REJ_ORDER 3u
+#define GRD_REJ_STOPPED 4u
+#define GRD_REJ_FULL 5u
+#define GRD_REJ_MALFORMED 6u
+
+/* Commit */
+#define GRD_COMMIT_ARM(i) (0x0600u + 4u * (i))
+#define GRD_COMMIT_FROZEN(i) (0x0610u + 4u * (i))
+#define GRD_FROZEN_WRITES 0x0620u
+
+/* Code RAM window */
+#define GRD_CODE_ADDR 0x0700u
+#define GRD_CODE_DATA 0x0704u
+#define GRD_CODE_ADDR_MASK 0x00007FFFu
+#define GRD_CODE_SLOTS 64u
+#define GRD_CODE_SLOT_CHIPS 16384u
+#define GRD_CODE_SLOT_WORDS 512u
+#define GRD_CODE_WORD(slot, chip) (GRD_CODE_SLOT_WORDS * (slot) + (chip) / 32u)
+
+/* Channel status */
+#define GRD_CH_BASE(c) (0x1000u + 0x10u * (c))
+#define GRD_CH_STATE(c) (GRD_CH_BASE(c) + 0x0u)
+#define GRD_CH_EPOCH(c) (GRD_CH_BASE(c) + 0x4u)
+#define GRD_CH_DUMPS(c) (GRD_CH_BASE(c) + 0x8u)
+#define GRD_CH_BLOCK(c) (GRD_CH_BASE(c) + 0xCu)
+
+#define GRD_CH_STATE_RUNNING (1u << 0)
+#define GRD_CH_STATE_STOP_SHIFT 1
+#define GRD_CH_STATE_STOP_MASK 0x0000000Eu
+#define GRD_CH_STATE_ARMED (1u << 4)
+#define GRD_CH_STATE_FROZEN (1u << 5)
+#define GRD_CH_STATE_VERSION_SHIFT 6
+#define GRD_CH_STATE_VERSION_MASK 0x000000C0u
+#define GRD_CH_STATE_QUEUED_SHIFT 8
+#define GRD_CH_STATE_QUEUED_MASK 0x00000300u
+#define GRD_CH_STATE_OVERRUN (1u << 10)
+
+/* Stop reasons */
+#define GRD_STOP_NONE 0u
+#define GRD_STOP_HOST 1u
+#define GRD_STOP_OVERRUN 2u
+#define GRD_STOP_PORT 3u
+#define GRD_STOP_CONFIG 4u
+#define GRD_STOP_LOCK 5u
+
+/* Channel configuration shadow */
+#define GRD_CFG_BASE(c) (0x2000u + 0x40u * (c))
+#define GRD_CFG_MODE(c) (GRD_CFG_BASE(c) + 0x00u)
+#define GRD_CFG_CODE(c) (GRD_CFG_BASE(c) + 0x04u)
+#define GRD_CFG_LEN(c) (GRD_CFG_BASE(c) + 0x08u)
+#define GRD_CFG_INT(c) (GRD_CFG_BASE(c) + 0x0Cu)
+#define GRD_CFG_TAP(c, j) (GRD_CFG_BASE(c) + 0x10u + 4u * (j))
+#define GRD_CFG_LOOP(c, i) (GRD_CFG_BASE(c) + 0x30u + 4u * (i))
+
+#define GRD_CFG_MODE_TRACK_SHIFT 0
+#define GRD_CFG_MODE_TRACK_MASK 0x00000003u
+#define GRD_CFG_MODE_CTRL_SHIFT 2
+#define GRD_CFG_MODE_CTRL_MASK 0x0000000Cu
+#define GRD_CFG_MODE_BOC_RATIO_SHIFT 4
+#define GRD_CFG_MODE_BOC_RATIO_MASK 0x000001F0u
+#define GRD_CFG_MODE_BOC_COS (1u << 9)
+#define GRD_CFG_MODE_SHIFT_SHIFT 10
+#define GRD_CFG_MODE_SHIFT_MASK 0x00001C00u
+#define GRD_CFG_MODE_PORT_SHIFT 13
+#define GRD_CFG_MODE_PORT_MASK 0x00006000u
+#define GRD_CFG_MODE_OVL_EN (1u << 15)
+#define GRD_CFG_MODE_ALIGN_EN (1u << 16)
+
+#define GRD_TRACK_CONV 0u
+#define GRD_TRACK_DE 1u
+#define GRD_TRACK_BJ 2u
+#define GRD_CTRL_SCALAR 0u
+#define GRD_CTRL_VECTOR 1u
+#define GRD_CTRL_BLENDED 2u
+
+#define GRD_CFG_CODE_SLOT_SHIFT 0
+#define GRD_CFG_CODE_SLOT_MASK 0x0000003Fu
+#define GRD_CFG_CODE_OVL_SLOT_SHIFT 8
+#define GRD_CFG_CODE_OVL_SLOT_MASK 0x00003F00u
+#define GRD_CFG_CODE_OVL_OFFSET_SHIFT 16
+#define GRD_CFG_CODE_OVL_OFFSET_MASK 0x3FFF0000u
+#define GRD_CFG_LEN_LEN_SHIFT 0
+#define GRD_CFG_LEN_LEN_MASK 0x00007FFFu
+#define GRD_CFG_LEN_OVL_LEN_SHIFT 16
+#define GRD_CFG_LEN_OVL_LEN_MASK 0x7FFF0000u
+#define GRD_CFG_INT_EPOCHS_SHIFT 0
+#define GRD_CFG_INT_EPOCHS_MASK 0x000003FFu
+#define GRD_CFG_INT_ALIGN_RES_SHIFT 16
+#define GRD_CFG_INT_ALIGN_RES_MASK 0x3FFF0000u
+#define GRD_CFG_TAP_CODE_OFS_SHIFT 0
+#define GRD_CFG_TAP_CODE_OFS_MASK 0x00000FFFu
+#define GRD_CFG_TAP_SC_OFS_SHIFT 16
+#define GRD_CFG_TAP_SC_OFS_MASK 0x0FFF0000u
+
+/* Command, 16 little-endian words in CMD_DATA and in the command ring */
+#define GRD_CMD_WORDS 16u
+#define GRD_CMD_BYTES 64u
+#define GRD_CMD_W0_OP_SHIFT 0
+#define GRD_CMD_W0_OP_MASK 0x0000000Fu
+#define GRD_CMD_W0_CHANNEL_SHIFT 8
+#define GRD_CMD_W0_CHANNEL_MASK 0x00007F00u
+#define GRD_CMD_W0_CARR_STEP_EN (1u << 16)
+#define GRD_CMD_W0_CODE_STEP_EN (1u << 17)
+#define GRD_CMD_W0_SC_STEP_EN (1u << 18)
+#define GRD_CMD_W0_SC_RATE_EN (1u << 19)
+
+#define GRD_OP_START 1u
+#define GRD_OP_RATE 2u
+#define GRD_OP_STOP 3u
+
+/* Word index of each field; 48-bit fields take the low word and bits
+   [15:0] of the next */
+#define GRD_CMD_W_CONTROL 0u
+#define GRD_CMD_W_TARGET 2u
+#define GRD_CMD_W_CARR_RATE 4u
+#define GRD_CMD_W_CODE_RATE 6u
+#define GRD_CMD_W_SC_RATE 8u
+#define GRD_CMD_W_CARR_PHASE 10u
+#define GRD_CMD_W_CODE_PHASE 12u
+#define GRD_CMD_W_SC_PHASE 14u
+
+typedef struct {
+  uint32_t control;
+  uint32_t reserved;
+  uint64_t target;
+  uint64_t carr_rate;  /* signed, low 48 bits */
+  uint64_t code_rate;  /* low 48 bits, below 2^47 */
+  uint64_t sc_rate;    /* low 48 bits */
+  uint64_t carr_phase; /* START: fraction; RATE: signed step, low 48 bits */
+  uint64_t code_phase; /* START: chip * 2^48 + fraction; RATE: signed step */
+  uint64_t sc_phase;   /* START: count * 2^48 + fraction; RATE: signed step */
+} grd_cmd_t;
+
+/* Records, written as 128-bit beats, beat 0 at the lowest address */
+#define GRD_DUMP_RECORD_BYTES 128u
+#define GRD_MEAS_RECORD_BYTES 64u
+#define GRD_ACQ_RECORD_BYTES 64u
+#define GRD_MEAS_CLOSING_CHANNEL 127u
+
+/* Dump record, as 32 little-endian words */
+#define GRD_DUMP_W_INDEX_LO 0u
+#define GRD_DUMP_W_INDEX_HI 1u
+#define GRD_DUMP_W_EPOCH 2u
+#define GRD_DUMP_W_HEADER 3u
+#define GRD_DUMP_W_TAP_I(j) (4u + 2u * (j))
+#define GRD_DUMP_W_TAP_Q(j) (5u + 2u * (j))
+#define GRD_DUMP_W_CODE_PHASE_LO 20u
+#define GRD_DUMP_W_CODE_PHASE_HI 21u
+#define GRD_DUMP_W_CARR_FRAC_LO 22u
+#define GRD_DUMP_W_CARR_FRAC_HI 23u /* [15:0] fraction, [31:16] sub-chips */
+#define GRD_DUMP_W_CARR_CYCLES 24u
+#define GRD_DUMP_W_OVL_SC_FRAC 25u /* [13:0] overlay, [31:16] sc fraction */
+#define GRD_DUMP_W_SC_FRAC_HI 26u
+#define GRD_DUMP_W_LOOP0 27u
+#define GRD_DUMP_W_CARR_RATE_LO 28u
+#define GRD_DUMP_W_RATES_MID 29u /* [15:0] carrier, [31:16] code rate */
+#define GRD_DUMP_W_CODE_RATE_HI 30u
+#define GRD_DUMP_W_LOOP1 31u
+
+/* Fields of the header word (word 3, beat 0 bits [127:96]) */
+#define GRD_DUMP_HDR_CHANNEL_SHIFT 0
+#define GRD_DUMP_HDR_CHANNEL_MASK 0x0000007Fu
+#define GRD_DUMP_HDR_FLAGS_SHIFT 8
+#define GRD_DUMP_HDR_FLAGS_MASK 0x0000FF00u
+#define GRD_DUMP_HDR_VERSION_SHIFT 16
+#define GRD_DUMP_HDR_VERSION_MASK 0x00030000u
+#define GRD_DUMP_HDR_TRACK_SHIFT 18
+#define GRD_DUMP_HDR_TRACK_MASK 0x000C0000u
+#define GRD_DUMP_HDR_CTRL_SHIFT 20
+#define GRD_DUMP_HDR_CTRL_MASK 0x00300000u
+
+#define GRD_DUMP_FLAG_SAT (1u << 0)
+#define GRD_DUMP_FLAG_FIRST (1u << 1)
+#define GRD_DUMP_FLAG_SHORT (1u << 2)
+#define GRD_DUMP_FLAG_COMMIT (1u << 3)
+
+/* Loop words */
+#define GRD_LOOP0_CN0_MASK 0x000003FFu
+#define GRD_LOOP0_PHASE_LOCK (1u << 10)
+#define GRD_LOOP0_CODE_LOCK (1u << 11)
+#define GRD_LOOP0_FREQ_LOCK (1u << 12)
+#define GRD_LOOP0_AMBIGUITY_VALID (1u << 13)
+#define GRD_LOOP0_FALSE_LOCK (1u << 14)
+#define GRD_LOOP0_BIT_SYNC (1u << 15)
+#define GRD_LOOP1_CODE_DISC_SHIFT 0
+#define GRD_LOOP1_CODE_DISC_MASK 0x0000FFFFu
+#define GRD_LOOP1_CARR_DISC_SHIFT 16
+#define GRD_LOOP1_CARR_DISC_MASK 0xFFFF0000u
+
+/* Measurement record header flags (beat 0 bits [111:104]) */
+#define GRD_MEAS_FLAG_VALID (1u << 0)
+#define GRD_MEAS_FLAG_STOPPED (1u << 1)
+#define GRD_MEAS_FLAG_AMBIGUITY_VALID (1u << 2)
+#define GRD_MEAS_FLAG_CODE_LOCK (1u << 3)
+#define GRD_MEAS_FLAG_PHASE_LOCK (1u << 4)
+
+/* Field extraction from a dump record held as 32 words */
+static inline uint64_t grd_dump_index(const uint32_t *w) {
+  return ((uint64_t)w[GRD_DUMP_W_INDEX_HI] << 32) | w[GRD_DUMP_W_INDEX_LO];
+}
+
+static inline int32_t grd_dump_tap_i(const uint32_t *w, unsigned j) {
+  return (int32_t)w[GRD_DUMP_W_TAP_I(j)];
+}
+
+static inline int32_t grd_dump_tap_q(const uint32_t *w, unsigned j) {
+  return (int32_t)w[GRD_DUMP_W_TAP_Q(j)];
+}
+
+static inline uint64_t grd_dump_code_phase(const uint32_t *w) {
+  return (((uint64_t)w[GRD_DUMP_W_CODE_PHASE_HI] << 32) | w[GRD_DUMP_W_CODE_PHASE_LO]) &
+         0x3FFFFFFFFFFFFFFFull;
+}
+
+static inline uint64_t grd_dump_carr_frac(const uint32_t *w) {
+  return (((uint64_t)w[GRD_DUMP_W_CARR_FRAC_HI] & 0xFFFFu) << 32) | w[GRD_DUMP_W_CARR_FRAC_LO];
+}
+
+static inline uint32_t grd_dump_sc_count(const uint32_t *w) {
+  return w[GRD_DUMP_W_CARR_FRAC_HI] >> 16;
+}
+
+static inline uint64_t grd_dump_sc_frac(const uint32_t *w) {
+  return ((uint64_t)w[GRD_DUMP_W_SC_FRAC_HI] << 16) | (w[GRD_DUMP_W_OVL_SC_FRAC] >> 16);
+}
+
+static inline uint64_t grd_dump_carr_rate(const uint32_t *w) {
+  return (((uint64_t)w[GRD_DUMP_W_RATES_MID] & 0xFFFFu) << 32) | w[GRD_DUMP_W_CARR_RATE_LO];
+}
+
+static inline uint64_t grd_dump_code_rate(const uint32_t *w) {
+  return ((uint64_t)w[GRD_DUMP_W_CODE_RATE_HI] << 16) | (w[GRD_DUMP_W_RATES_MID] >> 16);
+}
+
+#endif /* GRD_REGS_H */
