@@ -20,6 +20,7 @@
 #define GRD_SCRATCH 0x000Cu
 #define GRD_IRQ_STATUS 0x0010u
 #define GRD_IRQ_ENABLE 0x0014u
+#define GRD_ENGINE_STALLS(e) (0x0020u + 4u * (e))
 
 #define GRD_ID_VALUE 0x47524430u
 
