@@ -1,0 +1,234 @@
+// Carrier wipe-off, eight complex taps and the saturating accumulators
+//
+// A vector that holds an integration boundary is summed in two parts: the
+// samples before the closing sample finish the old integration and the rest
+// start the new one, each with the shift of its own configuration. The
+// accumulators keep seven fractional bits so the pre-shift adds no bias.
+module grd_correlator
+  import grd_pkg::*;
+  import grd_engine_pkg::*;
+(
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_run,
+    input  rep_vec_t                                       i_vec,
+    input  eng_bank_t [1:0]                                i_bank,
+    output vec_hdr_t                                       o_hdr,
+    output logic      [1:0][TAPS-1:0][1:0][     ACC_W-1:0] o_dump_taps,
+    output logic      [1:0]                                o_dump_sat,
+    output logic      [1:0][TAPS-1:0][1:0][ACC_FULL_W-1:0] o_end_acc,
+    output logic      [1:0]                                o_end_sat
+);
+
+  localparam int ADD_W = V_W + ACC_FRAC;
+  localparam logic signed [ACC_FULL_W:0] ACC_MAX = (ACC_FULL_W + 1)'((1 << (ACC_FULL_W - 1)) - 1);
+  localparam logic signed [ACC_FULL_W:0] ACC_MIN = -(ACC_FULL_W + 1)'(1 << (ACC_FULL_W - 1));
+
+  // Wipe-off stage
+  logic      [VEC_SAMPLES-1:0][     1:0][       Y_W-1:0]                 wiped;
+  vec_hdr_t                                                              c1_hdr_r;
+  close_t                                                                c1_close_r;
+  logic      [VEC_SAMPLES-1:0][     1:0][       Y_W-1:0]                 c1_y_r;
+  logic      [VEC_SAMPLES-1:0][TAPS-1:0]                                 c1_replica_r;
+
+  // Tap sum stage
+  eng_bank_t                                                             bank1;
+  logic      [       TAPS-1:0][     1:0][       V_W-1:0]                 sum_lo;
+  logic      [       TAPS-1:0][     1:0][       V_W-1:0]                 sum_hi;
+  vec_hdr_t                                                              c2_hdr_r;
+  logic                                                                  c2_close_r;
+  logic                                                                  c2_keep_r;
+  logic      [       TAPS-1:0][     1:0][       V_W-1:0]                 c2_lo_r;
+  logic      [       TAPS-1:0][     1:0][       V_W-1:0]                 c2_hi_r;
+  logic      [    SHIFT_W-1:0]                                           c2_shift_lo_r;
+  logic      [    SHIFT_W-1:0]                                           c2_shift_hi_r;
+
+  // Accumulate stage
+  eng_bank_t                                                             bank2;
+  logic      [       TAPS-1:0][     1:0][ACC_FULL_W-1:0]                 acc_in;
+  logic                                                                  sat_in;
+  logic      [       TAPS-1:0][     1:0][ACC_FULL_W-1:0]                 acc_lo;
+  logic      [       TAPS-1:0][     1:0]                                 clamp_lo;
+  logic      [       TAPS-1:0][     1:0][ACC_FULL_W-1:0]                 acc_hi;
+  logic      [       TAPS-1:0][     1:0]                                 clamp_hi;
+  logic      [       TAPS-1:0][     1:0][ACC_FULL_W-1:0]                 acc_nxt;
+  logic                                                                  sat_nxt;
+  logic      [       TAPS-1:0][     1:0][ACC_FULL_W-1:0]                 acc_r;
+  logic                                                                  sat_r;
+  vec_hdr_t                                                              hdr_r;
+  logic      [            1:0][TAPS-1:0][           1:0][     ACC_W-1:0] dump_taps_r;
+  logic      [            1:0]                                           dump_sat_r;
+  logic      [            1:0][TAPS-1:0][           1:0][ACC_FULL_W-1:0] end_acc_r;
+  logic      [            1:0]                                           end_sat_r;
+
+  function automatic logic [ACC_FULL_W-1:0] saturate(logic signed [ACC_FULL_W:0] value,
+                                                     output logic clamped);
+    clamped = value > ACC_MAX || value < ACC_MIN;
+    if (value > ACC_MAX) begin
+      return ACC_MAX[ACC_FULL_W-1:0];
+    end else if (value < ACC_MIN) begin
+      return ACC_MIN[ACC_FULL_W-1:0];
+    end
+    return value[ACC_FULL_W-1:0];
+  endfunction
+
+  // Wipe-off stage
+  always_comb begin
+    for (int i = 0; i < VEC_SAMPLES; i++) begin
+      logic signed [LEVEL_W-1:0] level_i;
+      logic signed [LEVEL_W-1:0] level_q;
+      logic signed [LEVEL_W-1:0] cos_v;
+      logic signed [LEVEL_W-1:0] sin_v;
+      smp_t                      smp;
+      smp         = i_vec.smp[i];
+      level_i     = smp_level(smp.erased, smp.i);
+      level_q     = smp_level(smp.erased, smp.q);
+      cos_v       = trig_cos(i_vec.carr_index[i]);
+      sin_v       = trig_sin(i_vec.carr_index[i]);
+      wiped[i][0] = Y_W'(level_i) * Y_W'(cos_v) + Y_W'(level_q) * Y_W'(sin_v);
+      wiped[i][1] = Y_W'(level_q) * Y_W'(cos_v) - Y_W'(level_i) * Y_W'(sin_v);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c1_hdr_r <= '0;
+    end else if (i_run) begin
+      c1_hdr_r <= i_vec.hdr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_run) begin
+      c1_close_r   <= i_vec.close;
+      c1_y_r       <= wiped;
+      c1_replica_r <= i_vec.replica;
+    end
+  end
+
+  // Tap sum stage: samples before the boundary and from it on
+  assign bank1 = i_bank[c1_hdr_r.bank];
+
+  always_comb begin
+    for (int j = 0; j < TAPS; j++) begin
+      for (int c = 0; c < 2; c++) begin
+        sum_lo[j][c] = '0;
+        sum_hi[j][c] = '0;
+        for (int i = 0; i < VEC_SAMPLES; i++) begin
+          logic [V_W-1:0] term;
+          term = V_W'($signed(c1_y_r[i][c]));
+          if (c1_replica_r[i][j]) begin
+            term = -term;
+          end
+          if (c1_hdr_r.tail) begin
+            term = '0;
+          end
+          if (c1_close_r.close && 2'(i) >= c1_close_r.pos) begin
+            sum_hi[j][c] = sum_hi[j][c] + term;
+          end else begin
+            sum_lo[j][c] = sum_lo[j][c] + term;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c2_hdr_r <= '0;
+    end else if (i_run) begin
+      c2_hdr_r <= c1_hdr_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_run) begin
+      c2_close_r <= c1_close_r.close;
+      c2_keep_r <= c1_close_r.keep;
+      c2_lo_r <= sum_lo;
+      c2_hi_r <= sum_hi;
+      c2_shift_lo_r <= c1_close_r.new_cfg[0] ? bank1.cfg_new.shift : bank1.cfg_old.shift;
+      c2_shift_hi_r <= c1_close_r.new_cfg[VEC_SAMPLES-1] ? bank1.cfg_new.shift :
+          bank1.cfg_old.shift;
+    end
+  end
+
+  // Accumulate stage
+  assign bank2  = i_bank[c2_hdr_r.bank];
+  assign acc_in = c2_hdr_r.first ? bank2.acc : acc_r;
+  assign sat_in = c2_hdr_r.first ? bank2.sat : sat_r;
+
+  always_comb begin
+    for (int j = 0; j < TAPS; j++) begin
+      for (int c = 0; c < 2; c++) begin
+        logic signed [ADD_W-1:0] add_lo;
+        logic signed [ADD_W-1:0] add_hi;
+        add_lo = ADD_W'($signed(c2_lo_r[j][c])) <<< (ACC_FRAC - int'(c2_shift_lo_r));
+        add_hi = ADD_W'($signed(c2_hi_r[j][c])) <<< (ACC_FRAC - int'(c2_shift_hi_r));
+        acc_lo[j][c] = saturate(
+          $signed(
+              {acc_in[j][c][ACC_FULL_W-1], acc_in[j][c]}
+          ) + (ACC_FULL_W + 1)'(add_lo),
+          clamp_lo[j][c]
+        );
+        acc_hi[j][c] = saturate((ACC_FULL_W + 1)'(add_hi), clamp_hi[j][c]);
+      end
+    end
+    acc_nxt = c2_close_r ? acc_hi : acc_lo;
+    sat_nxt = c2_close_r ? |clamp_hi : sat_in || |clamp_lo;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_r <= '0;
+      sat_r <= 1'b0;
+    end else if (i_run) begin
+      hdr_r <= c2_hdr_r;
+      if (c2_hdr_r.valid) begin
+        sat_r <= sat_nxt;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_run && c2_hdr_r.valid) begin
+      acc_r <= acc_nxt;
+    end
+  end
+
+  // Dumped taps and the accumulators after the pass
+  always_ff @(posedge i_clk) begin
+    if (i_run && c2_hdr_r.valid) begin
+      if (c2_keep_r) begin
+        dump_sat_r[c2_hdr_r.bank] <= sat_in || |clamp_lo;
+        for (int j = 0; j < TAPS; j++) begin
+          for (int c = 0; c < 2; c++) begin
+            dump_taps_r[c2_hdr_r.bank][j][c] <= acc_lo[j][c][ACC_FULL_W-1:ACC_FRAC];
+          end
+        end
+      end
+      if (c2_hdr_r.tail) begin
+        end_acc_r[c2_hdr_r.bank] <= acc_in;
+        end_sat_r[c2_hdr_r.bank] <= sat_in;
+      end
+    end
+  end
+
+  // Only the starting accumulators of the shared bank are read here
+  logic unused_bank;
+  assign unused_bank = ^{bank1, bank2, c1_close_r.commit};
+
+  assign o_hdr       = hdr_r;
+  assign o_dump_taps = dump_taps_r;
+  assign o_dump_sat  = dump_sat_r;
+  assign o_end_acc   = end_acc_r;
+  assign o_end_sat   = end_sat_r;
+
+  // Accumulator checks
+  // verilog_format: off
+  a_tail_empty: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c2_hdr_r.valid && c2_hdr_r.tail |-> !c2_close_r)
+    else $error("%m: boundary on the tail vector");
+  // verilog_format: on
+
+endmodule
