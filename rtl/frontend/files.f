@@ -1,0 +1,7 @@
+rtl/frontend/grd_ingest_wr.sv
+rtl/frontend/grd_hist.sv
+rtl/frontend/grd_ingest.sv
+rtl/frontend/grd_sbuf_port.sv
+rtl/frontend/grd_sbuf.sv
+rtl/frontend/grd_timebase.sv
+rtl/frontend/grd_frontend.sv

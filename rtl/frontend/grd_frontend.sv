@@ -1,0 +1,132 @@
+// Front end: sample ingest, sample buffer and time base
+module grd_frontend
+  import grd_pkg::*;
+#(
+    parameter int NUM_PORTS   = LARGE_PORTS,
+    parameter int NUM_ENGINES = LARGE_ENGINES
+) (
+    input  logic                                                          i_clk,
+    input  logic                                                          i_rst_n,
+    input  logic         [  NUM_PORTS-1:0]                                i_smp_clk,
+    input  logic         [  NUM_PORTS-1:0]                                i_smp_rst_n,
+    input  logic         [  NUM_PORTS-1:0][    RAW_W-1:0]                 i_smp_i,
+    input  logic         [  NUM_PORTS-1:0][    RAW_W-1:0]                 i_smp_q,
+    input  logic                                                          i_time_mark,
+    input  port_cfg_t    [  NUM_PORTS-1:0]                                i_port_cfg,
+    input  tb_cfg_t                                                       i_tb_cfg,
+    output port_status_t [  NUM_PORTS-1:0]                                o_port_status,
+    output logic         [  NUM_PORTS-1:0][HIST_BINS-1:0][HIST_CNT_W-1:0] o_hist,
+    output tb_status_t                                                    o_tb_status,
+    output logic                                                          o_pps,
+    output logic         [  NUM_PORTS-1:0][SMP_IDX_W-1:0]                 o_wr_index,
+    output logic         [  NUM_PORTS-1:0]                                o_port_up,
+    output logic         [  NUM_PORTS-1:0]                                o_port_down,
+    output logic                                                          o_tic,
+    output logic         [  SMP_IDX_W-1:0]                                o_tic_index,
+    output logic         [  NUM_PORTS-1:0]                                o_evt_overflow,
+    output logic                                                          o_evt_mark,
+    output logic         [      ENG_W-1:0]                                o_slot,
+    input  sbuf_rd_req_t [NUM_ENGINES-1:0]                                i_sbuf_req,
+    output sbuf_rd_rsp_t [NUM_ENGINES-1:0]                                o_sbuf_rsp
+);
+
+  logic [    ENG_W-1:0] slot_r;
+  logic                 wr_valid;
+  logic [   PORT_W-1:0] wr_port;
+  smp_t                 wr_smp;
+  logic                 wr_mark;
+  logic                 wr_realign;
+  logic [SMP_IDX_W-1:0] time_now;
+  logic [SMP_IDX_W-1:0] time_next;
+  logic                 mark_valid;
+  logic [   PORT_W-1:0] mark_port;
+  logic [SMP_IDX_W-1:0] mark_index;
+
+  // Round-robin slot, shared by the ingest ports and the engine reads
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r <= '0;
+    end else begin
+      slot_r <= slot_r + ENG_W'(1);
+    end
+  end
+
+  assign o_slot = slot_r;
+
+  grd_ingest #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_ingest (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_smp_clk     (i_smp_clk),
+      .i_smp_rst_n   (i_smp_rst_n),
+      .i_smp_i       (i_smp_i),
+      .i_smp_q       (i_smp_q),
+      .i_time_mark   (i_time_mark),
+      .i_port_cfg    (i_port_cfg),
+      .i_slot        (slot_r),
+      .i_port_up     (o_port_up),
+      .o_wr_valid    (wr_valid),
+      .o_wr_port     (wr_port),
+      .o_wr_smp      (wr_smp),
+      .o_wr_mark     (wr_mark),
+      .o_wr_realign  (wr_realign),
+      .o_port_down   (o_port_down),
+      .o_evt_overflow(o_evt_overflow),
+      .o_status      (o_port_status),
+      .o_hist        (o_hist)
+  );
+
+  grd_sbuf #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_sbuf (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_slot      (slot_r),
+      .i_wr_valid  (wr_valid),
+      .i_wr_port   (wr_port),
+      .i_wr_smp    (wr_smp),
+      .i_wr_mark   (wr_mark),
+      .i_wr_realign(wr_realign),
+      .i_port_down (o_port_down),
+      .i_time      (time_now),
+      .i_time_next (time_next),
+      .o_wr_index  (o_wr_index),
+      .o_port_up   (o_port_up),
+      .o_mark_valid(mark_valid),
+      .o_mark_port (mark_port),
+      .o_mark_index(mark_index),
+      .i_req       (i_sbuf_req),
+      .o_rsp       (o_sbuf_rsp)
+  );
+
+  grd_timebase #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_timebase (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cfg       (i_tb_cfg),
+      .i_wr_index  (o_wr_index),
+      .i_port_up   (o_port_up),
+      .i_mark_valid(mark_valid),
+      .i_mark_port (mark_port),
+      .i_mark_index(mark_index),
+      .o_time      (time_now),
+      .o_time_next (time_next),
+      .o_status    (o_tb_status),
+      .o_pps       (o_pps),
+      .o_tic       (o_tic),
+      .o_tic_index (o_tic_index),
+      .o_evt_mark  (o_evt_mark)
+  );
+
+  // Parameter checks
+  if (NUM_PORTS < 1 || NUM_PORTS > MAX_PORTS) begin : g_bad_ports
+    $error("grd_frontend: NUM_PORTS must be 1 to %0d", MAX_PORTS);
+  end
+  if (NUM_ENGINES < 1 || NUM_ENGINES > TDM_SLOTS) begin : g_bad_engines
+    $error("grd_frontend: NUM_ENGINES must be 1 to %0d", TDM_SLOTS);
+  end
+
+endmodule

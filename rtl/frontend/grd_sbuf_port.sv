@@ -1,0 +1,119 @@
+// Write side of one port's sample buffer: staging, write index and RAM
+//
+// Samples are staged until a word is full; the sixteenth sample goes straight
+// into the RAM write together with the fifteen staged ones, so a word is in the
+// RAM by the time the write index says it is complete. A re-aligned sample
+// takes its index from the time base and starts its word with erased samples.
+module grd_sbuf_port
+  import grd_pkg::*;
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_wr_sel,
+    input  logic                  i_wr_realign,
+    input  smp_t                  i_wr_smp,
+    input  logic [ SMP_IDX_W-1:0] i_time,
+    input  logic [ SMP_IDX_W-1:0] i_time_next,
+    input  logic                  i_port_down,
+    input  logic                  i_rd_en,
+    input  logic [BUF_ADDR_W-1:0] i_rd_addr,
+    output logic [BUF_WORD_W-1:0] o_rd_data,
+    output logic [ SMP_IDX_W-1:0] o_index,
+    output logic [ SMP_IDX_W-1:0] o_wr_index,
+    output logic                  o_up
+);
+
+  localparam int LANE_W = $clog2(WORD_SAMPLES);
+  localparam smp_t ERASED = '{erased: 1'b1, i: '0, q: '0};
+
+  logic [   SMP_IDX_W-1:0] index;
+  logic [      LANE_W-1:0] lane;
+  logic                    word_end;
+  logic [   SMP_IDX_W-1:0] w_r;
+  logic [   SMP_IDX_W-1:0] w_next_r;
+  logic                    up_r;
+  smp_t [WORD_SAMPLES-2:0] stage_r;
+  smp_t [WORD_SAMPLES-2:0] stage;
+  logic                    ram_we;
+  logic [  BUF_WORD_W-1:0] ram_wdata;
+
+  assign index     = i_wr_realign ? i_time : w_r;
+  assign lane      = index[LANE_W-1:0];
+  assign word_end  = lane == LANE_W'(WORD_SAMPLES - 1);
+
+  // Staging
+  assign stage     = i_wr_realign ? {(WORD_SAMPLES - 1) {ERASED}} : stage_r;
+  assign ram_we    = i_wr_sel && word_end;
+  assign ram_wdata = {i_wr_smp, stage};
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_sel) begin
+      for (int k = 0; k < WORD_SAMPLES - 1; k++) begin
+        stage_r[k] <= lane == LANE_W'(k) ? i_wr_smp : stage[k];
+      end
+    end
+  end
+
+  // Write index and up state
+  // The next index is prepared in the cycles between two samples of the port,
+  // which are at least four cycles apart, so no adder sits on the write path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_r      <= '0;
+      w_next_r <= SMP_IDX_W'(1);
+    end else begin
+      w_next_r <= w_r + SMP_IDX_W'(1);
+      if (i_wr_sel) begin
+        w_r <= i_wr_realign ? i_time_next : w_next_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_port_down) begin
+      up_r <= 1'b0;
+    end else if (i_wr_sel && i_wr_realign) begin
+      up_r <= 1'b1;
+    end
+  end
+
+  grd_ram_1r1w #(
+      .WIDTH(BUF_WORD_W),
+      .DEPTH(BUF_WORDS)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_re   (i_rd_en),
+      .i_raddr(i_rd_addr),
+      .o_rdata(o_rd_data),
+      .i_we   (ram_we),
+      .i_waddr(index[LANE_W+:BUF_ADDR_W]),
+      .i_wdata(ram_wdata)
+  );
+
+  assign o_index    = index;
+  assign o_wr_index = w_r;
+  assign o_up       = up_r;
+
+  // Write index checks
+  // verilog_format: off
+  a_index_step: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_sel && !i_wr_realign |=> w_r == $past(w_r) + SMP_IDX_W'(1))
+    else $error("%m: write index did not step by one sample");
+  a_sample_spacing: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_sel |=> !i_wr_sel)
+    else $error("%m: two samples of one port in adjacent cycles");
+  a_time_next: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_sel && i_wr_realign |-> i_time_next == i_time + SMP_IDX_W'(1))
+    else $error("%m: time base and its successor disagree");
+  a_index_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_wr_sel |=> $stable(w_r))
+    else $error("%m: write index moved without a sample");
+  a_up_after_realign: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !up_r ##1 up_r |-> $past(i_wr_sel && i_wr_realign))
+    else $error("%m: port came up without a re-aligned sample");
+  a_down_wins: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_port_down |=> !up_r)
+    else $error("%m: port up right after going down");
+  // verilog_format: on
+
+endmodule
