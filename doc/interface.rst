@@ -172,7 +172,9 @@ FIFO overflow
   accepted sample. The read side then writes one erased sample per dropped
   sample ahead of it, so ``W[p]`` keeps counting sample periods. Each drop adds
   one to ``DROP_COUNT``, sets the port's sticky ``OVERFLOW`` status and sets
-  ``IRQ_FIFO_OVERFLOW``. A run that reaches 65,535 drops takes the port down.
+  ``IRQ_FIFO_OVERFLOW``. A run that reaches 65,535 drops takes the port down,
+  and the port comes up again at once, re-aligned, with the sample that ended
+  the run. A time mark on a dropped sample is lost.
 
 DC-offset removal
   Per port and component, with the input level ``x``:
@@ -228,19 +230,21 @@ lowest-numbered port that is up is used, and while no port is up ``T`` holds
 its value.
 
 Tic
-  With ``TIC_EN`` set, a tic fires in the core cycle in which ``T`` first
-  reaches ``TIC_NEXT``. The tic's index is the value of ``TIC_NEXT``.
+  With ``TIC_EN`` set, a tic fires when ``T`` reaches ``TIC_NEXT`` (it is
+  signalled two core cycles later). The tic's index is the value of ``TIC_NEXT``.
   ``TIC_NEXT`` then advances by ``TIC_PERIOD``, ``TIC_COUNT`` is incremented and
   ``IRQ_TIC`` is set. ``TIC_PERIOD`` must be a multiple of 4 from 32,736 to
   3,273,600. A write of any other value is refused with SLVERR and changes
   nothing. ``TIC_NEXT`` must be a multiple of 4; its two low bits are forced to
-  zero.
+  zero. A ``TIC_NEXT`` already reached fires at once, and fires again every
+  four core cycles, one period further each time, until it passes ``T``.
 
 PPS
   With ``PPS_EN`` set, ``o_pps`` is high while
   ``PPS_NEXT <= T < PPS_NEXT + PPS_WIDTH``. When ``T`` reaches
-  ``PPS_NEXT + PPS_WIDTH``, ``PPS_NEXT`` advances by 32,736,000. ``o_pps``
-  follows ``T`` with a fixed latency of at most 4 core cycles.
+  ``PPS_NEXT + PPS_WIDTH``, ``PPS_NEXT`` advances by 32,736,000, whether
+  ``PPS_EN`` is set or not. ``o_pps`` follows ``T`` with a fixed latency of at
+  most 4 core cycles.
 
 Time mark
   Each port synchronizes ``i_time_mark`` with two flops in its own sample
@@ -1132,7 +1136,9 @@ Core reset (``i_rst_n``)
   after the reset ends. The code RAM keeps its contents.
 
 Sample-domain reset of port ``p`` alone
-  The port goes down as above and its FIFO is flushed. Other ports, the time
+  The port goes down as above. Its FIFO is flushed logically: the entries
+  captured before the reset are discarded, and the sample captured at the
+  first edge after the release is the first one written. Other ports, the time
   base (through failover if ``p`` was the reference), the tic, PPS and every
   register keep running. When the reset ends and samples arrive again, the
   port comes up re-aligned to the time base.
