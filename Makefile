@@ -10,7 +10,7 @@ TIMEOUT ?= 900
 
 TEST_OUT = $(BUILD)/test/$(SIM)
 
-.PHONY: all ci lint test elab mutants tools-check build-lists clean
+.PHONY: all ci lint test snr elab mutants tools-check build-lists clean
 
 all: ci
 
@@ -48,6 +48,10 @@ elab: build-lists
 test:
 	@SIM_BUILD='$(SIM_BUILD)' SIM_RUN='$(SIM_RUN)' TEST_TIMEOUT=$(TIMEOUT) \
 	  dv/scripts/run_tests.sh -o $(TEST_OUT) -j $(J) $(if $(T),-t $(T))
+
+# Post-correlation SNR loss against a double-precision correlation
+snr:
+	@$(MAKE) --no-print-directory test T=engine_snr
 
 mutants:
 	@SIM_BUILD='$(SIM_BUILD)' SIM_ELAB='$(SIM_ELAB)' SIM_RUN='$(SIM_RUN)' TEST_TIMEOUT=$(TIMEOUT) \

@@ -2,9 +2,11 @@
 # Run the tests listed in dv/**/tests.list, one run per test and seed
 #
 # usage: run_tests.sh -o OUTDIR [-j JOBS] [-t NAME[,NAME...]]
-# The simulator comes from the environment: SIM_BUILD (once per test, may be
-# empty) and SIM_RUN are command templates with @FILELIST@, @TOP@, @SEED@ and
-# @DIR@ in them. TEST_TIMEOUT is the wall-clock limit of each build or run.
+# The simulator comes from the environment: SIM_BUILD (once per top and file
+# list, may be empty) and SIM_RUN are command templates with @FILELIST@, @TOP@,
+# @SEED@ and @DIR@ in them. A test line may end in plusargs for its runs, so
+# that tests sharing a top share its build. TEST_TIMEOUT is the wall-clock
+# limit of each build or run.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -20,19 +22,21 @@ fill() { # template dir filelist top seed
 
 # One build or run, called back through xargs
 if [[ ${1:-} == --build || ${1:-} == --run ]]; then
-  mode=$1 out=$2 name=$3 top=$4 filelist=$5 seed=${6:-0}
+  mode=$1 out=$2 name=$3 top=$4 filelist=$5 seed=${6:-0} args=${7:-}
   dir=$out/$name
+  bdir=$dir
+  [[ -z ${SIM_BUILD:-} ]] || bdir=$out/_build/${top}_$(echo "$filelist" | tr '/.' '__')
   start=$(date +%s%N)
-  if [[ $mode == --run && -n ${SIM_BUILD:-} && $(cut -d'|' -f1 "$dir/build.result") != PASS ]]; then
-    echo "FAIL build failed, see $dir/build.log|0.0" > "$dir/seed_$seed.result"
+  if [[ $mode == --run && -n ${SIM_BUILD:-} && $(cut -d'|' -f1 "$bdir/build.result") != PASS ]]; then
+    echo "FAIL build failed, see $bdir/build.log|0.0" > "$dir/seed_$seed.result"
     exit 0
   fi
   if [[ $mode == --build ]]; then
-    log=$dir/build.log result=$dir/build.result
-    cmd=$(fill "$SIM_BUILD" "$dir" "$filelist" "$top" 0)
+    log=$bdir/build.log result=$bdir/build.result
+    cmd=$(fill "$SIM_BUILD" "$bdir" "$filelist" "$top" 0)
   else
     log=$dir/seed_$seed.log result=$dir/seed_$seed.result
-    cmd=$(fill "$SIM_RUN" "$dir" "$filelist" "$top" "$seed")
+    cmd="$(fill "$SIM_RUN" "$bdir" "$filelist" "$top" "$seed") ${args//,/ }"
   fi
   rc=0
   timeout -k 10 "$timeout_s" bash -c "$cmd" > "$log" 2>&1 < /dev/null || rc=$?
@@ -71,16 +75,18 @@ mapfile -t lists < <(find dv -name tests.list | sort)
 declare -A seen=()
 tests=()
 for list in "${lists[@]}"; do
-  while read -r name top filelist seeds extra; do
+  while read -r name top filelist seeds args extra; do
     [[ -z $name || $name == \#* ]] && continue
     [[ -z $only || ,$only, == *,$name,* ]] || { seen[$name]=1; continue; }
-    if [[ -z $seeds || -n $extra || ! $seeds =~ ^[1-9][0-9]*(,[1-9][0-9]*)*$ ]]; then
-      echo "$list: bad line for $name (want NAME TOP FILELIST SEEDS, seeds positive)" >&2; exit 2
+    if [[ -z $seeds || -n $extra || ! $seeds =~ ^[1-9][0-9]*(,[1-9][0-9]*)*$ ||
+      ! ${args:-+} =~ ^\+[^[:space:]]*$ ]]; then
+      echo "$list: bad line for $name (want NAME TOP FILELIST SEEDS [+PLUSARGS], seeds positive)" >&2
+      exit 2
     fi
     [[ -f $filelist ]] || { echo "$list: $name: no file list $filelist" >&2; exit 2; }
     [[ -z ${seen[$name]:-} ]] || { echo "$list: test $name listed twice" >&2; exit 2; }
     seen[$name]=1
-    tests+=("$name $top $filelist $seeds")
+    tests+=("$name $top $filelist $seeds ${args:-}")
   done < "$list"
 done
 for name in ${only//,/ }; do
@@ -95,26 +101,33 @@ if [[ -f $known_list ]]; then
   done < "$known_list"
 fi
 
-# Builds, then runs
+# Builds, one per top and file list, then runs
 builds=() runs=()
+declare -A built=()
 for t in "${tests[@]}"; do
-  read -r name top filelist seeds <<< "$t"
+  read -r name top filelist seeds args <<< "$t"
   rm -rf "$out/$name"/seed_* "$out/$name"/build.*
   mkdir -p "$out/$name"
-  builds+=("$out" "$name" "$top" "$filelist")
+  key=${top}_$(echo "$filelist" | tr '/.' '__')
+  if [[ -n ${SIM_BUILD:-} && -z ${built[$key]:-} ]]; then
+    built[$key]=1
+    rm -f "$out/_build/$key/build.result"
+    mkdir -p "$out/_build/$key"
+    builds+=("$out" "$name" "$top" "$filelist")
+  fi
   for seed in ${seeds//,/ }; do
-    runs+=("$out" "$name" "$top" "$filelist" "$seed")
+    runs+=("$out" "$name" "$top" "$filelist" "$seed" "${args:-}")
   done
 done
 if [[ -n ${SIM_BUILD:-} ]]; then
   printf '%s\n' "${builds[@]}" | xargs -d '\n' -n 4 -P "$jobs" "$0" --build
 fi
-printf '%s\n' "${runs[@]}" | xargs -d '\n' -n 5 -P "$jobs" "$0" --run
+printf '%s\n' "${runs[@]}" | xargs -d '\n' -n 6 -P "$jobs" "$0" --run
 
 # Report
 passed=0 failed=0 unexpected=0
 for t in "${tests[@]}"; do
-  read -r name top filelist seeds <<< "$t"
+  read -r name top filelist seeds _ <<< "$t"
   for seed in ${seeds//,/ }; do
     IFS='|' read -r verdict took < "$out/$name/seed_$seed.result"
     if [[ $verdict == PASS ]]; then
