@@ -359,7 +359,9 @@ START
   command, loop terms zero, accumulators zero. Samples of the block before
   ``t`` are not processed. The first dump after START carries ``FIRST``. A
   START for a running channel ends the old run at the start of the block
-  holding ``t``. The old open integration is discarded.
+  holding ``t``. The old open integration is discarded. A commit frozen for
+  the channel is applied by the START, which already makes the shadow
+  active.
 
 RATE
   Takes effect at its target sample ``t``. The state at ``t`` is first reached
@@ -403,9 +405,14 @@ Configuration commit
   samples from ``n`` on use the new configuration (tap offsets, shift, mode,
   overlay, integration length), and the version is incremented. The control
   mode is the exception: like every change of the loop terms it applies from
-  the next pass start, where ``CTRL_VECTOR`` clears the loop terms. The port
-  field of a commit is ignored. On entry to a slaved mode the subcarrier
-  phase is forced to ``R`` times the code phase at ``n``. A commit whose shadow
+  the next pass start, where ``CTRL_VECTOR`` clears the loop terms. The dump
+  closed at ``n`` reports the old tracking and control modes. ``PORT``,
+  ``CODE_SLOT``, ``LEN`` and ``OVL_LEN`` are not meant to change through a
+  commit: they take effect at the first pass start after ``n``, so the
+  integration begun at ``n`` would mix old and new values. Change them with
+  STOP and START. On entry to a slaved mode the subcarrier
+  phase is forced to ``R`` times the code phase at ``n``. On entry to
+  ``TRACK_DE`` it continues from the slaved phase. A commit whose shadow
   is invalid (see START rejections) stops the channel with reason ``CONFIG``
   at the tic. A channel stopped while frozen copies its shadow when it stops.
 

@@ -75,7 +75,8 @@ Engine (``grd_engine``)
 -----------------------
 
 One engine runs one pass at a time and can hold the next pass while it
-streams.
+streams. Its parameters are ``ENGINE`` (its number, which selects its read
+slot) and ``NUM_ENGINES``.
 
 .. list-table::
    :header-rows: 1
