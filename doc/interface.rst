@@ -392,7 +392,7 @@ Configuration commit
   channel's shadow is frozen, with the tic's index ``K``. A host write to a
   frozen shadow is refused with SLVERR, counted in ``FROZEN_WRITES`` and sets
   ``IRQ_FROZEN_WRITE``. An armed channel that is stopped at the tic copies
-  its shadow to the active copy at once. The frozen shadow becomes active at
+  its shadow to the active copy at once, with no change of version. The frozen shadow becomes active at
   the switch sample ``n``, the first sample at or after ``K`` at which either
 
   * ``ALIGN_EN`` of the new configuration is clear and an integration closes,
@@ -466,7 +466,8 @@ first that fails gives the reason:
      - Target not a multiple of 4.
    * - ``STOPPED``
      - 4
-     - Anything but START for a channel that is not running.
+     - Anything but START for a channel that is neither running nor has a
+       START queued or under way.
    * - ``LATE``
      - 2
      - Target below the write index of the channel's port (the shadow's port
@@ -479,7 +480,12 @@ first that fails gives the reason:
      - 5
      - Two commands already queued.
 
-STOP is never rejected except as ``MALFORMED``. A rejected command changes
+STOP is never rejected except as ``MALFORMED``. A channel that stops for any
+reason (STOP, port down, overrun, configuration error) has its queue flushed
+when the stop is decided, and the ``ORDER`` check starts afresh. A STOP for a
+stopped channel only flushes its queue and leaves the last stop reason as it
+was. A START queued while its port goes down waits for the port to come up,
+and its pass then overruns if the target's block has been overwritten. A rejected command changes
 nothing, is counted in its reason's counter, sets ``IRQ_CMD_REJECT`` and, on
 the register path, answers the ``CMD_ISSUE`` write with SLVERR. No command
 source ever waits for a channel. Because an accepted target is never below the
@@ -795,7 +801,8 @@ Commands (0x0500)
      - ``CMD_LAST``
      - RO
      - 0
-     - [2:0] reason of the last command (0 accepted), [14:8] its channel
+     - [2:0] reason of the last register-path command (0 accepted),
+       [14:8] its channel
    * - 0x548 to 0x55C
      - ``REJ_COUNT1`` to ``REJ_COUNT6``
      - RO
@@ -894,7 +901,8 @@ Channel status (0x1000 + 0x10 c)
      - ``CH_BLOCK``
      - RO
      - 0
-     - Low 32 bits of the next block to process
+     - Low 32 bits of the next block to process (the block after the one
+       under way while a pass runs)
 
 Stop reasons: 0 none, 1 ``HOST``, 2 ``OVERRUN``, 3 ``PORT``, 4 ``CONFIG``,
 5 ``LOCK``.

@@ -112,7 +112,10 @@ Pass contents. The pass processes samples ``256 block + start_ofs`` to
 ``256 block + 255``. ``ctx`` and ``cfg`` are the channel's state and active
 configuration. With ``cmd_valid``, ``cmd`` is the one command whose target
 lies in the block. For START, ``cfg`` is already the new configuration,
-``ctx`` is ignored and ``start_ofs`` is the target's offset. With
+``ctx`` is zero except ``cfg_ver``, which carries the channel's current version
+for the engine to increment, ``start_ofs`` is the target's offset, and no loop
+update is carried. ``cfg.port`` and ``cfg_new.port`` always hold the port the
+pass reads. With
 ``commit_valid``, ``cfg_new`` is the frozen shadow and ``commit_tic`` its tic
 index. With ``upd_valid``, ``upd`` is the loop update to apply at the pass
 start. The engine reports in ``pass_out_t`` the new context, whether it
