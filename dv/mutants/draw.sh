@@ -5,8 +5,9 @@
 # UNIT is a folder under rtl/ with a files.f. Lines are drawn with shuf from a
 # stream seeded by SEED, skipping blank, comment, declaration and assertion
 # lines and lines already in the table. Each line gets one fault from a fixed
-# list of operators, alternating between control and datapath faults where the
-# line allows. TEST is the test that must catch the rows.
+# list of operators. Control and datapath faults alternate, and a line that
+# cannot take the kind due next is passed over. TEST is the test that must
+# catch the rows.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -88,7 +89,10 @@ for entry in os.environ["DRAWN"].split():
     faults = [x for x in faults if x[2] and x[2] != old]
     if not faults:
         continue
-    preferred = [x for x in faults if x[0] == want] or faults
+    # Kinds alternate strictly, so that half the rows are control faults
+    preferred = [x for x in faults if x[0] == want]
+    if not preferred:
+        continue
     kind, name, new = rng.choice(preferred)
     with open(table, "a") as out:
         out.write("\t".join([f"M{next_id:02d}", unit, path, line, old, new, test, kind, ""]) + "\n")
