@@ -19,7 +19,7 @@ module grd_code_window
     input  logic         [  OVL_IDX_W-1:0]                  i_ovl_idx,
     input  logic         [            1:0]                  i_ovl_en,
     input  logic         [            1:0][CODE_SLOT_W-1:0] i_ovl_slot,
-    input  logic         [            1:0][ CODE_LEN_W-1:0] i_ovl_len,
+    input  logic         [ CODE_LEN_W-1:0]                  i_ovl_len,
     input  logic         [            1:0][  OVL_IDX_W-1:0] i_ovl_offset,
     output logic                                            o_busy,
     output logic                                            o_done,
@@ -49,7 +49,7 @@ module grd_code_window
   logic       [     CHIP_W-1:0]                  base_r;
   logic       [            1:0]                  ovl_en_r;
   logic       [            1:0][CODE_SLOT_W-1:0] ovl_slot_r;
-  logic       [            1:0][ CODE_LEN_W-1:0] ovl_len_r;
+  logic       [ CODE_LEN_W-1:0]                  ovl_len_r;
 
   // Overlay pick of a fetch: entries 3 to 5 are the old configuration, 6 to 8 the new
   function automatic logic [1:0] pick_of(logic [FETCH_W-1:0] index);
@@ -101,9 +101,9 @@ module grd_code_window
     for (int c = 0; c < 2; c++) begin
       logic [REM_W:0] trial;
       trial = {rem_r[c], numer_r[c][REM_W-1]};
-      rem_shift[c] = trial >= {1'b0, ovl_len_r[c]} ? REM_W'(trial - {1'b0, ovl_len_r[c]}) :
+      rem_shift[c] = trial >= {1'b0, ovl_len_r} ? REM_W'(trial - {1'b0, ovl_len_r}) :
           trial[REM_W-1:0];
-      if (ovl_len_r[c] == '0) begin
+      if (ovl_len_r == '0) begin
         rem_shift[c] = '0;
       end
     end
@@ -114,8 +114,8 @@ module grd_code_window
       logic [OVL_IDX_W-1:0] here;
       here          = rem_r[c][OVL_IDX_W-1:0];
       ovl_pos[c][1] = here;
-      ovl_pos[c][0] = here == '0 ? OVL_IDX_W'(ovl_len_r[c] - 1'b1) : here - 1'b1;
-      ovl_pos[c][2] = CODE_LEN_W'(here) + 1'b1 >= ovl_len_r[c] ? '0 : here + 1'b1;
+      ovl_pos[c][0] = here == '0 ? OVL_IDX_W'(ovl_len_r - 1'b1) : here - 1'b1;
+      ovl_pos[c][2] = CODE_LEN_W'(here) + 1'b1 >= ovl_len_r ? '0 : here + 1'b1;
     end
   end
 

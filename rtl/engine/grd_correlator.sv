@@ -37,7 +37,6 @@ module grd_correlator
   logic      [       TAPS-1:0][     1:0][       V_W-1:0]                 sum_hi;
   vec_hdr_t                                                              c2_hdr_r;
   logic                                                                  c2_close_r;
-  logic                                                                  c2_keep_r;
   logic      [       TAPS-1:0][     1:0][       V_W-1:0]                 c2_lo_r;
   logic      [       TAPS-1:0][     1:0][       V_W-1:0]                 c2_hi_r;
   logic      [    SHIFT_W-1:0]                                           c2_shift_lo_r;
@@ -144,7 +143,6 @@ module grd_correlator
   always_ff @(posedge i_clk) begin
     if (i_run) begin
       c2_close_r <= c1_close_r.close;
-      c2_keep_r <= c1_close_r.keep;
       c2_lo_r <= sum_lo;
       c2_hi_r <= sum_hi;
       c2_shift_lo_r <= c1_close_r.new_cfg[0] ? bank1.cfg_new.shift : bank1.cfg_old.shift;
@@ -199,7 +197,7 @@ module grd_correlator
   // Dumped taps and the accumulators after the pass
   always_ff @(posedge i_clk) begin
     if (i_run && c2_hdr_r.valid) begin
-      if (c2_keep_r) begin
+      if (c2_close_r) begin
         dump_sat_r[c2_hdr_r.bank] <= sat_in || |clamp_lo;
         for (int j = 0; j < TAPS; j++) begin
           for (int c = 0; c < 2; c++) begin

@@ -2,8 +2,9 @@
 //
 // Every sample is tested against the epoch count at which the open integration
 // began, and a pending commit is switched at the first sample that meets its
-// rule. The first close of a pass is kept as the pass's dump and its NCO state
-// is taken here. A second close is a configuration error.
+// rule. A pass closes at most one integration, and its NCO state is taken here
+// for the dump. Nothing closes or switches from the vector at which a pass
+// stops on the code rate check.
 module grd_dump_detect
   import grd_pkg::*;
   import grd_engine_pkg::*;
@@ -21,12 +22,12 @@ module grd_dump_detect
   eng_bank_t                                     bank;
   logic        [     EPOCH_W-1:0]                dump_epoch_r;
   logic                                          switched_r;
-  logic        [ CLOSE_CNT_W-1:0]                closes_r;
+  logic                                          closed_r;
   logic        [     EPOCH_W-1:0]                dump_epoch;
   logic                                          switched;
-  logic        [ CLOSE_CNT_W-1:0]                closes;
+  logic                                          closed;
+  logic                                          live;
   logic        [INT_EPOCHS_W-1:0]                int_epochs;
-  logic        [   OVL_PICKS-1:0][OVL_IDX_W-1:0] ovl_choice;
   logic        [ VEC_SAMPLES-1:0][OVL_IDX_W-1:0] ovl_idx;
   logic        [ VEC_SAMPLES-1:0][  EPOCH_W-1:0] margin;
   logic        [ VEC_SAMPLES-1:0]                due;
@@ -45,18 +46,18 @@ module grd_dump_detect
   assign bank = i_bank[i_vec.hdr.bank];
   assign dump_epoch = i_vec.hdr.first ? bank.dump_epoch : dump_epoch_r;
   assign switched = i_vec.hdr.first ? 1'b0 : switched_r;
-  assign closes = i_vec.hdr.first ? '0 : closes_r;
+  assign closed = i_vec.hdr.first ? 1'b0 : closed_r;
+  assign live = !i_vec.hdr.tail && {1'b0, i_vec.hdr.vec} < bank.stop_vec;
   assign int_epochs = switched ? bank.cfg_new.int_epochs : bank.cfg_old.int_epochs;
-  assign ovl_choice = switched ? bank.ovl_idx_new : bank.ovl_idx_old;
-  assign commit_armed = bank.commit_valid && !switched && !i_vec.hdr.tail &&
+  assign commit_armed = bank.commit_valid && !switched && live &&
       {1'b0, i_vec.hdr.vec} >= bank.commit_vec;
 
   // Close and switch tests of each sample
   always_comb begin
     for (int i = 0; i < VEC_SAMPLES; i++) begin
-      ovl_idx[i] = ovl_choice[grd_engine_pkg::ovl_pick(i_vec.ovl_delta[i])];
+      ovl_idx[i] = bank.ovl_picks[grd_engine_pkg::ovl_pick(i_vec.ovl_delta[i])];
       margin[i]  = i_vec.epoch[i] - dump_epoch - EPOCH_W'(int_epochs);
-      due[i]     = !margin[i][EPOCH_W-1] && !i_vec.hdr.tail;
+      due[i]     = !margin[i][EPOCH_W-1] && live;
       if (bank.cfg_new.align_en) begin
         switch_hit[i] = commit_armed && i_vec.epoch_hit[i] && ovl_idx[i] == bank.cfg_new.align_res;
       end else begin
@@ -76,7 +77,6 @@ module grd_dump_detect
     end
     close        = '0;
     close.close  = any_close;
-    close.keep   = any_close && closes == '0;
     close.pos    = pos;
     close.commit = any_close && switch_hit[pos];
     for (int i = 0; i < VEC_SAMPLES; i++) begin
@@ -88,11 +88,11 @@ module grd_dump_detect
     if (!i_rst_n) begin
       dump_epoch_r <= '0;
       switched_r   <= 1'b0;
-      closes_r     <= '0;
+      closed_r     <= 1'b0;
     end else if (i_run && i_vec.hdr.valid) begin
       dump_epoch_r <= any_close ? i_vec.epoch[pos] : dump_epoch;
       switched_r   <= switched || close.commit;
-      closes_r     <= closes + CLOSE_CNT_W'(any_close && closes != '1);
+      closed_r     <= closed || any_close;
     end
   end
 
@@ -166,13 +166,13 @@ module grd_dump_detect
     end_nxt.dump_epoch   = dump_epoch;
     end_nxt.ovl_idx      = ovl_idx[0];
     end_nxt.switched     = switched;
-    end_nxt.dumped       = closes != '0;
-    end_nxt.config_error = closes > CLOSE_CNT_W'(1);
+    end_nxt.dumped       = closed && bank.stop_vec == VEC_NONE;
+    end_nxt.config_error = bank.stop_vec != VEC_NONE;
   end
 
   always_ff @(posedge i_clk) begin
     if (i_run && i_vec.hdr.valid) begin
-      if (close.keep) begin
+      if (any_close) begin
         dump_state_r[i_vec.hdr.bank] <= dump_nxt;
       end
       if (i_vec.hdr.tail) begin
@@ -196,6 +196,9 @@ module grd_dump_detect
   a_first_not_tail: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_vec.hdr.valid |-> !(i_vec.hdr.first && i_vec.hdr.tail))
     else $error("%m: pass without samples");
+  a_one_close: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_vec.hdr.valid && any_close |-> !closed)
+    else $error("%m: second integration closed in one pass");
   // verilog_format: on
 
 endmodule

@@ -68,7 +68,7 @@ module grd_engine
   logic         [   OVL_IDX_W-1:0]                                       win_ovl_idx;
   logic         [             1:0]                                       win_ovl_en;
   logic         [             1:0][CODE_SLOT_W-1:0]                      win_ovl_slot;
-  logic         [             1:0][ CODE_LEN_W-1:0]                      win_ovl_len;
+  logic         [  CODE_LEN_W-1:0]                                       win_ovl_len;
   logic         [             1:0][  OVL_IDX_W-1:0]                      win_ovl_offset;
   logic                                                                  win_busy;
   logic                                                                  win_done;
@@ -473,10 +473,10 @@ module grd_engine
     o_done.dumped             = end_state[end_bank].dumped && !stale_r[end_bank];
     o_done.commit_applied     = state.switched || (end_pass.is_start && end_pass.commit_valid);
     o_done.cmd_applied        = end_pass.cmd_applied;
-    if (stale_r[end_bank]) begin
-      o_done.stop = STOP_OVERRUN;
-    end else if (state.config_error) begin
+    if (state.config_error) begin
       o_done.stop = STOP_CONFIG;
+    end else if (stale_r[end_bank]) begin
+      o_done.stop = STOP_OVERRUN;
     end else begin
       o_done.stop = STOP_NONE;
     end

@@ -2,7 +2,7 @@
 package grd_engine_pkg;
   import grd_pkg::*;
 
-  // Vector positions in a pass, with VEC_NONE for a RATE or commit not due in it
+  // Vector positions in a pass, with VEC_NONE for a RATE, commit or stop not due in it
   localparam int VEC_W = 7;
   localparam logic [VEC_W-1:0] VEC_NONE = '1;
 
@@ -35,9 +35,6 @@ package grd_engine_pkg;
   localparam int Y_W = 10;
   localparam int V_W = 12;
 
-  // Integration and dump counters
-  localparam int CLOSE_CNT_W = 2;
-
   // Samples of one vector
   typedef logic [VEC_SAMPLES-1:0][SMP_W-1:0] vec_smp_t;
 
@@ -52,6 +49,7 @@ package grd_engine_pkg;
     logic                 commit_valid;
     logic [VEC_W-1:0]     commit_vec;
     logic [VEC_W-1:0]     rate_vec;
+    logic [VEC_W-1:0]     stop_vec;
     logic                 sc_step_en;
     chan_cfg_t            cfg_old;
     chan_cfg_t            cfg_new;
@@ -94,9 +92,8 @@ package grd_engine_pkg;
     logic [3:0][MUL_W-1:0] sc_mul_b;
     logic [3:0][SC_W-1:0]  sc_spec;
 
-    // Overlay indexes for ovl_delta -1, 0 and +1, old and new configuration
-    logic [OVL_PICKS-1:0][OVL_IDX_W-1:0] ovl_idx_old;
-    logic [OVL_PICKS-1:0][OVL_IDX_W-1:0] ovl_idx_new;
+    // Overlay indexes for ovl_delta -1, 0 and +1
+    logic [OVL_PICKS-1:0][OVL_IDX_W-1:0] ovl_picks;
 
     // Accumulators and flags of the open integration
     logic [TAPS-1:0][1:0][ACC_FULL_W-1:0] acc;
@@ -139,7 +136,6 @@ package grd_engine_pkg;
   // Integration boundary of a vector
   typedef struct packed {
     logic                   close;
-    logic                   keep;
     logic [1:0]             pos;
     logic                   commit;
     logic [VEC_SAMPLES-1:0] new_cfg;

@@ -3,7 +3,9 @@
 // A pass is taken through six fixed steps with one wide add per field and step.
 // The loop update and a RATE due at the first sample are folded into the
 // starting state here, so the stream only ever sees a RATE at a later vector.
-// The code window fetch is started from the second step.
+// The code window fetch is started from the second step. A code rate in use of
+// half a chip per sample or more stops the channel, and we then zero the rate
+// multiples from that point so the pass stays inside its code window.
 module grd_pass_setup
   import grd_pkg::*;
   import grd_engine_pkg::*;
@@ -22,7 +24,7 @@ module grd_pass_setup
     output logic      [  OVL_IDX_W-1:0]                  o_win_ovl_idx,
     output logic      [            1:0]                  o_win_ovl_en,
     output logic      [            1:0][CODE_SLOT_W-1:0] o_win_ovl_slot,
-    output logic      [            1:0][ CODE_LEN_W-1:0] o_win_ovl_len,
+    output logic      [ CODE_LEN_W-1:0]                  o_win_ovl_len,
     output logic      [            1:0][  OVL_IDX_W-1:0] o_win_ovl_offset
 );
 
@@ -207,10 +209,11 @@ module grd_pass_setup
 
       // Rates, the update step and the commit vector
       STEP_W'(2): begin
-        logic [  PHASE_W-1:0] carr_b;
-        logic [  PHASE_W-1:0] code_b;
-        logic [  PHASE_W-1:0] sc_b;
+        logic [PHASE_W-1:0] carr_b;
+        logic [PHASE_W-1:0] code_b;
+        logic [PHASE_W-1:0] sc_b;
         logic [OVL_IDX_W-1:0] ovl_start;
+        logic [CODE_LEN_W-1:0] ovl_len;
         carr_b = bank_r.carr_cmd_b + bank_r.carr_loop;
         code_b = bank_r.code_cmd_b + bank_r.code_loop;
         sc_b   = bank_r.sc_cmd_b + bank_r.sc_loop;
@@ -239,63 +242,83 @@ module grd_pass_setup
           bank_r.commit_vec <= {1'b0, vec_of(commit_diff_r[OFS_W-1:0])};
         end
 
-        // Overlay indexes one epoch either side of the start
+        // Overlay indexes one epoch either side of the start. A commit keeps
+        // the old overlay length until the next pass, so both configurations
+        // count with it.
         ovl_start = o_win_ovl_idx;
-        for (int c = 0; c < 2; c++) begin
-          logic [CODE_LEN_W-1:0] ovl_len;
-          logic [OVL_PICKS-1:0][OVL_IDX_W-1:0] picks;
-          ovl_len  = c == 0 ? bank_r.cfg_old.ovl_len : bank_r.cfg_new.ovl_len;
-          picks[1] = ovl_start;
-          picks[0] = ovl_start == '0 ? OVL_IDX_W'(ovl_len - 1'b1) : ovl_start - 1'b1;
-          picks[2] = CODE_LEN_W'(ovl_start) + 1'b1 >= ovl_len ? '0 : ovl_start + 1'b1;
-          if (ovl_len == '0) begin
-            picks = '0;
-          end
-          if (c == 0) begin
-            bank_r.ovl_idx_old <= picks;
-          end else begin
-            bank_r.ovl_idx_new <= picks;
-          end
+        ovl_len   = bank_r.cfg_old.ovl_len;
+        if (ovl_len == '0) begin
+          bank_r.ovl_picks <= '0;
+        end else begin
+          bank_r.ovl_picks[1] <= ovl_start;
+          bank_r.ovl_picks[0] <= ovl_start == '0 ? OVL_IDX_W'(ovl_len - 1'b1) : ovl_start - 1'b1;
+          bank_r.ovl_picks[2] <= CODE_LEN_W'(ovl_start) + 1'b1 >= ovl_len ? '0 : ovl_start + 1'b1;
         end
       end
 
-      // Rate multiples and the wrap after the update step
+      // Code rate check, rate multiples and the wrap after the update step
       STEP_W'(3): begin
+        logic               hold_a;
+        logic               hold_b;
+        logic [PHASE_W-1:0] carr_a;
+        logic [PHASE_W-1:0] carr_b;
+        logic [PHASE_W-1:0] code_a;
+        logic [PHASE_W-1:0] code_b;
+        logic [PHASE_W-1:0] sc_a;
+        logic [PHASE_W-1:0] sc_b;
+        hold_a = bank_r.code_rate_a[PHASE_W-1];
+        hold_b = hold_a || bank_r.code_rate_b[PHASE_W-1];
+        carr_a = hold_a ? '0 : bank_r.carr_rate_a;
+        carr_b = hold_b ? '0 : bank_r.carr_rate_b;
+        code_a = hold_a ? '0 : bank_r.code_rate_a;
+        code_b = hold_b ? '0 : bank_r.code_rate_b;
+        sc_a   = hold_a ? '0 : sc_rate_a_r;
+        sc_b   = hold_b ? '0 : sc_rate_b_r;
+
+        // Vector the channel stops at
+        if (hold_a) begin
+          bank_r.stop_vec <= '0;
+        end else if (hold_b) begin
+          bank_r.stop_vec <= bank_r.rate_vec;
+        end else begin
+          bank_r.stop_vec <= VEC_NONE;
+        end
+
+        // A RATE due after a stop at the pass start is never applied
+        if (hold_a && !rate_first_r && !is_start_r) begin
+          bank_r.rate_vec    <= VEC_NONE;
+          bank_r.cmd_applied <= 1'b0;
+        end
+
         bank_r.carr_mul_a <= {
-          times(bank_r.carr_rate_a, 4, 1'b1),
-          times(bank_r.carr_rate_a, 3, 1'b1),
-          times(bank_r.carr_rate_a, 2, 1'b1),
-          times(bank_r.carr_rate_a, 1, 1'b1)
+          times(carr_a, 4, 1'b1),
+          times(carr_a, 3, 1'b1),
+          times(carr_a, 2, 1'b1),
+          times(carr_a, 1, 1'b1)
         };
         bank_r.carr_mul_b <= {
-          times(bank_r.carr_rate_b, 4, 1'b1),
-          times(bank_r.carr_rate_b, 3, 1'b1),
-          times(bank_r.carr_rate_b, 2, 1'b1),
-          times(bank_r.carr_rate_b, 1, 1'b1)
+          times(carr_b, 4, 1'b1),
+          times(carr_b, 3, 1'b1),
+          times(carr_b, 2, 1'b1),
+          times(carr_b, 1, 1'b1)
         };
         bank_r.code_mul_a <= {
-          times(bank_r.code_rate_a, 4, 1'b0),
-          times(bank_r.code_rate_a, 3, 1'b0),
-          times(bank_r.code_rate_a, 2, 1'b0),
-          times(bank_r.code_rate_a, 1, 1'b0)
+          times(code_a, 4, 1'b0),
+          times(code_a, 3, 1'b0),
+          times(code_a, 2, 1'b0),
+          times(code_a, 1, 1'b0)
         };
         bank_r.code_mul_b <= {
-          times(bank_r.code_rate_b, 4, 1'b0),
-          times(bank_r.code_rate_b, 3, 1'b0),
-          times(bank_r.code_rate_b, 2, 1'b0),
-          times(bank_r.code_rate_b, 1, 1'b0)
+          times(code_b, 4, 1'b0),
+          times(code_b, 3, 1'b0),
+          times(code_b, 2, 1'b0),
+          times(code_b, 1, 1'b0)
         };
         bank_r.sc_mul_a <= {
-          times(sc_rate_a_r, 4, 1'b0),
-          times(sc_rate_a_r, 3, 1'b0),
-          times(sc_rate_a_r, 2, 1'b0),
-          times(sc_rate_a_r, 1, 1'b0)
+          times(sc_a, 4, 1'b0), times(sc_a, 3, 1'b0), times(sc_a, 2, 1'b0), times(sc_a, 1, 1'b0)
         };
         bank_r.sc_mul_b <= {
-          times(sc_rate_b_r, 4, 1'b0),
-          times(sc_rate_b_r, 3, 1'b0),
-          times(sc_rate_b_r, 2, 1'b0),
-          times(sc_rate_b_r, 1, 1'b0)
+          times(sc_b, 4, 1'b0), times(sc_b, 3, 1'b0), times(sc_b, 2, 1'b0), times(sc_b, 1, 1'b0)
         };
         wrap_state(1'b0);
       end
@@ -361,7 +384,7 @@ module grd_pass_setup
   assign o_win_len    = bank_r.cfg_old.code_len;
   assign o_win_ovl_en = {bank_r.commit_valid && bank_r.cfg_new.ovl_en, bank_r.cfg_old.ovl_en};
   assign o_win_ovl_slot = {bank_r.cfg_new.ovl_slot, bank_r.cfg_old.ovl_slot};
-  assign o_win_ovl_len = {bank_r.cfg_new.ovl_len, bank_r.cfg_old.ovl_len};
+  assign o_win_ovl_len = bank_r.cfg_old.ovl_len;
   assign o_win_ovl_offset = {bank_r.cfg_new.ovl_offset, bank_r.cfg_old.ovl_offset};
 
   // Setup checks

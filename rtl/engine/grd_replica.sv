@@ -277,7 +277,7 @@ module grd_replica
   // Subcarrier phase at the closing sample and after the pass
   always_ff @(posedge i_clk) begin
     if (i_run && n6_hdr_r.valid) begin
-      if (n6_close_r.keep) begin
+      if (n6_close_r.close) begin
         sc_dump_r[n6_hdr_r.bank] <= sc_phase[n6_close_r.pos];
       end
       if (n6_hdr_r.tail) begin
