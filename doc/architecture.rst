@@ -166,9 +166,10 @@ state at that sample.
 
 Because code lengths are at least 256 chips and code rates below half a chip
 per sample, an epoch comes at most once every 512 samples and a pass closes at
-most one integration. Only a forward code step can break this. A pass that
-would close a second integration stops the channel with a configuration error
-rather than carrying two dumps.
+most one integration, even with two steps of two chips. The engine therefore
+checks the code rate in use at every pass start and RATE target. At half a
+chip per sample or more the channel stops with a configuration error, and the
+pass gives no dump.
 
 Code phase steps (from a RATE command or a loop update, at most two chips)
 move the chip and epoch counters together. A dump is taken when the epoch

@@ -345,9 +345,12 @@ Dumps
   half a chip per sample guarantee it: a second epoch needs 256 chips of
   motion, against at most 128 chips plus two steps of two chips in one pass.
   The code rate in use (command plus loop term) is therefore checked at every
-  pass start and at every RATE target. When it is 2^47 or more, the channel
-  is stopped there with reason ``CONFIG`` and ``IRQ_CFG_ERROR``, the pass
-  gives no dump and the open integration is discarded.
+  pass start, for the pass's first sample, and at every RATE target. When it
+  is 2^47 or more, the channel is stopped there with reason ``CONFIG`` and
+  ``IRQ_CFG_ERROR``, the pass gives no dump and the open integration is
+  discarded. A commit switch before a RATE-target stop still happens.
+  ``CONFIG`` takes precedence over ``OVERRUN`` in the same pass, and
+  ``CH_EPOCH`` then shows the epoch count at the stop point.
 
 START
   Takes effect at its target sample ``t``. The shadow configuration becomes
