@@ -6,8 +6,8 @@
 # stream seeded by SEED, skipping blank, comment, declaration and assertion
 # lines and lines already in the table. Each line gets one fault from a fixed
 # list of operators. Control and datapath faults alternate, and a line that
-# cannot take the kind due next is passed over. TEST is the test that must
-# catch the rows.
+# cannot take the kind due next is passed over; FIRST_KIND=datapath starts
+# with a datapath fault. TEST is the test that must catch the rows.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -38,6 +38,7 @@ rows = [l.rstrip("\n").split("\t") for l in open(table) if l.strip() and not l.s
 taken = {(r[2], r[3]) for r in rows}
 next_id = max([int(r[0][1:]) for r in rows] + [0]) + 1
 rng = random.Random(seed)
+first = 1 if os.environ.get("FIRST_KIND") == "datapath" else 0
 
 def sub(pattern, repl):
     return lambda s: re.sub(pattern, repl, s, count=1) if re.search(pattern, s) else None
@@ -84,7 +85,7 @@ for entry in os.environ["DRAWN"].split():
     old = open(path).read().split("\n")[int(line) - 1]
     if "\t" in old:
         continue
-    want = "control" if added % 2 == 0 else "datapath"
+    want = ("control", "datapath")[(added + first) % 2]
     faults = [(k, n, f(old)) for k, n, f in operators]
     faults = [x for x in faults if x[2] and x[2] != old]
     if not faults:
