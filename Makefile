@@ -59,3 +59,5 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+include tools/synth.mk

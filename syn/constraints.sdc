@@ -1,0 +1,102 @@
+# Timing constraints of the baseband and of its units (times in ps, the unit of the ASAP7 libraries)
+
+# Clocks
+set core_period 2500.0
+set sample_period [expr {1.0e6 / 32.736}]
+
+# Setup margin for jitter of the clock sources
+set setup_uncertainty 50.0
+
+# Port delays as shares of the period of their clock
+# The minimum input delay is the sender's shortest clock-to-output time, and the
+# minimum output delay is minus the receiver's hold time.
+set input_max_share 0.20
+set input_min_share 0.02
+set output_max_share 0.20
+set output_min_share -0.02
+
+# Port electrical environment
+set driving_cell BUFx2_ASAP7_75t_R
+set driving_pin Y
+set output_load 2.0
+
+proc port_names {ports} {
+  set names {}
+  foreach port $ports {
+    lappend names [get_full_name $port]
+  }
+  return $names
+}
+
+proc port_bit {name index} {
+  return [get_ports -quiet [format {%s[%d]} $name $index]]
+}
+
+# Core clock
+create_clock -name core_clk -period $core_period [get_ports i_clk]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clk]
+
+# Sample clocks, one per port
+# Buses are looked up by name, because OpenROAD stops on a pattern such as
+# i_smp_clk[*] where a unit has no such port.
+set sample_clock_ports [get_ports -quiet i_smp_clk]
+set num_sample_ports [llength $sample_clock_ports]
+set sample_inputs {}
+set clock_groups [list -group [get_clocks core_clk]]
+
+if {$num_sample_ports > 0} {
+  set raw_width [expr {[llength [get_ports -quiet i_smp_i]] / $num_sample_ports}]
+}
+
+for {set port 0} {$port < $num_sample_ports} {incr port} {
+  set clock_name smp_clk_$port
+  set data [port_bit i_smp_rst_n $port]
+  for {set bit 0} {$bit < $raw_width} {incr bit} {
+    set index [expr {$port * $raw_width + $bit}]
+    set data [concat $data [port_bit i_smp_i $index] [port_bit i_smp_q $index]]
+  }
+  create_clock -name $clock_name -period $sample_period [port_bit i_smp_clk $port]
+  set_clock_uncertainty -setup $setup_uncertainty [get_clocks $clock_name]
+  set_input_delay -max [expr {$input_max_share * $sample_period}] -clock $clock_name $data
+  set_input_delay -min [expr {$input_min_share * $sample_period}] -clock $clock_name $data
+  set sample_inputs [concat $sample_inputs [port_names $data]]
+  lappend clock_groups -group [get_clocks $clock_name]
+}
+
+# Time-mark input
+# The mark comes from outside the receiver on no clock of ours, and each sample
+# port takes it through a two-flop grd_sync. It is given a virtual clock of its
+# own in a group apart, so no path from it is timed.
+set time_mark [get_ports -quiet i_time_mark]
+if {[llength $time_mark] > 0} {
+  create_clock -name time_mark_clk -period $sample_period
+  set_input_delay -max [expr {$input_max_share * $sample_period}] -clock time_mark_clk $time_mark
+  set_input_delay -min [expr {$input_min_share * $sample_period}] -clock time_mark_clk $time_mark
+  lappend clock_groups -group [get_clocks time_mark_clk]
+}
+
+# Clock domain crossings
+# Every crossing between the core and a sample port goes through the async FIFO,
+# whose gray-coded pointers pass through grd_sync and whose data are read only
+# after the pointer that covers them has arrived. The clocks share no timed path.
+if {[llength $clock_groups] > 2} {
+  set_clock_groups -asynchronous -name domains {*}$clock_groups
+}
+
+# Core-clock ports: AXI, reset, PPS and the interfaces of the units
+set skipped [concat [list i_clk] $sample_inputs [port_names $sample_clock_ports] [port_names $time_mark]]
+set core_inputs {}
+foreach port [all_inputs] {
+  if {[lsearch -exact $skipped [get_full_name $port]] < 0} {
+    lappend core_inputs $port
+  }
+}
+if {[llength $core_inputs] > 0} {
+  set_input_delay -max [expr {$input_max_share * $core_period}] -clock core_clk $core_inputs
+  set_input_delay -min [expr {$input_min_share * $core_period}] -clock core_clk $core_inputs
+}
+set_output_delay -max [expr {$output_max_share * $core_period}] -clock core_clk [all_outputs]
+set_output_delay -min [expr {$output_min_share * $core_period}] -clock core_clk [all_outputs]
+
+set_driving_cell -lib_cell $driving_cell -pin $driving_pin [all_inputs -no_clocks]
+set_load $output_load [all_outputs]
