@@ -1,0 +1,330 @@
+// Front-end model: ingest chain, histogram, write index and time base
+
+// One buffer write as the model predicts it
+typedef struct {
+  longint unsigned index;
+  smp_t            sample;
+} grd_buf_write_t;
+
+class grd_port_model;
+  int unsigned port;
+
+  // Settings
+  bit          dc_en;
+  int unsigned dc_shift;
+  bit          blank_en;
+  int unsigned blank_thr;
+  int unsigned hist_window;
+
+  // Ingest state
+  int          dc_i;
+  int          dc_q;
+  bit          up;
+  longint unsigned w;
+
+  // Counters and status
+  int unsigned drop_count;
+  int unsigned blank_count;
+  int unsigned down_count;
+  bit          overflow;
+  bit          discontinuity;
+
+  // Histogram
+  int unsigned hist_count[HIST_BINS];
+  int unsigned hist_bank[HIST_BINS];
+  int unsigned hist_fill;
+  int unsigned hist_seq;
+
+  // Written samples, oldest first
+  grd_buf_write_t written[$];
+
+  function new(int unsigned port);
+    this.port = port;
+    reset();
+  endfunction
+
+  function void reset();
+    dc_en = 0;
+    dc_shift = 0;
+    blank_en = 0;
+    blank_thr = 0;
+    hist_window = 0;
+    dc_i = 0;
+    dc_q = 0;
+    up = 0;
+    w = 0;
+    drop_count = 0;
+    blank_count = 0;
+    down_count = 0;
+    overflow = 0;
+    discontinuity = 0;
+    foreach (hist_count[k]) begin
+      hist_count[k] = 0;
+      hist_bank[k] = 0;
+    end
+    hist_fill = 0;
+    hist_seq = 0;
+    written.delete();
+  endfunction
+
+  // Register images
+  function void set_port_ctrl(bit [31:0] value);
+    dc_en = value[0];
+    dc_shift = value[7:4];
+    blank_en = value[8];
+    if (!dc_en) begin
+      dc_i = 0;
+      dc_q = 0;
+    end
+  endfunction
+
+  function void set_hist_window(bit [31:0] value);
+    hist_window = value[23:0];
+  endfunction
+
+  static function int level(bit [3:0] code);
+    return 2 * int'(code) - 15;
+  endfunction
+
+  // 16-bit signed wrap of the DC register
+  static function int wrap16(int value);
+    bit [15:0] bits;
+    bits = value[15:0];
+    return int'($signed(bits));
+  endfunction
+
+  static function bit [3:0] requant(int y);
+    int q;
+    q = (y + 16384) >>> 11;
+    if (q < 0) q = 0;
+    if (q > 15) q = 15;
+    return q[3:0];
+  endfunction
+
+  static function int iabs(int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // Port going down and coming up at time-base value t
+  function void go_down();
+    if (up) begin
+      up = 0;
+      discontinuity = 1;
+      down_count++;
+    end
+  endfunction
+
+  function void come_up(longint unsigned t);
+    up = 1;
+    w = t;
+  endfunction
+
+  function void push_written(longint unsigned index, smp_t sample);
+    grd_buf_write_t entry;
+    entry.index = index;
+    entry.sample = sample;
+    written.push_back(entry);
+  endfunction
+
+  // Erased samples that stand for a run of drops
+  function void drops(int unsigned count);
+    smp_t erased;
+    erased = '0;
+    erased.erased = 1'b1;
+    if (count == 0) return;
+    drop_count += count;
+    overflow = 1;
+    repeat (count) begin
+      push_written(w, erased);
+      w++;
+    end
+  endfunction
+
+  // One real sample through the chain; returns the buffer sample
+  function smp_t ingest(bit [3:0] code_i, bit [3:0] code_q);
+    int   x_i;
+    int   x_q;
+    int   y_i;
+    int   y_q;
+    smp_t out;
+
+    // Histogram of input codes
+    if (hist_window != 0) begin
+      hist_count[code_i]++;
+      hist_count[code_q]++;
+      hist_fill++;
+      if (hist_fill >= hist_window) begin
+        foreach (hist_count[k]) begin
+          hist_bank[k] = hist_count[k];
+          hist_count[k] = 0;
+        end
+        hist_fill = 0;
+        hist_seq++;
+      end
+    end
+
+    // DC-offset removal
+    x_i = level(code_i);
+    x_q = level(code_q);
+    if (dc_en) begin
+      y_i = 1024 * x_i - dc_i;
+      y_q = 1024 * x_q - dc_q;
+      dc_i = wrap16(dc_i + (y_i >>> dc_shift));
+      dc_q = wrap16(dc_q + (y_q >>> dc_shift));
+    end else begin
+      y_i = 1024 * x_i;
+      y_q = 1024 * x_q;
+    end
+
+    // Blanking, then requantization
+    out = '0;
+    if (blank_en && (iabs(y_i) >= int'(blank_thr) || iabs(y_q) >= int'(blank_thr))) begin
+      out.erased = 1'b1;
+      blank_count++;
+    end else begin
+      out.i = requant(y_i);
+      out.q = requant(y_q);
+    end
+
+    push_written(w, out);
+    w++;
+    return out;
+  endfunction
+
+  function bit [31:0] dc_est();
+    bit [15:0] est_i;
+    bit [15:0] est_q;
+    est_i = dc_i[15:0];
+    est_q = dc_q[15:0];
+    return {est_q, est_i};
+  endfunction
+
+  // Buffer sample of an index, if the model still holds it
+  function bit lookup(longint unsigned index, output smp_t sample);
+    int lo;
+    int hi;
+    int mid;
+    lo = 0;
+    hi = written.size() - 1;
+    while (lo <= hi) begin
+      mid = (lo + hi) / 2;
+      if (written[mid].index == index) begin
+        sample = written[mid].sample;
+        return 1;
+      end
+      if (written[mid].index < index) lo = mid + 1;
+      else hi = mid - 1;
+    end
+    sample = '0;
+    return 0;
+  endfunction
+endclass
+
+// Time mark of one port: a rise seen by the first synchronizer flop at edge k flags the sample
+// captured at edge k + 2
+class grd_mark_model;
+  bit level_prev;
+  bit rise_1;
+  bit rise_2;
+
+  function new();
+    level_prev = 0;
+    rise_1 = 0;
+    rise_2 = 0;
+  endfunction
+
+  // Called at every sample edge with the mark level there; returns the flag of that edge's sample
+  function bit step(bit level);
+    bit flag;
+    flag = rise_2;
+    rise_2 = rise_1;
+    rise_1 = level && !level_prev;
+    level_prev = level;
+    return flag;
+  endfunction
+endclass
+
+// Tic and PPS schedule of the time base
+class grd_timebase_model;
+  bit              tic_en;
+  longint unsigned tic_period;
+  longint unsigned tic_next;
+  int unsigned     tic_count;
+  bit              pps_en;
+  longint unsigned pps_next;
+  longint unsigned pps_width;
+  longint unsigned t;
+  int unsigned     ref_port;
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    tic_en = 0;
+    tic_period = TIC_MIN;
+    tic_next = TIC_MIN;
+    tic_count = 0;
+    pps_en = 0;
+    pps_next = 0;
+    pps_width = 3273600;
+    t = 0;
+    ref_port = 0;
+  endfunction
+
+  static function bit tic_period_ok(longint unsigned value);
+    return value >= TIC_MIN && value <= TIC_MAX && value % 4 == 0;
+  endfunction
+
+  function void set_tic_next(longint unsigned value);
+    tic_next = value & ~64'd3;
+  endfunction
+
+  // Advance T to a new value (T only moves forward here); returns the tics fired
+  function int unsigned advance(longint unsigned new_t);
+    int unsigned fired;
+    fired = 0;
+    if (new_t > t) t = new_t;
+    while (tic_en && t >= tic_next) begin
+      tic_next += tic_period;
+      tic_count++;
+      fired++;
+    end
+    while (pps_en && t >= pps_next + pps_width) pps_next += PPS_PERIOD;
+    return fired;
+  endfunction
+
+  function bit pps_level();
+    return pps_en && t >= pps_next && t < pps_next + pps_width;
+  endfunction
+endclass
+
+// Port state as the host sees it, with failover of the reference
+class grd_frontend_model;
+  grd_port_model     ports[];
+  grd_timebase_model timebase;
+  int unsigned       num_ports;
+
+  function new(int unsigned num_ports);
+    this.num_ports = num_ports;
+    ports = new[num_ports];
+    foreach (ports[p]) ports[p] = new(p);
+    timebase = new();
+  endfunction
+
+  function void reset();
+    foreach (ports[p]) ports[p].reset();
+    timebase.reset();
+  endfunction
+
+  // Reference in use: the chosen port if up, else the lowest port that is up
+  function int active_ref();
+    if (timebase.ref_port < num_ports && ports[timebase.ref_port].up) return timebase.ref_port;
+    foreach (ports[p]) if (ports[p].up) return p;
+    return -1;
+  endfunction
+
+  function bit live();
+    return active_ref() >= 0;
+  endfunction
+endclass
