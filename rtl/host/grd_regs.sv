@@ -69,8 +69,6 @@ module grd_regs
   };
   localparam logic [21:0] TIC_PERIOD_RESET = 22'(TIC_MIN);
   localparam logic [23:0] PPS_WIDTH_RESET = 24'(TIC_MAX);
-  localparam logic [4:0] RING_SIZE_MIN = 5'd12;
-  localparam logic [4:0] RING_SIZE_MAX = 5'd24;
   localparam int RINGS = 4;
   localparam int PORT_IDX_W = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1;
   localparam int ENG_IDX_W = NUM_ENGINES > 1 ? $clog2(NUM_ENGINES) : 1;
@@ -352,12 +350,11 @@ module grd_regs
       end
     end
 
-    // Sizes outside 12 to 24 read back as written and act as the nearest limit
+    // Sizes read back as written; the ring writer limits them
     always_comb begin
       o_ring_cfg[r].enable = ring_enable_r[r];
       o_ring_cfg[r].base = ring_base_r[r];
-      o_ring_cfg[r].size_log2 = ring_size_r[r] < RING_SIZE_MIN ? RING_SIZE_MIN
-          : ring_size_r[r] > RING_SIZE_MAX ? RING_SIZE_MAX : ring_size_r[r];
+      o_ring_cfg[r].size_log2 = ring_size_r[r];
       o_ring_cfg[r].rptr = ring_sw_ptr_r[r];
       o_ring_cfg[r].thresh = ring_thresh_r[r];
     end

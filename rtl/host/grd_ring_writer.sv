@@ -51,6 +51,8 @@ module grd_ring_writer
   localparam int PTR_W = $bits(i_cfg.rptr);
   localparam logic [PTR_W-1:0] REC_BYTES = PTR_W'(BEATS * AXI_DATA_W / 8);
   localparam logic [PTR_W-1:0] ALL_ONES = '1;
+  localparam logic [4:0] SIZE_LOG2_MIN = 5'd12;
+  localparam logic [4:0] SIZE_LOG2_MAX = 5'd24;
   localparam logic [OWED_W-1:0] OWED_MAX = OWED_W'(MAX_OUTSTANDING);
 
   // Pointer arithmetic modulo the ring size
@@ -82,6 +84,7 @@ module grd_ring_writer
   logic                                  enable_seen_r;
 
   logic                                  drop;
+  logic [           4:0]                 size_log2;
   logic                                  take;
   logic                                  aw_fire;
   logic                                  w_fire;
@@ -95,7 +98,10 @@ module grd_ring_writer
   logic                                  reenable;
   logic [     PTR_W-1:0]                 wfill;
 
-  assign mask = ~(ALL_ONES << i_cfg.size_log2);
+  // Sizes outside 12 to 24 act as the nearer limit
+  assign size_log2 = i_cfg.size_log2 < SIZE_LOG2_MIN ? SIZE_LOG2_MIN
+      : i_cfg.size_log2 > SIZE_LOG2_MAX ? SIZE_LOG2_MAX : i_cfg.size_log2;
+  assign mask = ~(ALL_ONES << size_log2);
   assign base = i_cfg.base & ~AXI_ADDR_W'(mask);
   assign rptr = i_cfg.rptr & mask;
 
