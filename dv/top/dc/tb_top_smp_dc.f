@@ -1,0 +1,2 @@
+-f dv/top/files.f
+dv/top/dc/tb_top_smp_dc.sv
