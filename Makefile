@@ -10,18 +10,26 @@ TIMEOUT ?= 900
 
 TEST_OUT = $(BUILD)/test/$(SIM)
 
-.PHONY: all ci lint test snr elab mutants tools-check build-lists clean
+.PHONY: all ci lint test test-verilator snr elab mutants tools-check build-lists clean
 
 all: ci
 
-# Every step runs even after an earlier one fails, and the run fails if any did
+# Every step runs even after an earlier one fails, and the run fails if any did.
+# The closing line adds up the test runs of both simulators.
 ci:
 	@status=0; \
-	for step in lint test elab mutants; do \
+	rm -f $(BUILD)/test/*/summary.txt; \
+	for step in lint test test-verilator elab mutants; do \
 	  $(MAKE) --no-print-directory $$step || status=1; \
 	done; \
-	if [ -f $(TEST_OUT)/summary.txt ]; then cat $(TEST_OUT)/summary.txt; fi; \
+	cat $(BUILD)/test/*/summary.txt 2> /dev/null | \
+	  awk '{ p += $$1; f += $$3; n++ } END { if (n < 2) exit 1; print p " passed, " f " failed" }' || \
+	  { echo "ci: a test summary is missing"; status=1; }; \
 	exit $$status
+
+# The same tests on Verilator, which also starts every run from a random state
+test-verilator:
+	@$(MAKE) --no-print-directory test SIM=verilator
 
 tools-check:
 	@for tool in $(FLOW_TOOLS); do \
