@@ -5,6 +5,7 @@ include tools/flow.mk
 BUILD ?= build
 BUILDS ?= grd_gnss_small grd_gnss_large
 T ?=
+X ?=
 J ?= 4
 TIMEOUT ?= 900
 
@@ -27,9 +28,11 @@ ci:
 	  { echo "ci: a test summary is missing"; status=1; }; \
 	exit $$status
 
-# The same tests on Verilator, which also starts every run from a random state
+# The same tests on Verilator, which also starts every run from a random state.
+# The large-build throughput runs are left to the simulator: Verilator takes
+# about ten minutes to build the large top.
 test-verilator:
-	@$(MAKE) --no-print-directory test SIM=verilator
+	@$(MAKE) --no-print-directory test SIM=verilator X=perf_large,perf_large_10ms
 
 tools-check:
 	@for tool in $(FLOW_TOOLS); do \
@@ -55,7 +58,7 @@ elab: build-lists
 
 test:
 	@SIM_BUILD='$(SIM_BUILD)' SIM_RUN='$(SIM_RUN)' TEST_TIMEOUT=$(TIMEOUT) \
-	  dv/scripts/run_tests.sh -o $(TEST_OUT) -j $(J) $(if $(T),-t $(T))
+	  dv/scripts/run_tests.sh -o $(TEST_OUT) -j $(J) $(if $(T),-t $(T)) $(if $(X),-x $(X))
 
 # Post-correlation SNR loss against a double-precision correlation
 snr:

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Run the tests listed in dv/**/tests.list, one run per test and seed
 #
-# usage: run_tests.sh -o OUTDIR [-j JOBS] [-t NAME[,NAME...]]
+# usage: run_tests.sh -o OUTDIR [-j JOBS] [-t NAME[,NAME...]] [-x NAME[,NAME...]]
 # The simulator comes from the environment: SIM_BUILD (once per top and file
 # list, may be empty) and SIM_RUN are command templates with @FILELIST@, @TOP@,
 # @SEED@ and @DIR@ in them. A test line may end in plusargs for its runs, so
@@ -59,12 +59,13 @@ if [[ ${1:-} == --build || ${1:-} == --run ]]; then
   exit 0
 fi
 
-out="" jobs=4 only=""
-while getopts "o:j:t:" opt; do
+out="" jobs=4 only="" skip=""
+while getopts "o:j:t:x:" opt; do
   case $opt in
     o) out=$OPTARG ;;
     j) jobs=$OPTARG ;;
     t) only=$OPTARG ;;
+    x) skip=$OPTARG ;;
     *) exit 2 ;;
   esac
 done
@@ -78,6 +79,7 @@ for list in "${lists[@]}"; do
   while read -r name top filelist seeds args extra; do
     [[ -z $name || $name == \#* ]] && continue
     [[ -z $only || ,$only, == *,$name,* ]] || { seen[$name]=1; continue; }
+    [[ ,$skip, != *,$name,* ]] || { seen[$name]=1; continue; }
     if [[ -z $seeds || -n $extra || ! $seeds =~ ^[1-9][0-9]*(,[1-9][0-9]*)*$ ||
       ! ${args:-+} =~ ^\+[^[:space:]]*$ ]]; then
       echo "$list: bad line for $name (want NAME TOP FILELIST SEEDS [+PLUSARGS], seeds positive)" >&2
