@@ -5,8 +5,8 @@ The architecture was reviewed before design work began, by working concrete
 cases through it step by step and recomputing its budgets. Each row below is a
 case that failed, with its severity, the fix that the specification now carries
 and the test or run that covers it. Rows DR-11 to DR-16 come from a second
-reading of the architecture. A covering test marked "planned" has not been
-written yet.
+reading of the architecture. A covering test marked "not built" belongs to
+a unit that does not exist yet, and the rule is in the specification.
 
 .. list-table::
    :header-rows: 1
@@ -28,8 +28,9 @@ written yet.
        together. An integration closes only when the epoch count first
        passes the count at which it began, so a backward step never repeats a
        dump and a forward step across an epoch dumps at the step.
-     - planned: backward and forward steps with the epoch at offsets 240 to
-       255, dumps and NCO phase against the model
+     - ``engine_steps`` (steps of both signs with the epoch at offsets 240 to
+       255), ``engine_random``, and the assertion ``a_one_close`` in
+       ``grd_dump_detect``
    * - DR-2
      - An overrun stops channel 9. A RATE for it then fills its command slot
        and is never consumed, because a stopped channel has no pass. The next
@@ -41,8 +42,7 @@ written yet.
        a reason, counted and answered with SLVERR on the register path. No
        command source ever waits on a channel. STOP has its own path and
        flushes the queue.
-     - planned: commands to a stopped channel, to a full queue and out of
-       order, SLVERR and counters checked, the next access completes
+     - ``top_cmd_check``
    * - DR-3
      - The command ring holds a command for channel 0 at T1, another for
        channel 0 at T1 + 5 ms and one for channel 1 at T1. With one slot per
@@ -52,8 +52,8 @@ written yet.
      - medium
      - Each channel has a two-entry queue, and the reader never waits because
        a full queue rejects.
-     - planned: that ring order and a ring grouped by channel, every on-time
-       command applied at its target
+     - ``top_cmd_check`` and ``top_e2e`` on the register path; the command
+       ring is not built
    * - DR-4
      - Port 1's sample domain is reset for 0.5 us in mid-traffic. Its index
        pauses for about 16 samples while port 0 runs on, and every port 1
@@ -65,10 +65,8 @@ written yet.
        the port down and stops its channels with reason ``PORT``, and the
        index is set to the time base when the port returns. The time base
        fails over from a down reference port.
-     - ``async_fifo`` (FIFO flush after a reset of either side), and planned:
-       each port's reset alone in mid-traffic, port 0 included, and FIFO overflow
-       from a fast sample clock, with an access in the first cycle after each
-       reset
+     - ``top_port_reset``, ``top_smp_overflow``, ``top_core_reset``,
+       ``top_e2e_reset``, ``async_fifo``
    * - DR-5
      - A tic fires while channel 17 runs two blocks behind, and an overrun
        stops it before it reaches the tic. A rule that waits for every running
@@ -80,8 +78,7 @@ written yet.
        at a tic are fixed once the time base has passed it. Each of them
        delivers exactly one token, a snapshot or a note that it stopped
        before the tic, and the tic closes when all have arrived.
-     - planned: STOP, overrun and START within one block of a tic, every tic
-       record closes with the model's membership
+     - not built (measurements); the rule is in the specification
    * - DR-6
      - Channel 8 runs double-estimator mode with 4 ms integrations, and the
        host commits bump-jumping mode with a new tap table. Applied at a pass
@@ -94,8 +91,8 @@ written yet.
        at or after the tic (or at the aligned epoch), selected per sample
        inside the vector. START applies the shadow, and a slaved subcarrier is
        forced to the code phase on mode entry.
-     - planned: mode switch in both directions mid-track, a write to a frozen
-       shadow refused, dumps around the switch against the model
+     - ``top_e2e`` (both directions, a refused frozen write),
+       ``engine_commit``, ``engine_commit_edge``
    * - DR-7
      - One channel on an engine has blocks k and k + 1 both complete. While
        pass k streams, the scheduler picks the same channel again and loads
@@ -104,8 +101,7 @@ written yet.
      - medium
      - A channel is not eligible from its context load until its write-back,
        and an assertion checks it.
-     - planned: one channel with a backlog of blocks on one engine, the
-       exactly-once and phase invariants checked
+     - ``top_e2e_backlog``, and the in-flight assertion in ``grd_sched``
    * - DR-8
      - Galileo E1 in the small build has a code period of 16,368 decimated
        samples. Capture and spectrum cache grow with the code period rather
@@ -116,8 +112,7 @@ written yet.
        capture holds 65,536 samples in the large build and 32,768 in the
        small one, the spectrum cache holds four segments with recompute
        beyond them, and a longer code is rejected.
-     - planned: E1 and C/A searches in both builds and an over-long code
-       rejected
+     - not built (acquisition); the sizes are in the specification
    * - DR-9
      - With 24-bit accumulators at 55 dB-Hz the prompt reaches 2^23 after
        about 20.6 ms, so a 20 ms bit integration saturates. A clamped prompt
@@ -126,9 +121,7 @@ written yet.
      - medium
      - A per-channel ``SHIFT`` of 0 to 7 scales each vector sum down before
        accumulation. Saturation still clamps and sets ``SAT``.
-     - planned: a 20 ms integration at 55 dB-Hz with a shift does not
-       saturate, and a forced saturation is clamped and flagged as the model
-       predicts
+     - ``engine_sat``
    * - DR-10
      - In the code NCO a 48-bit add, the chip count increment and the compare
        against the code length take about 2.9 ns in series against the 2.5 ns
@@ -137,8 +130,8 @@ written yet.
      - The chip, epoch and carrier-cycle counters run one cycle behind the
        phase adders on registered carries, and the epoch flag is delayed to
        match.
-     - planned: synthesis and timing of the engine at 400 MHz at the slow
-       corner
+     - ``make synth UNIT=grd_engine SIZE=large``; see the known issues for
+       the figure
    * - DR-11
      - A double-estimator channel's tic record held only the code phase and
        carrier. Software could neither form the precise range from the
@@ -148,8 +141,7 @@ written yet.
      - The measurement record carries the subcarrier phase, the combined
        range and an ambiguity-valid flag. The flag is cleared at START, at
        each jump and on false-lock suspicion.
-     - planned: measurement records in each tracking mode against the model
-       (measurements not built yet)
+     - not built (measurements); the record format is in the specification
    * - DR-12
      - A GPS L1 C/A channel is committed to 20 ms integrations. The switch
        falls on the first epoch after the tic, anywhere inside a data bit, so
@@ -159,18 +151,17 @@ written yet.
      - With ``ALIGN_EN`` the commit waits for the epoch whose overlay index
        equals ``ALIGN_RES``, and ``OVL_OFFSET`` lines the overlay code up
        with that index.
-     - planned: commits with ``ALIGN_EN`` at several residues and data
-       transitions at bit edges, switch sample against the model
+     - ``engine_commit_edge``, ``engine_commit``, and ``top_e2e``
+       (channel 10)
    * - DR-13
      - The four-sample sum was shifted right before accumulation. The floor
-       of that shift takes about half an LSB off every vector, about 64 per
-       vector with ``SHIFT`` 7 on every tap, which can exceed the signal's
-       share of the sum.
+       of that shift takes almost half an LSB off every vector. Over a 20 ms
+       integration with ``SHIFT`` 5 every accumulator gains about -78,000, some
+       40 times the accumulated noise and more than a 45 dB-Hz signal.
      - medium
      - Accumulators keep seven fractional bits, so the scaled sum is exact,
        and a dump reports the top 24 bits.
-     - planned: bit-exact dumps with random shifts in the engine testbench,
-       SNR loss over 200 random dumps by ``make snr``
+     - ``engine_bias``, and ``make snr``
    * - DR-14
      - The last dump before a mode switch produces a loop update that is
        applied at the channel's next pass, after the switch. A subcarrier
@@ -178,10 +169,10 @@ written yet.
        subcarrier, or a bump-jumping jump on a double-estimator channel.
      - medium
      - Dumps and updates carry the configuration version. A stale update keeps
-       its carrier and code rates but loses its subcarrier terms, phase steps
-       and tap spacing.
-     - planned: mode switch with an update from the last dump of the old
-       version (every update is empty until the loop engine is built)
+       its carrier and code rates but loses its subcarrier terms and phase
+       steps.
+     - ``engine_commit`` (updates made stale by a commit); the loop engine
+       that produces them is not built
    * - DR-15
      - The reference port's sample clock stops while its reset stays high.
        The port never goes down, so the time base stops and with it every
@@ -189,8 +180,7 @@ written yet.
      - high
      - A per-port watchdog takes a port down when its FIFO delivers nothing
        for 2,048 core cycles, and the time base fails over.
-     - planned: the reference port's sample clock stopped in mid-traffic, tic
-       and PPS continue, the port returns aligned
+     - ``top_port_reset``
    * - DR-16
      - A code longer than half the FFT is searched in segments, and a Doppler
        bin shift ``k`` is applied without each segment's start phase. At odd
@@ -198,5 +188,4 @@ written yet.
        signal is missed at every odd bin.
      - high
      - Each segment product is multiplied by ``(-1)^(k m)`` for segment ``m``.
-     - planned: segmented search with the Doppler at odd and even bins against
-       the model (acquisition not built yet)
+     - not built (acquisition); the rule is in the specification

@@ -887,7 +887,8 @@ Channel status (0x1000 + 0x10 c)
      - ``CH_STATE``
      - RO, W1C
      - 0
-     - [0] running, [3:1] last stop reason, [4] armed, [5] frozen,
+     - [0] running (set by the pass that applies START, clear until then),
+       [3:1] last stop reason, [4] armed, [5] frozen,
        [7:6] configuration version, [9:8] queued commands,
        [10] ``OVERRUN`` (W1C)
    * - 0x4

@@ -1,8 +1,8 @@
 Known issues
 ============
 
-The block is not complete yet. Each row is a missing feature or an unmet
-check, with its reason. A test that is known to fail is listed here and in
+The block is not complete yet. Each row is a missing feature, an unmet check
+or a weakness, with its reason. A test that is known to fail is listed here and in
 ``dv/known_failing.list``, and it stays in the suite without failing CI.
 
 .. list-table::
@@ -36,10 +36,46 @@ check, with its reason. A test that is known to fail is listed here and in
        exists, so loop terms stay zero in every control mode.
    * - Loop accuracy and false-lock recovery targets not measured
      - Both need the loop engine.
-   * - Coverage, formal and the 30 mutants not complete
-     - Coverage and formal join once every unit runs at the top level, and a
-       unit's mutants run only once its own tests pass.
-   * - Large-build throughput run not yet timed
-     - It needs the large build to simulate end to end.
-   * - Place and route not yet run
-     - It runs for a release, outside the per-landing checks.
+   * - Line and branch coverage and formal proofs not run
+     - They join the checks once every unit runs at the top level.
+   * - Timing of the tops before layout
+     - ``make synth UNIT=grd_gnss_small SIZE=small`` gave -114 ps and
+       ``SIZE=large`` -316 ps at 2.5 ns before layout repair, all on engine
+       paths (accumulate, subcarrier, replica index and NCO counter stages).
+       Trial layouts of every unit and of the small top met 2.5 ns at the slow
+       corner. The large top has not been laid out.
+   * - ``make pnr``, equivalence of routed netlists and gate-level simulation
+       not run
+     - The layout trials were run by hand from ``syn/config.mk``. A release
+       target, eqcheck of each routed netlist and a netlist simulation from an
+       unknown state are still to be added.
+   * - SNR loss of short dumps
+     - ``make snr`` measures 1 ms dumps. With 64 us dumps at 160 Hz Doppler one
+       seed's 200 dumps showed 0.22 dB, because the sine table's phase error
+       changes from dump to dump and the estimate counts it as noise.
+   * - PPS at a reference failover
+     - A failover can move the time base by one sample either way, so a PPS
+       edge at that moment can move by a cycle.
+   * - Power-up order of the resets
+     - Each port's reset and the core reset must overlap on at least one
+       sample-clock edge at power-up. Otherwise the FIFO's reset handshake
+       stays unknown in four-state simulation.
+   * - Time mark during an erasure backlog
+     - A time mark on a sample dropped at a full FIFO is lost, and after a
+       long burst the FIFO keeps dropping for a few hundred sample periods.
+   * - Commit built just before its tic
+     - A pass set up just before the tic that freezes a commit carries no
+       commit, so the switch moves one integration later. It needs ports that
+       differ by a sample.
+   * - Random initial state on the simulator
+     - Verilator starts every run from a random state. The simulator's random
+       start is not selected from ``tests.list`` and was only run by hand.
+   * - Verilator and assertions in generate loops
+     - Verilator 5.052 fails a concurrent assertion using ``$past`` or
+       ``|=>`` inside a generate loop of more than one iteration, so such
+       assertions sit in a module instantiated per iteration.
+   * - Out-of-range reads in synthesis
+     - Synthesis warns that reads in ``grd_sched``, ``grd_cfg_store``,
+       ``grd_vtrk`` and ``grd_chan`` can pass the end of their arrays.
+       Simulation gives X there and the netlist any value. The indexes are
+       not checked further.

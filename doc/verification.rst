@@ -9,10 +9,12 @@ NumPy and SciPy give the bounds for the accuracy targets. Expected values never
 come from the design.
 
 Tests run on fixed seeds with assertions on, under the simulator and under
-Verilator, which also gives line and branch coverage. ``make test`` runs them
-all, and ``make ci`` runs ``make lint``, ``make test``, ``make elab`` and
-``make mutants``. Most of the tests below are still being written, and no
-result is recorded here yet.
+Verilator, which also starts every run from a random register state.
+``make test`` runs them on the simulator, ``make test-verilator`` on
+Verilator, and ``make ci`` runs ``make lint``, both test targets,
+``make elab`` and ``make mutants``. Each test is one line of a ``tests.list``
+file under ``dv/`` and prints ``TEST PASSED`` or fails, and a cycle watchdog
+fails a test that hangs.
 
 Invariants
 ----------
@@ -32,33 +34,41 @@ Testbenches
 -----------
 
 Only the hardest units and the shared building blocks get a testbench of their
-own. Everything else is tested at the top level, ``grd_gnss`` in both builds.
+own. Everything else is tested at the top level, ``grd_gnss_small`` and, for
+throughput, ``grd_gnss_large``.
 
 .. list-table::
    :header-rows: 1
 
    * - Testbench
      - Device under test
-     - Test
+     - Tests
      - Checks
-   * - Engine
+   * - Engine (``dv/engine``)
      - ``grd_engine``
-     - planned
-     - Random passes from the model, including epochs at every vector
-       position, commands, commits, loop updates and code steps. Dumps and
-       pass results bit-exact to the model. The same dumps feed the SNR
-       measurement of ``make snr``.
+     - ``engine_*`` (18 cases)
+     - Passes from the model with epochs at every vector position, steps
+       around epochs at offsets 240 to 255, RATE at the first sample and on
+       the epoch's vector, Doppler through zero, saturation and the shift,
+       sine and cosine BOC, overlays, code lengths 1,023 to 16,384, commits
+       (aligned, mode switches, stale updates), overruns, the code-rate stop,
+       resets and random contexts. Every dump and written-back context is
+       compared bit for bit, and ``model_check.py`` recomputes dumps in NumPy.
+   * - DMA (``dv/unit/dma``)
+     - ``grd_dma``
+     - ``dma``, ``dma_size_limit``
+     - Random dumps from every engine stream, every burst and record field by
+       field, ``WPTR`` only on OKAY, full ring, error responses, ``CLEAR``
+       and a reset in mid-traffic.
    * - Asynchronous FIFO
      - ``grd_async_fifo``
      - ``async_fifo``
-     - Order, nothing lost or duplicated, full and empty on unrelated
-       clocks, a reset of either side in mid-traffic and the flush that
-       follows.
-   * - RAM wrappers
-     - ``grd_ram_1rw``, ``grd_ram_1r1w``
-     - planned
-     - Random reads and writes against a plain array, for flop and macro
-       tilings, including a read and a write of one address in one cycle.
+     - Order, nothing lost or duplicated on unrelated clocks, a reset of
+       either side in mid-traffic and the flush that follows.
+   * - FIFO and RAM wrappers
+     - ``grd_fifo``, ``grd_ram_1rw``, ``grd_ram_1r1w``
+     - ``fifo``, ``ram``
+     - Random traffic against a plain model, for flop and macro tilings.
    * - Loop engine
      - not built yet
      - 
@@ -70,23 +80,36 @@ own. Everything else is tested at the top level, ``grd_gnss`` in both builds.
 
    * - Top-level test
      - Checks
-   * - Sample path
-     - Generated 4-bit samples through DC removal, blanking, requantization,
-       histograms and the buffer, FIFO overflow from a fast sample clock,
-       time base, tic, PPS and time mark.
-   * - Command checks
-     - Every reject reason from the register path, SLVERR and counters, the
-       two-entry queue, STOP flushing it, and the access after a rejection.
-   * - End-to-end dumps
-     - START, RATE, STOP and commits on several channels and ports, dump
-       records read from the ring in an AXI memory with latency,
-       backpressure and error responses, all against the model.
-   * - Resets
-     - Each port's reset alone and the core reset, in mid-traffic, with an
-       access in the first cycle after each reset ends.
-   * - Random initial state
-     - Every flop and RAM starts random. After reset every control output is
-       known and the design runs as from a clean start.
+   * - ``top_smp_basic``, ``top_smp_dc``
+     - Generated samples through DC removal, blanking, requantization with
+       both clamps and histograms, against the front-end model, and through a
+       channel's dumps.
+   * - ``top_smp_overflow``
+     - FIFO overflow from a 250 MHz sample clock, the index kept exact by
+       erased samples, drop counters and the time mark after a burst.
+   * - ``top_timebase``
+     - Tic at its period limits, PPS timing, width and re-arming, time mark
+       to the sample on either reference port.
+   * - ``top_port_reset``, ``top_core_reset``
+     - Each port's reset alone in mid-traffic (port 0 included), a stopped
+       sample clock, the core reset, failover, re-alignment, and an access in
+       the first cycle after each reset.
+   * - ``top_cmd_check``
+     - Every reject reason on the register path, SLVERR, counters, the
+       two-entry queue, and the access after a rejection.
+   * - ``top_e2e``, ``top_e2e_single``
+     - All 24 channels on both ports started by START at target indexes,
+       RATE steps and a mode commit mid-track in both directions, every dump
+       record in the ring checked against the model.
+   * - ``top_e2e_reset``, ``top_dma_ring``
+     - Each clock domain reset under traffic, ring full, threshold and error
+       responses.
+   * - ``top_e2e_backlog``, ``top_e2e_overrun``
+     - One channel with a backlog of blocks, and overruns followed by STOP
+       and a new START.
+   * - ``perf_large``, ``perf_large_10ms``
+     - The large build with all 96 channels for 1 ms and 10 ms, no overrun,
+       no drop, every channel's dump count as predicted.
 
 Testbench models
 ----------------
@@ -104,36 +127,36 @@ or a small vector filter.
 Cover points
 ------------
 
+The cover points are reached by directed cases and checked by the tests
+named. Line, branch and cover-point counts are not collected yet.
+
 .. list-table::
    :header-rows: 1
 
    * - Cover point
      - Test
    * - Epoch at each of the four vector positions
-     - engine testbench, end-to-end dumps
+     - ``engine_epoch``
    * - Command on the vector that holds the epoch
-     - engine testbench, end-to-end dumps
+     - ``engine_rate_start``, ``engine_random``
    * - Doppler through zero
-     - engine testbench, end-to-end dumps
+     - ``engine_doppler``
    * - Data transition inside a coherent integration
-     - engine testbench
+     - ``top_e2e`` runs 2- and 3-epoch integrations over generated data
+       bits; no case asserts that a transition fell inside
    * - Mode switch mid-track, each direction
-     - engine testbench, end-to-end dumps
+     - ``engine_commit``, ``top_e2e``
    * - FIFO overflow
-     - sample path
+     - ``top_smp_overflow``
    * - Each reject reason (1 to 6)
-     - command checks
-   * - Each stop reason (``HOST``, ``OVERRUN``, ``PORT``, ``CONFIG``,
-       ``LOCK``)
-     - end-to-end dumps, resets (``LOCK`` needs the loop engine)
-   * - Ring full
-     - end-to-end dumps
-   * - Ring error response
-     - end-to-end dumps
-   * - Reset of each port alone
-     - resets
-   * - Core reset
-     - resets
+     - ``top_cmd_check``
+   * - Stop reasons ``HOST``, ``OVERRUN``, ``PORT``, ``CONFIG``
+     - ``top_e2e_overrun``, ``top_port_reset``, ``engine_config``
+       (``LOCK`` needs the loop engine)
+   * - Ring full and ring error response
+     - ``top_dma_ring``, ``dma``
+   * - Reset of each port alone, core reset
+     - ``top_port_reset``, ``top_core_reset``, ``top_e2e_reset``
 
 Targets
 -------
@@ -150,12 +173,12 @@ The figures are those of the requirements and are not changed by results.
    * - Correlator accuracy, exactness
      - Dumps bit-exact to the model
      - ``make test``
-     - none yet
+     - every engine and end-to-end test passes
    * - Correlator accuracy, SNR
      - At most 0.15 dB post-correlation SNR loss against a double-precision
        NumPy correlation of the same samples, over 200 random dumps
      - ``make snr``
-     - none yet
+     - 0.064 dB (1 ms dumps, seed 1)
    * - Loop accuracy
      - At 35, 40 and 45 dB-Hz with 1 ms updates over 20,000 updates, code
        jitter within 0.5 dB of double precision and double-estimator bias
@@ -171,20 +194,25 @@ The figures are those of the requirements and are not changed by results.
    * - Throughput
      - Large build, all 96 channels at full rate for 10 ms, no sample-buffer
        overrun
-     - a 10 ms run of the large build (about 4 million core cycles), with no
-       make target yet
-     - not yet run
+     - ``make test T=perf_large_10ms``
+     - passes, largest backlog one block per engine
 
 Not run yet
 -----------
 
 Line and branch coverage, with its 90% goal and the cover points above, is not
-collected yet. The formal proofs are not written. They will cover ordering and
-nothing lost or duplicated in the asynchronous FIFO and the command queues,
-one pass at a time per channel, and the closing of every tic, each at a stated
-depth and each also written as a concurrent assertion.
+collected yet, and the formal proofs are not written. They will cover ordering
+and nothing lost or duplicated in the asynchronous FIFO and the command
+queues, one pass at a time per channel, and the closing of every tic, each at
+a stated depth and each also written as a concurrent assertion.
 
-The 30 mutants are deliberate test bugs, one-line faults applied to a copy of
-the RTL and run against the test named for each. A unit's share runs once its
-own tests pass. The mutants of units that have not landed have not been run.
-Synthesis of the full design and place and route are not run yet.
+The mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs, one-line
+faults applied to a copy of the RTL and run against the test named for each
+by ``make mutants``. Rows are drawn with ``dv/mutants/draw.sh`` and only ever
+added. A row leaves the table only if it does not build or its line is gone.
+Survivors that are equivalent to the design carry their reason in the table.
+The engine's share is drawn after its timing changes land.
+
+Synthesis (``make synth``) and trial layouts of the units and the small top
+were run. Equivalence checking of a routed netlist and gate-level simulation
+from an unknown state were not run.
