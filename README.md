@@ -63,19 +63,32 @@ built yet.
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build |
-| `make test` | Self-checking unit and top-level tests |
+| `make test` | Self-checking unit and top-level tests on the simulator |
+| `make test-verilator` | The same tests on Verilator, from a random initial state |
 | `make elab` | Synthesis reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | Deliberate one-line RTL faults run against the tests that must catch them |
 | `make snr` | Correlator SNR loss against a double-precision NumPy correlation |
-| `make ci` | `make lint`, `make test`, `make elab` and `make mutants`, as run by CI |
+| `make synth UNIT=<module> SIZE=small\|large` | Synthesis and timing at 2.5 ns on ASAP7 |
+| `make ci` | `make lint`, both test targets, `make elab` and `make mutants`, as run by CI |
+
+CI runs `bash .ci/run`, which installs what the checks use and runs `make ci`.
 
 The tools that run each step, with their versions, are listed in
 [tools/README.rst](tools/README.rst).
 
 ## Results
 
-No results have been measured yet. The targets, the make target that measures
-each one and its result are in [doc/verification.rst](doc/verification.rst).
+| Figure | Result | Measured by |
+|---|---|---|
+| Dumps against the model | bit-exact in every engine and end-to-end test | `make test` |
+| Post-correlation SNR loss, 200 random 1 ms dumps | 0.064 dB (limit 0.15 dB) | `make snr` |
+| Large build, 96 channels for 10 ms | no overrun, no drop, largest backlog one block | `make test T=perf_large_10ms` |
+| Worst setup slack at 2.5 ns before layout, small top | -114 ps, all on engine paths | `make synth UNIT=grd_gnss_small SIZE=small` |
+| Worst setup slack at 2.5 ns before layout, large top | -316 ps, all on engine paths | `make synth UNIT=grd_gnss_large SIZE=large` |
+
+Loop accuracy and false-lock recovery wait for the loop engine. The targets,
+the make target that measures each one and its result are in
+[doc/verification.rst](doc/verification.rst).
 Missing features and unmet checks, each with its reason, are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
