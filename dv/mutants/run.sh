@@ -68,11 +68,16 @@ fi
 rm -f "$out"/*.result
 echo "$ids" | xargs -P "$jobs" -I{} "$0" --row "$out" {}
 
-killed=0 waived=0 bad=0
+# A survivor passes only if the table proves it equivalent (dv/mutants/equiv.sh)
+# or waives it with a reason, and at most two rows may be waived
+killed=0 proved=0 waived=0 bad=0
 for id in $ids; do
   IFS='|' read -r verdict unit where test waiver < "$out/$id.result"
   if [[ $verdict == killed ]]; then
     killed=$((killed + 1))
+  elif [[ $verdict == survived && $waiver == "proved equivalent"* ]]; then
+    proved=$((proved + 1))
+    verdict="survived, $waiver"
   elif [[ $verdict == survived && -n $waiver ]]; then
     waived=$((waived + 1))
     verdict="survived, waived: $waiver"
@@ -81,5 +86,5 @@ for id in $ids; do
   fi
   printf '%-4s %-10s %-40s %-20s %s\n' "$id" "$unit" "$where" "$test" "$verdict"
 done
-echo "mutants: $killed killed, $waived waived, $bad survived or not run"
-((bad == 0))
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $bad survived or not run"
+((bad == 0 && waived <= 2))
