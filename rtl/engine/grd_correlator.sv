@@ -35,15 +35,18 @@ module grd_correlator
   eng_bank_t                                                             bank1;
   logic      [       TAPS-1:0][     1:0][       V_W-1:0]                 sum_lo;
   logic      [       TAPS-1:0][     1:0][       V_W-1:0]                 sum_hi;
+  logic      [    SHIFT_W-1:0]                                           shift_lo;
+  logic      [    SHIFT_W-1:0]                                           shift_hi;
+  logic      [       TAPS-1:0][     1:0][     ADD_W-1:0]                 add_lo;
+  logic      [       TAPS-1:0][     1:0][     ADD_W-1:0]                 add_hi;
   vec_hdr_t                                                              c2_hdr_r;
   logic                                                                  c2_close_r;
-  logic      [       TAPS-1:0][     1:0][       V_W-1:0]                 c2_lo_r;
-  logic      [       TAPS-1:0][     1:0][       V_W-1:0]                 c2_hi_r;
-  logic      [    SHIFT_W-1:0]                                           c2_shift_lo_r;
-  logic      [    SHIFT_W-1:0]                                           c2_shift_hi_r;
+  logic      [       TAPS-1:0][     1:0][     ADD_W-1:0]                 c2_lo_r;
+  logic      [       TAPS-1:0][     1:0][     ADD_W-1:0]                 c2_hi_r;
+  logic      [       TAPS-1:0][     1:0][ACC_FULL_W-1:0]                 c2_start_acc_r;
+  logic                                                                  c2_start_sat_r;
 
   // Accumulate stage
-  eng_bank_t                                                             bank2;
   logic      [       TAPS-1:0][     1:0][ACC_FULL_W-1:0]                 acc_in;
   logic                                                                  sat_in;
   logic      [       TAPS-1:0][     1:0][ACC_FULL_W-1:0]                 acc_lo;
@@ -51,22 +54,27 @@ module grd_correlator
   logic      [       TAPS-1:0][     1:0][ACC_FULL_W-1:0]                 acc_hi;
   logic      [       TAPS-1:0][     1:0]                                 clamp_hi;
   logic      [       TAPS-1:0][     1:0][ACC_FULL_W-1:0]                 acc_nxt;
-  logic                                                                  sat_nxt;
   logic      [       TAPS-1:0][     1:0][ACC_FULL_W-1:0]                 acc_r;
-  logic                                                                  sat_r;
+  logic                                                                  sat_base_r;
+  logic      [       TAPS-1:0][     1:0]                                 clamp_r;
+  logic                                                                  dump_due_r;
+  logic                                                                  dump_bank_r;
+  logic                                                                  dump_base_r;
+  logic      [       TAPS-1:0][     1:0]                                 dump_clamp_r;
   vec_hdr_t                                                              hdr_r;
   logic      [            1:0][TAPS-1:0][           1:0][     ACC_W-1:0] dump_taps_r;
   logic      [            1:0]                                           dump_sat_r;
   logic      [            1:0][TAPS-1:0][           1:0][ACC_FULL_W-1:0] end_acc_r;
   logic      [            1:0]                                           end_sat_r;
 
+  // The sum is one bit wider than the accumulator, so it is out of range
+  // exactly when its two top bits differ. We test those bits rather than
+  // compare against the limits to keep the clamp off the carry chain's end.
   function automatic logic [ACC_FULL_W-1:0] saturate(logic signed [ACC_FULL_W:0] value,
                                                      output logic clamped);
-    clamped = value > ACC_MAX || value < ACC_MIN;
-    if (value > ACC_MAX) begin
-      return ACC_MAX[ACC_FULL_W-1:0];
-    end else if (value < ACC_MIN) begin
-      return ACC_MIN[ACC_FULL_W-1:0];
+    clamped = value[ACC_FULL_W] != value[ACC_FULL_W-1];
+    if (clamped) begin
+      return value[ACC_FULL_W] ? ACC_MIN[ACC_FULL_W-1:0] : ACC_MAX[ACC_FULL_W-1:0];
     end
     return value[ACC_FULL_W-1:0];
   endfunction
@@ -140,50 +148,62 @@ module grd_correlator
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_run) begin
-      c2_close_r <= c1_close_r.close;
-      c2_lo_r <= sum_lo;
-      c2_hi_r <= sum_hi;
-      c2_shift_lo_r <= c1_close_r.new_cfg[0] ? bank1.cfg_new.shift : bank1.cfg_old.shift;
-      c2_shift_hi_r <= c1_close_r.new_cfg[VEC_SAMPLES-1] ? bank1.cfg_new.shift :
-          bank1.cfg_old.shift;
-    end
-  end
-
-  // Accumulate stage
-  assign bank2  = i_bank[c2_hdr_r.bank];
-  assign acc_in = c2_hdr_r.first ? bank2.acc : acc_r;
-  assign sat_in = c2_hdr_r.first ? bank2.sat : sat_r;
+  // Pre-shift of each part by its own configuration
+  assign shift_lo = c1_close_r.new_cfg[0] ? bank1.cfg_new.shift : bank1.cfg_old.shift;
+  assign shift_hi = c1_close_r.new_cfg[VEC_SAMPLES-1] ? bank1.cfg_new.shift : bank1.cfg_old.shift;
 
   always_comb begin
     for (int j = 0; j < TAPS; j++) begin
       for (int c = 0; c < 2; c++) begin
-        logic signed [ADD_W-1:0] add_lo;
-        logic signed [ADD_W-1:0] add_hi;
-        add_lo = ADD_W'($signed(c2_lo_r[j][c])) <<< (ACC_FRAC - int'(c2_shift_lo_r));
-        add_hi = ADD_W'($signed(c2_hi_r[j][c])) <<< (ACC_FRAC - int'(c2_shift_hi_r));
-        acc_lo[j][c] = saturate(
-          $signed(
-              {acc_in[j][c][ACC_FULL_W-1], acc_in[j][c]}
-          ) + (ACC_FULL_W + 1)'(add_lo),
-          clamp_lo[j][c]
-        );
-        acc_hi[j][c] = saturate((ACC_FULL_W + 1)'(add_hi), clamp_hi[j][c]);
+        add_lo[j][c] = ADD_W'($signed(sum_lo[j][c])) <<< (ACC_FRAC - int'(shift_lo));
+        add_hi[j][c] = ADD_W'($signed(sum_hi[j][c])) <<< (ACC_FRAC - int'(shift_hi));
       end
     end
-    acc_nxt = c2_close_r ? acc_hi : acc_lo;
-    sat_nxt = c2_close_r ? |clamp_hi : sat_in || |clamp_lo;
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_run) begin
+      c2_close_r     <= c1_close_r.close;
+      c2_lo_r        <= add_lo;
+      c2_hi_r        <= add_hi;
+      c2_start_acc_r <= bank1.acc;
+      c2_start_sat_r <= bank1.sat;
+    end
+  end
+
+  // Accumulate stage
+  assign acc_in = c2_hdr_r.first ? c2_start_acc_r : acc_r;
+  assign sat_in = c2_hdr_r.first ? c2_start_sat_r : sat_base_r || |clamp_r;
+
+  always_comb begin
+    for (int j = 0; j < TAPS; j++) begin
+      for (int c = 0; c < 2; c++) begin
+        acc_lo[j][c] = saturate(
+          $signed(
+              {acc_in[j][c][ACC_FULL_W-1], acc_in[j][c]}
+          ) + (ACC_FULL_W + 1)'($signed(
+              c2_lo_r[j][c]
+          )),
+          clamp_lo[j][c]
+        );
+        acc_hi[j][c] = saturate((ACC_FULL_W + 1)'($signed(c2_hi_r[j][c])), clamp_hi[j][c]);
+      end
+    end
+    acc_nxt = c2_close_r ? acc_hi : acc_lo;
+  end
+
+  // The clamp flags of a vector are ORed into the sticky flag one cycle
+  // later, so the OR tree stays out of the accumulate stage.
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hdr_r <= '0;
-      sat_r <= 1'b0;
+      hdr_r      <= '0;
+      sat_base_r <= 1'b0;
+      clamp_r    <= '0;
     end else if (i_run) begin
       hdr_r <= c2_hdr_r;
       if (c2_hdr_r.valid) begin
-        sat_r <= sat_nxt;
+        sat_base_r <= !c2_close_r && sat_in;
+        clamp_r    <= c2_close_r ? clamp_hi : clamp_lo;
       end
     end
   end
@@ -198,7 +218,6 @@ module grd_correlator
   always_ff @(posedge i_clk) begin
     if (i_run && c2_hdr_r.valid) begin
       if (c2_close_r) begin
-        dump_sat_r[c2_hdr_r.bank] <= sat_in || |clamp_lo;
         for (int j = 0; j < TAPS; j++) begin
           for (int c = 0; c < 2; c++) begin
             dump_taps_r[c2_hdr_r.bank][j][c] <= acc_lo[j][c][ACC_FULL_W-1:ACC_FRAC];
@@ -212,9 +231,29 @@ module grd_correlator
     end
   end
 
+  // Dumped flag a cycle after the taps, still ahead of the tail
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dump_due_r <= 1'b0;
+    end else if (i_run) begin
+      dump_due_r <= c2_hdr_r.valid && c2_close_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_run) begin
+      dump_bank_r  <= c2_hdr_r.bank;
+      dump_base_r  <= sat_in;
+      dump_clamp_r <= clamp_lo;
+      if (dump_due_r) begin
+        dump_sat_r[dump_bank_r] <= dump_base_r || |dump_clamp_r;
+      end
+    end
+  end
+
   // Only the starting accumulators of the shared bank are read here
   logic unused_bank;
-  assign unused_bank = ^{bank1, bank2, c1_close_r.commit};
+  assign unused_bank = ^{bank1, c1_close_r.commit};
 
   assign o_hdr       = hdr_r;
   assign o_dump_taps = dump_taps_r;
@@ -227,6 +266,9 @@ module grd_correlator
   a_tail_empty: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c2_hdr_r.valid && c2_hdr_r.tail |-> !c2_close_r)
     else $error("%m: boundary on the tail vector");
+  a_dump_flag_ahead: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dump_due_r |-> !(hdr_r.valid && hdr_r.tail))
+    else $error("%m: dumped flag not written before the tail");
   // verilog_format: on
 
 endmodule

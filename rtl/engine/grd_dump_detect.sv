@@ -106,6 +106,11 @@ module grd_dump_detect
     vec_nxt.ovl_delta  = i_vec.ovl_delta;
     vec_nxt.rel_chip   = i_vec.rel_chip;
     vec_nxt.close      = close;
+    vec_nxt.ratio_old  = bank.cfg_old.boc_ratio;
+    vec_nxt.ratio_new  = bank.cfg_new.boc_ratio;
+    if (bank.cfg_new.track == TRACK_DE) begin
+      vec_nxt.ratio_new = bank.cfg_old.boc_ratio;
+    end
     for (int i = 0; i < VEC_SAMPLES; i++) begin
       vec_nxt.carr_index[i] = i_vec.carr_phase[i][PHASE_W-1-:TRIG_W];
     end
@@ -128,6 +133,8 @@ module grd_dump_detect
       vec_r.ovl_delta  <= vec_nxt.ovl_delta;
       vec_r.rel_chip   <= vec_nxt.rel_chip;
       vec_r.close      <= vec_nxt.close;
+      vec_r.ratio_old  <= vec_nxt.ratio_old;
+      vec_r.ratio_new  <= vec_nxt.ratio_new;
     end
   end
 

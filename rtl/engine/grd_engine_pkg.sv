@@ -150,6 +150,8 @@ package grd_engine_pkg;
     logic [VEC_SAMPLES-1:0][PHASE_W-1:0] code_phase;
     logic [VEC_SAMPLES-1:0][1:0]         ovl_delta;
     logic [VEC_SAMPLES-1:0][REL_W-1:0]   rel_chip;
+    logic [BOC_W-1:0]                    ratio_old;
+    logic [BOC_W-1:0]                    ratio_new;
     close_t                              close;
   } det_vec_t;
 

@@ -18,6 +18,11 @@ module grd_nco
     output nco_vec_t        o_vec
 );
 
+  // Epoch and cycle counters are split in two halves
+  localparam int HALF_W = 16;
+  localparam int EPOCH_HI_W = EPOCH_W - HALF_W;
+  localparam int CYCLE_HI_W = CYCLE_W - HALF_W;
+
   // Issue stage state
   logic        [    PHASE_W-1:0]                 carr_r;
   logic        [    PHASE_W-1:0]                 code_r;
@@ -52,10 +57,17 @@ module grd_nco
   logic        [ CODE_LEN_W-1:0]                 len1;
   logic signed [ CODE_LEN_W+1:0]                 chip_sum;
   logic        [     CHIP_W-1:0]                 chip_nxt;
-  logic        [    EPOCH_W-1:0]                 epoch_nxt;
+  logic        [     HALF_W-1:0]                 epoch_up;
+  logic        [     HALF_W-1:0]                 epoch_down;
+  logic        [     HALF_W-1:0]                 epoch_lo_nxt;
+  logic        [ EPOCH_HI_W-1:0]                 epoch_hi_nxt;
+  logic        [            1:0]                 epoch_carry_nxt;
   logic        [            1:0]                 ovl_nxt;
   logic        [      REL_W-1:0]                 rel_nxt;
-  logic        [    CYCLE_W-1:0]                 cycles_nxt;
+  logic        [     HALF_W+1:0]                 cycles_lo_sum;
+  logic        [     HALF_W-1:0]                 cycles_lo_nxt;
+  logic        [ CYCLE_HI_W-1:0]                 cycles_hi_nxt;
+  logic        [            1:0]                 cycles_carry_nxt;
   logic                                          epoch_in_nxt;
 
   // Resolve stage inputs
@@ -66,10 +78,14 @@ module grd_nco
   logic        [VEC_SAMPLES-1:0][   PHASE_W-1:0] n2_code_phase_r;
   logic        [VEC_SAMPLES-1:0][           1:0] n2_code_carry_r;
   logic        [     CHIP_W-1:0]                 chip_r;
-  logic        [    EPOCH_W-1:0]                 epoch_r;
+  logic        [     HALF_W-1:0]                 epoch_lo_r;
+  logic        [ EPOCH_HI_W-1:0]                 epoch_hi_r;
+  logic        [            1:0]                 epoch_carry_r;
   logic        [            1:0]                 ovl_r;
   logic        [      REL_W-1:0]                 rel_r;
-  logic        [    CYCLE_W-1:0]                 cycles_r;
+  logic        [     HALF_W-1:0]                 cycles_lo_r;
+  logic        [ CYCLE_HI_W-1:0]                 cycles_hi_r;
+  logic        [            1:0]                 cycles_carry_r;
   logic                                          epoch_in_r;
   logic                                          wrap_last_r;
 
@@ -78,6 +94,8 @@ module grd_nco
   logic        [ CODE_LEN_W-1:0]                 len2;
   logic        [VEC_SAMPLES-1:0][CODE_LEN_W-1:0] chip_lin;
   logic        [VEC_SAMPLES-1:0]                 wrap;
+  logic        [    EPOCH_W-1:0]                 epoch_now;
+  logic        [    EPOCH_W-1:0]                 epoch_wrap;
   nco_vec_t                                      vec_nxt;
   nco_vec_t                                      vec_r;
 
@@ -140,56 +158,82 @@ module grd_nco
     end
   end
 
-  // Counter stage: chip, epoch, overlay and cycle counters on registered carries
-  assign bank1    = i_bank[n1_hdr_r.bank];
-  assign len1     = bank1.cfg_old.code_len;
-  assign chip_sum = $signed({3'b0, chip_r}) + (CODE_LEN_W + 2)'($signed(n1_code_step_r));
+  // Counter stage: chip, epoch, overlay and cycle counters on registered carries.
+  // The epoch and cycle counters keep the carry out of their low half in a
+  // register (-1, 0 or +1) and add it to the high half a cycle later, so no
+  // 32-bit carry chain sits in the loop. The resolve stage adds a pending
+  // carry back in.
+  assign bank1         = i_bank[n1_hdr_r.bank];
+  assign len1          = bank1.cfg_old.code_len;
+  assign chip_sum      = $signed({3'b0, chip_r}) + (CODE_LEN_W + 2)'($signed(n1_code_step_r));
+
+  assign epoch_up      = epoch_lo_r + 1'b1;
+  assign epoch_down    = epoch_lo_r - 1'b1;
+  assign cycles_lo_sum = {2'b0, cycles_lo_r} + (HALF_W + 2)'($signed(n1_carr_step_r));
 
   always_comb begin
-    chip_nxt     = chip_sum[CHIP_W-1:0];
-    epoch_nxt    = epoch_r;
-    ovl_nxt      = ovl_r;
-    epoch_in_nxt = 1'b0;
+    chip_nxt        = chip_sum[CHIP_W-1:0];
+    epoch_lo_nxt    = epoch_lo_r;
+    epoch_carry_nxt = 2'd0;
+    ovl_nxt         = ovl_r;
+    epoch_in_nxt    = 1'b0;
     if (chip_sum < 0) begin
-      chip_nxt  = CHIP_W'(chip_sum + $signed({2'b0, len1}));
-      epoch_nxt = epoch_r - 1'b1;
-      ovl_nxt   = ovl_r - 1'b1;
+      chip_nxt        = CHIP_W'(chip_sum + $signed({2'b0, len1}));
+      epoch_lo_nxt    = epoch_down;
+      epoch_carry_nxt = epoch_lo_r == '0 ? 2'b11 : 2'b00;
+      ovl_nxt         = ovl_r - 1'b1;
     end else if (chip_sum >= $signed({2'b0, len1})) begin
-      chip_nxt     = CHIP_W'(chip_sum - $signed({2'b0, len1}));
-      epoch_nxt    = epoch_r + 1'b1;
-      ovl_nxt      = ovl_r + 1'b1;
-      epoch_in_nxt = 1'b1;
+      chip_nxt        = CHIP_W'(chip_sum - $signed({2'b0, len1}));
+      epoch_lo_nxt    = epoch_up;
+      epoch_carry_nxt = epoch_lo_r == '1 ? 2'b01 : 2'b00;
+      ovl_nxt         = ovl_r + 1'b1;
+      epoch_in_nxt    = 1'b1;
     end
-    rel_nxt    = rel_r + REL_W'($signed(n1_code_step_r));
-    cycles_nxt = cycles_r + CYCLE_W'($signed(n1_carr_step_r));
+    epoch_hi_nxt     = epoch_hi_r + EPOCH_HI_W'($signed(epoch_carry_r));
+    rel_nxt          = rel_r + REL_W'($signed(n1_code_step_r));
+    cycles_lo_nxt    = cycles_lo_sum[HALF_W-1:0];
+    cycles_carry_nxt = cycles_lo_sum[HALF_W+1:HALF_W];
+    cycles_hi_nxt    = cycles_hi_r + CYCLE_HI_W'($signed(cycles_carry_r));
     if (n1_hdr_r.first) begin
-      chip_nxt     = bank1.code_chip;
-      epoch_nxt    = bank1.epoch;
-      ovl_nxt      = bank1.ovl_delta;
-      rel_nxt      = bank1.rel_chip;
-      cycles_nxt   = bank1.carr_cycles;
-      epoch_in_nxt = bank1.epoch_first;
+      chip_nxt         = bank1.code_chip;
+      epoch_lo_nxt     = bank1.epoch[HALF_W-1:0];
+      epoch_hi_nxt     = bank1.epoch[EPOCH_W-1:HALF_W];
+      epoch_carry_nxt  = 2'd0;
+      ovl_nxt          = bank1.ovl_delta;
+      rel_nxt          = bank1.rel_chip;
+      cycles_lo_nxt    = bank1.carr_cycles[HALF_W-1:0];
+      cycles_hi_nxt    = bank1.carr_cycles[CYCLE_W-1:HALF_W];
+      cycles_carry_nxt = 2'd0;
+      epoch_in_nxt     = bank1.epoch_first;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      n2_hdr_r   <= '0;
-      chip_r     <= '0;
-      epoch_r    <= '0;
-      ovl_r      <= '0;
-      rel_r      <= '0;
-      cycles_r   <= '0;
-      epoch_in_r <= 1'b0;
+      n2_hdr_r       <= '0;
+      chip_r         <= '0;
+      epoch_lo_r     <= '0;
+      epoch_hi_r     <= '0;
+      epoch_carry_r  <= '0;
+      ovl_r          <= '0;
+      rel_r          <= '0;
+      cycles_lo_r    <= '0;
+      cycles_hi_r    <= '0;
+      cycles_carry_r <= '0;
+      epoch_in_r     <= 1'b0;
     end else if (i_run) begin
       n2_hdr_r <= n1_hdr_r;
       if (n1_hdr_r.valid) begin
-        chip_r     <= chip_nxt;
-        epoch_r    <= epoch_nxt;
-        ovl_r      <= ovl_nxt;
-        rel_r      <= rel_nxt;
-        cycles_r   <= cycles_nxt;
-        epoch_in_r <= epoch_in_nxt;
+        chip_r         <= chip_nxt;
+        epoch_lo_r     <= epoch_lo_nxt;
+        epoch_hi_r     <= epoch_hi_nxt;
+        epoch_carry_r  <= epoch_carry_nxt;
+        ovl_r          <= ovl_nxt;
+        rel_r          <= rel_nxt;
+        cycles_lo_r    <= cycles_lo_nxt;
+        cycles_hi_r    <= cycles_hi_nxt;
+        cycles_carry_r <= cycles_carry_nxt;
+        epoch_in_r     <= epoch_in_nxt;
       end
     end
   end
@@ -206,7 +250,11 @@ module grd_nco
 
   // Resolve stage: chip wraps inside the vector
   assign bank2 = i_bank[n2_hdr_r.bank];
-  assign len2  = bank2.cfg_old.code_len;
+  assign len2 = bank2.cfg_old.code_len;
+
+  // Epoch with its pending carry, and one past it, side by side
+  assign epoch_now = {epoch_hi_r + EPOCH_HI_W'($signed(epoch_carry_r)), epoch_lo_r};
+  assign epoch_wrap = {epoch_hi_r, epoch_lo_r} + {EPOCH_HI_W'($signed(epoch_carry_r)), HALF_W'(1)};
 
   always_comb begin
     vec_nxt             = '0;
@@ -214,13 +262,13 @@ module grd_nco
     vec_nxt.smp         = n2_smp_r;
     vec_nxt.carr_phase  = n2_carr_phase_r;
     vec_nxt.carr_delta  = n2_carr_delta_r;
-    vec_nxt.carr_cycles = cycles_r;
+    vec_nxt.carr_cycles = {cycles_hi_r + CYCLE_HI_W'($signed(cycles_carry_r)), cycles_lo_r};
     vec_nxt.code_phase  = n2_code_phase_r;
     for (int i = 0; i < VEC_SAMPLES; i++) begin
       chip_lin[i]          = {1'b0, chip_r} + CODE_LEN_W'(n2_code_carry_r[i]);
       wrap[i]              = chip_lin[i] >= len2;
       vec_nxt.chip[i]      = wrap[i] ? CHIP_W'(chip_lin[i] - len2) : chip_lin[i][CHIP_W-1:0];
-      vec_nxt.epoch[i]     = epoch_r + EPOCH_W'(wrap[i]);
+      vec_nxt.epoch[i]     = wrap[i] ? epoch_wrap : epoch_now;
       vec_nxt.ovl_delta[i] = ovl_r + 2'(wrap[i]);
       vec_nxt.rel_chip[i]  = rel_r + REL_W'(n2_code_carry_r[i]);
     end

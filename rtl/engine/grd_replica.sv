@@ -46,6 +46,13 @@ module grd_replica
   eng_window_t                                              window5;
   logic        [VEC_SAMPLES-1:0][      TAPS-1:0]            chip_bit;
   logic        [VEC_SAMPLES-1:0][      SC_W-1:0]            slaved;
+  eng_bank_t                                                bank5;
+  logic        [            3:0][     MUL_W-1:0]            sc_mul;
+  logic                                                     rebase;
+  logic        [            1:0]                            anchor_pos;
+  logic        [VEC_SAMPLES-1:0]                            de_mode;
+  logic        [VEC_SAMPLES-1:0][      SC_W-1:0]            sc_step;
+  logic        [       SC_W-1:0]                            sc_step_next;
 
   // Subcarrier stage inputs
   vec_hdr_t                                                 n6_hdr_r;
@@ -55,14 +62,14 @@ module grd_replica
   logic        [VEC_SAMPLES-1:0][      TAPS-1:0]            n6_code_r;
   logic        [VEC_SAMPLES-1:0][      SC_W-1:0]            n6_slaved_r;
   logic        [VEC_SAMPLES-1:0]                            n6_ovl_r;
+  logic                                                     n6_rebase_r;
+  logic        [            1:0]                            n6_anchor_pos_r;
+  logic        [VEC_SAMPLES-1:0]                            n6_de_mode_r;
+  logic        [VEC_SAMPLES-1:0][      SC_W-1:0]            n6_sc_step_r;
+  logic        [       SC_W-1:0]                            n6_sc_step_next_r;
+  logic        [       SC_W-1:0]                            n6_sc_start_r;
 
   // Subcarrier stage
-  eng_bank_t                                                bank6;
-  chan_cfg_t   [VEC_SAMPLES-1:0]                            cfg6;
-  logic        [VEC_SAMPLES-1:0]                            de_mode;
-  logic        [            3:0][     MUL_W-1:0]            sc_mul;
-  logic                                                     rebase;
-  logic        [            1:0]                            anchor_pos;
   logic        [       SC_W-1:0]                            anchor;
   logic        [VEC_SAMPLES-1:0][      SC_W-1:0]            sc_phase;
   logic        [       SC_W-1:0]                            sc_next;
@@ -94,7 +101,7 @@ module grd_replica
       logic [OVL_PICKS-1:0] ovl_bits;
       cfg4[i] = i_vec.close.new_cfg[i] ? bank4.cfg_new : bank4.cfg_old;
       code_lin = {i_vec.chip[i], i_vec.code_phase[i]};
-      ratio[i] = cfg4[i].track == TRACK_DE ? bank4.cfg_old.boc_ratio : cfg4[i].boc_ratio;
+      ratio[i] = i_vec.close.new_cfg[i] ? i_vec.ratio_new : i_vec.ratio_old;
       part_lo[i] = (LO_W + BOC_W)'(code_lin[LO_W-1:0]) * (LO_W + BOC_W)'(ratio[i]);
       part_hi[i] = LO_W'(code_lin[CHIP_W+PHASE_W-1:LO_W]) * LO_W'(ratio[i]);
       ovl_bits   = i_vec.close.new_cfg[i] ? i_window[i_vec.hdr.bank].ovl_new :
@@ -144,6 +151,29 @@ module grd_replica
     end
   end
 
+  // Subcarrier operands of each sample, picked a stage ahead of their adds
+  assign bank5 = i_bank[n5_hdr_r.bank];
+  assign sc_mul = {1'b0, n5_hdr_r.vec} >= bank5.rate_vec ? bank5.sc_mul_b : bank5.sc_mul_a;
+  assign rebase = n5_close_r.commit && bank5.cfg_new.track == TRACK_DE &&
+      bank5.cfg_old.track != TRACK_DE;
+  assign anchor_pos = rebase ? n5_close_r.pos : 2'd0;
+
+  always_comb begin
+    for (int i = 0; i < VEC_SAMPLES; i++) begin
+      de_mode[i] = (n5_close_r.new_cfg[i] ? bank5.cfg_new.track : bank5.cfg_old.track) == TRACK_DE;
+      sc_step[i] = '0;
+      if (2'(i) > anchor_pos) begin
+        sc_step[i] = SC_W'(sc_mul[2'(i)-anchor_pos-2'd1]);
+      end
+    end
+    if ({1'b0, n5_hdr_r.vec} + 1'b1 == bank5.rate_vec && bank5.sc_step_en &&
+        de_mode[VEC_SAMPLES-1]) begin
+      sc_step_next = bank5.sc_spec[2'd3-anchor_pos];
+    end else begin
+      sc_step_next = SC_W'(sc_mul[2'd3-anchor_pos]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       n6_hdr_r <= '0;
@@ -154,46 +184,31 @@ module grd_replica
 
   always_ff @(posedge i_clk) begin
     if (i_run) begin
-      n6_smp_r        <= n5_smp_r;
-      n6_carr_index_r <= n5_carr_index_r;
-      n6_close_r      <= n5_close_r;
-      n6_code_r       <= chip_bit;
-      n6_slaved_r     <= slaved;
-      n6_ovl_r        <= n5_ovl_r;
+      n6_smp_r          <= n5_smp_r;
+      n6_carr_index_r   <= n5_carr_index_r;
+      n6_close_r        <= n5_close_r;
+      n6_code_r         <= chip_bit;
+      n6_slaved_r       <= slaved;
+      n6_ovl_r          <= n5_ovl_r;
+      n6_rebase_r       <= rebase;
+      n6_anchor_pos_r   <= anchor_pos;
+      n6_de_mode_r      <= de_mode;
+      n6_sc_step_r      <= sc_step;
+      n6_sc_step_next_r <= sc_step_next;
+      n6_sc_start_r     <= bank5.sc;
     end
   end
 
   // Subcarrier stage: double-estimator NCO and the phase of each sample
-  assign bank6 = i_bank[n6_hdr_r.bank];
-  assign sc_mul = {1'b0, n6_hdr_r.vec} >= bank6.rate_vec ? bank6.sc_mul_b : bank6.sc_mul_a;
-  assign rebase = n6_close_r.commit && bank6.cfg_new.track == TRACK_DE &&
-      bank6.cfg_old.track != TRACK_DE;
-  assign anchor_pos = rebase ? n6_close_r.pos : 2'd0;
-
   always_comb begin
-    for (int i = 0; i < VEC_SAMPLES; i++) begin
-      cfg6[i]    = n6_close_r.new_cfg[i] ? bank6.cfg_new : bank6.cfg_old;
-      de_mode[i] = cfg6[i].track == TRACK_DE;
-    end
-    anchor = n6_hdr_r.first ? bank6.sc : sc_r;
-    if (rebase) begin
-      anchor = n6_slaved_r[anchor_pos];
+    anchor = n6_hdr_r.first ? n6_sc_start_r : sc_r;
+    if (n6_rebase_r) begin
+      anchor = n6_slaved_r[n6_anchor_pos_r];
     end
     for (int i = 0; i < VEC_SAMPLES; i++) begin
-      sc_phase[i] = n6_slaved_r[i];
-      if (de_mode[i]) begin
-        sc_phase[i] = anchor;
-        if (2'(i) > anchor_pos) begin
-          sc_phase[i] = anchor + SC_W'(sc_mul[2'(i)-anchor_pos-2'd1]);
-        end
-      end
+      sc_phase[i] = n6_de_mode_r[i] ? anchor + n6_sc_step_r[i] : n6_slaved_r[i];
     end
-    if ({1'b0, n6_hdr_r.vec} + 1'b1 == bank6.rate_vec && bank6.sc_step_en &&
-        de_mode[VEC_SAMPLES-1]) begin
-      sc_next = anchor + bank6.sc_spec[2'd3-anchor_pos];
-    end else begin
-      sc_next = anchor + SC_W'(sc_mul[2'd3-anchor_pos]);
-    end
+    sc_next = anchor + n6_sc_step_next_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -272,7 +287,7 @@ module grd_replica
 
   // Each stage reads only its own fields of the shared bank and window
   logic unused_bank;
-  assign unused_bank = ^{bank4, bank6, bank7, cfg6, window5.ovl_old, window5.ovl_new};
+  assign unused_bank = ^{bank4, bank5, bank7, window5.ovl_old, window5.ovl_new};
 
   // Subcarrier phase at the closing sample and after the pass
   always_ff @(posedge i_clk) begin
