@@ -71,7 +71,6 @@ module grd_regs
   localparam logic [23:0] PPS_WIDTH_RESET = 24'(TIC_MAX);
   localparam int RINGS = 4;
   localparam int PORT_IDX_W = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1;
-  localparam int ENG_IDX_W = NUM_ENGINES > 1 ? $clog2(NUM_ENGINES) : 1;
 
   // Register pages, byte address bits [15:8]
   localparam logic [7:0] PAGE_GLOBAL = 8'h00;
@@ -386,8 +385,10 @@ module grd_regs
           G_IRQ_STATUS: local_rdata = 32'(i_irq_status);
           G_IRQ_ENABLE: local_rdata = 32'(i_irq_enable);
           default: begin
-            if (word >= G_STALLS && 32'(word - G_STALLS) < NUM_ENGINES) begin
-              local_rdata = i_stall_count[ENG_IDX_W'(word-G_STALLS)];
+            for (int e = 0; e < NUM_ENGINES; e++) begin
+              if (word == G_STALLS + 6'(e)) begin
+                local_rdata = i_stall_count[e];
+              end
             end
           end
         endcase
