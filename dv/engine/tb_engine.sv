@@ -218,6 +218,31 @@ module tb_engine;
     for (int w = 0; w < 16; w++) words[w] = samples.word(port, block * 16 + w);
   endfunction
 
+  // Count a RATE code step that took the model across an epoch under the
+  // committed overlay, from the state its dumps report
+  function automatic void count_cross(eng_job job, pass_in_t pin, dump_t dumps[$],
+                                      bit was_committed);
+    bit [63:0] code;
+    bit [63:0] step;
+    bit [63:0] span;
+    bit [SMP_IDX_W-1:0] target;
+    if (!pin.cmd_valid || pin.cmd.op != OP_RATE || !pin.cmd.code_step_en) return;
+    step = pin.cmd.code_phase;
+    target = SMP_IDX_W'(pin.cmd.target);
+    span = 64'(pin.cfg.code_len) << PHASE_W;
+    foreach (dumps[d]) begin
+      code = {2'b00, dumps[d].code_chip, dumps[d].code_phase};
+      if (job.want_cross < 0 && dumps[d].flags[DFLAG_COMMIT] && dumps[d].index < target) begin
+        // Phase reached at the target before the step
+        code += 64'(target - dumps[d].index) * 64'(dumps[d].code_rate);
+        if (code < span && $signed(step) < 0 && code < -step) job.crossed--;
+      end
+      if (job.want_cross > 0 && dumps[d].index == target && $signed(step) > 0 && code < step
+          && (dumps[d].flags[DFLAG_COMMIT] || was_committed))
+        job.crossed++;
+    end
+  endfunction
+
   // Build the channel's next pass and predict its outcome
   function automatic pass_in_t make_pass(eng_chan chan);
     pass_in_t pin;
@@ -226,6 +251,7 @@ module tb_engine;
     logic [BUF_WORD_W-1:0] words[16];
     bit overrun;
     int discarded;
+    bit was_committed;
     eng_job job;
     job = chan.job;
     pin = '0;
@@ -261,8 +287,10 @@ module tb_engine;
     overrun = chan.passes_done == job.stale_pass;
     if (overrun) stale_key[((chan.next_block * 16 + 15) << 2) | 64'(pin.cfg.port)] = 1;
     get_words(int'(pin.cfg.port), chan.next_block, words);
+    was_committed = job.commit_en && !chan.commit_pending;
     discarded = model.discarded_dumps;
     model.run_pass(pin, words, overrun, pout, dumps);
+    if (job.want_cross != 0) count_cross(job, pin, dumps, was_committed);
     job.discarded += model.discarded_dumps - discarded;
     job.dumps += dumps.size();
     if (pout.stop == STOP_CONFIG) job.config_stops++;
@@ -572,6 +600,8 @@ module tb_engine;
   initial begin
     real mean;
     real spread;
+    int cross_back;
+    int cross_forward;
     errors = 0;
     cycle = 0;
     last_progress = 0;
@@ -580,6 +610,8 @@ module tb_engine;
     dumps_seen = 0;
     dumps_in_tail = 0;
     commits_seen = 0;
+    cross_back = 0;
+    cross_forward = 0;
     resets_done = 0;
     stale_steps = 0;
     bias_sum = 0.0;
@@ -731,6 +763,19 @@ module tb_engine;
                  job.want_dumps, job.want_discarded);
           errors++;
         end
+      end
+      "commit_ovl": begin
+        foreach (tc.jobs[i]) begin
+          if (tc.jobs[i].crossed != tc.jobs[i].want_cross) begin
+            $error("job %s crossed %0d epochs with its code step, meant %0d", tc.jobs[i].name,
+                   tc.jobs[i].crossed, tc.jobs[i].want_cross);
+            errors++;
+          end
+          if (tc.jobs[i].crossed < 0) cross_back++;
+          if (tc.jobs[i].crossed > 0) cross_forward++;
+        end
+        $display("epoch crossings under the committed overlay: back %0d, forward %0d", cross_back,
+                 cross_forward);
       end
       "bias": begin
         mean = bias_sum / real'(bias_n);

@@ -145,6 +145,10 @@ package tb_engine_pkg;
     int dumps;
     int discarded;
 
+    // Code steps across an epoch with the committed overlay: -1 back, 1 on
+    int want_cross;
+    int crossed;
+
     function new(string job_name);
       name = job_name;
       cfg = '0;
@@ -159,6 +163,8 @@ package tb_engine_pkg;
       config_stops = 0;
       dumps = 0;
       discarded = 0;
+      want_cross = 0;
+      crossed = 0;
     endfunction
   endclass
 
@@ -675,6 +681,127 @@ package tb_engine_pkg;
     end
   endfunction
 
+  // Overlay changes by commit, with a RATE code step across an epoch under
+  // the new overlay: back across the switch epoch later in its pass (kinds 0
+  // and 1), forward onto the switch epoch (2), and forward onto the epoch
+  // after the switch (3)
+  function automatic void case_commit_ovl(eng_case c, grd_chan_rng rng);
+    int lens[4] = '{5, 7, 20, 25};
+    for (int i = 0; i < 32; i++) begin
+      chan_cfg_t cfg;
+      chan_cfg_t next;
+      eng_job job;
+      cmd_t start;
+      cmd_t step;
+      bit [PHASE_W-1:0] rate;
+      longint unsigned at;
+      longint unsigned second;
+      int kind;
+      int k;
+      int len;
+      bit on_start;
+      kind = i % 4;
+      len = lens[(i / 4) % 4];
+      k = int'(rng.range(2, 4));
+      cfg = base_cfg(i % 4, 8 + i % 8, 256, (kind == 1) ? 3 : 1);
+      cfg.ovl_len = CODE_LEN_W'(len);
+      cfg.ovl_slot = CODE_SLOT_W'(rng.range(16, 23));
+      cfg.ovl_offset = OVL_IDX_W'(rng.range(0, len - 1));
+      cfg.boc_ratio = (i % 3 == 0) ? 5'd2 : 5'd0;
+      cfg.track = (i % 5 == 0) ? TRACK_DE : TRACK_CONV;
+      random_taps(rng, cfg);
+      next = cfg;
+      random_taps(rng, next);
+      next.shift = SHIFT_W'(rng.range(0, 4));
+      next.ovl_offset = OVL_IDX_W'(rng.range(0, len - 1));
+      next.ovl_slot = CODE_SLOT_W'(24 + (int'(cfg.ovl_slot) + int'(rng.range(1, 7))) % 8);
+      // Overlay on to on, off to on, on to off, and a slot change only
+      case ((i / 2) % 4)
+        0: begin
+          cfg.ovl_en = 1;
+          next.ovl_en = 1;
+        end
+        1: begin
+          cfg.ovl_en = 0;
+          next.ovl_en = 1;
+        end
+        2: begin
+          cfg.ovl_en = 1;
+          next.ovl_en = 0;
+        end
+        default: begin
+          cfg.ovl_en = 1;
+          next.ovl_en = 1;
+          next.ovl_offset = cfg.ovl_offset;
+        end
+      endcase
+      if (kind == 1) begin
+        next.align_en = 1;
+        next.align_res = OVL_IDX_W'(k % len);
+      end
+
+      // The k-th epoch is the switch epoch, away from the pass edges, or on
+      // every other job the first epoch on a pass start (kinds 0 and 1) or
+      // just after it with the step on the pass start (kinds 2 and 3)
+      rate = chips_per_sample(0.3 + 0.05 * real'(rng.range(0, 1000)) / 1000.0);
+      on_start = (i / 4) % 2 == 1;
+      if (on_start) begin
+        k = 1;
+        start = start_cmd(256 * longint'(rng.range(1, 3)) + 4 * longint'(rng.range(0, 63)),
+                          PHASE_W'(rng.next()), hz_to_rate(real'(rng.range(-3000, 3000))), 0,
+                          rate);
+        at = 256 * (start.target / 256 + 2) + ((kind >= 2) ? longint'(rng.range(1, 4)) : 0);
+        start.code_phase = phase_for_epoch(rng, start.target, at, rate, 256);
+        if (epoch_sample(start.target, start.code_phase, rate, 256, 1) != at)
+          $fatal(1, "first epoch of job %0d misplaced", i);
+        if (kind == 1) next.align_res = OVL_IDX_W'(k % len);
+      end
+      else for (int attempt = 0; attempt < 1000; attempt++) begin
+        start = start_cmd(256 * longint'(rng.range(1, 3)) + 4 * longint'(rng.range(0, 63)),
+                          PHASE_W'(rng.next()), hz_to_rate(real'(rng.range(-3000, 3000))),
+                          64'(rng.range(0, 255)) << PHASE_W
+                          | 64'(rng.range(0, longint'(CHIP) - 1)), rate);
+        at = epoch_sample(start.target, start.code_phase, rate, 256, k);
+        if (at % 256 >= 8 && at % 256 <= 247) break;
+        if (attempt == 999) $fatal(1, "no room for the switch epoch of job %0d", i);
+      end
+      start.sc_phase = rng.next();
+      start.sc_rate = PHASE_W'(2 * 64'(rate) + 64'(rng.range(-3000, 3000)));
+      job = new_job($sformatf("commit_ovl%0d_%0d", kind, i), cfg, start, 0);
+
+      step = rate_cmd(0, start.carr_rate, rate);
+      step.code_step_en = 1;
+      case (kind)
+        0, 1: begin
+          // Less than two chips past the switch epoch
+          step.target = (at & ~64'h3) + 4;
+          step.code_phase = -64'(2 * longint'(CHIP));
+          job.want_cross = -1;
+        end
+        2: begin
+          // Just short of the epoch, which the step then reaches
+          step.target = (at - 1) & ~64'h3;
+          step.code_phase = 64'(2 * longint'(CHIP));
+          at = step.target;
+          job.want_cross = 1;
+        end
+        default: begin
+          second = epoch_sample(start.target, start.code_phase, rate, 256, k + 1);
+          step.target = (second - 1) & ~64'h3;
+          step.code_phase = 64'(2 * longint'(CHIP));
+          job.want_cross = 1;
+        end
+      endcase
+      job.cmds.push_back(step);
+      job.passes = int'(step.target / 256 - start.target / 256) + 6;
+      job.commit_en = 1;
+      job.commit_tic = (at - longint'(rng.range(0, 120))) & ~64'h3;
+      job.commit_from = job.commit_tic / 256 - longint'(rng.range(0, 1));
+      job.commit_cfg = next;
+      c.jobs.push_back(job);
+    end
+  endfunction
+
   // RATE with steps on the first sample of a pass, with and without a loop
   // update in the same pass
   function automatic void case_rate_start(eng_case c, grd_chan_rng rng);
@@ -1135,7 +1262,7 @@ package tb_engine_pkg;
   function automatic bit known_case(string name);
     case (name)
       "epoch", "steps", "sat", "boc", "overlay", "lengths", "commit", "commit_vector", "doppler",
-          "rate_start", "commit_edge", "random", "overrun", "reset", "config", "bias", "snr",
+          "rate_start", "commit_edge", "commit_ovl", "random", "overrun", "reset", "config", "bias", "snr",
           "xcheck":
       return 1;
       default: return 0;
@@ -1167,6 +1294,7 @@ package tb_engine_pkg;
       "doppler": case_doppler(c, rng);
       "rate_start": case_rate_start(c, rng);
       "commit_edge": case_commit_edge(c, rng);
+      "commit_ovl": case_commit_ovl(c, rng);
       "random": begin
         case_random(c, rng);
         src.erase_pct[1] = 10;
