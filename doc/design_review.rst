@@ -130,8 +130,8 @@ a unit that does not exist yet, and the rule is in the specification.
      - The chip, epoch and carrier-cycle counters run one cycle behind the
        phase adders on registered carries, and the epoch flag is delayed to
        match.
-     - ``make synth UNIT=grd_engine SIZE=large``; see the known issues for
-       the figure
+     - ``make synth UNIT=grd_engine SIZE=large``: the NCO counter paths no
+       longer fail; the engine's remaining misses are in the known issues
    * - DR-11
      - A double-estimator channel's tic record held only the code phase and
        carrier. Software could neither form the precise range from the

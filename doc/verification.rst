@@ -210,8 +210,12 @@ The mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs, one-line
 faults applied to a copy of the RTL and run against the test named for each
 by ``make mutants``. Rows are drawn with ``dv/mutants/draw.sh`` and only ever
 added. A row leaves the table only if it does not build or its line is gone.
-Survivors that are equivalent to the design carry their reason in the table.
-The engine's share is drawn after its timing changes land.
+Survivors that are equivalent to the design carry their reason in the table:
+an eqy proof by ``dv/mutants/equiv.sh`` at small sizes, a waiver (at most
+two), or a known survivor listed in the known issues. Of the 30 rows, 24 are
+killed, M15 is proved equivalent, M12 (a truncated field, equivalent by the
+language's width rules) has its proof running, M07 and M23 are waived, and M26
+and M29 are known survivors.
 
 Synthesis (``make synth``) and trial layouts of the units and the small top
 were run. Equivalence checking of a routed netlist and gate-level simulation

@@ -83,8 +83,9 @@ The tools that run each step, with their versions, are listed in
 | Dumps against the model | bit-exact in every engine and end-to-end test | `make test` |
 | Post-correlation SNR loss, 200 random 1 ms dumps | 0.064 dB (limit 0.15 dB) | `make snr` |
 | Large build, 96 channels for 10 ms | no overrun, no drop, largest backlog one block | `make test T=perf_large_10ms` |
-| Worst setup slack at 2.5 ns before layout, small top | -114 ps, all on engine paths | `make synth UNIT=grd_gnss_small SIZE=small` |
-| Worst setup slack at 2.5 ns before layout, large top | -316 ps, all on engine paths | `make synth UNIT=grd_gnss_large SIZE=large` |
+| Worst setup slack at 2.5 ns before layout, small top | -86.3 ps, 21 endpoints, all in the engine | `make synth UNIT=grd_gnss_small SIZE=small` |
+| Worst setup slack at 2.5 ns before layout, engine at large-build sizes | -99.6 ps | `make synth UNIT=grd_engine SIZE=large` |
+| Mutants | 30 rows: 24 killed, 2 proved equivalent or waiting for their proof, 2 waived, 2 known survivors | `make mutants` |
 
 Loop accuracy and false-lock recovery wait for the loop engine. The targets,
 the make target that measures each one and its result are in
