@@ -213,9 +213,9 @@ added. A row leaves the table only if it does not build or its line is gone.
 Survivors that are equivalent to the design carry their reason in the table:
 an eqy proof by ``dv/mutants/equiv.sh`` at small sizes, a waiver (at most
 two), or a known survivor listed in the known issues. Of the 30 rows, 24 are
-killed, M15 is proved equivalent, M12 (a truncated field, equivalent by the
-language's width rules) has its proof running, M07 and M23 are waived, and M26
-and M29 are known survivors.
+killed, M12 and M15 are proved equivalent, M07 and M23 are waived, and M26
+and M29 are known survivors. The proofs take about ten minutes each and are
+not part of ``make ci``.
 
 Synthesis (``make synth``) and trial layouts of the units and the small top
 were run. Equivalence checking of a routed netlist and gate-level simulation

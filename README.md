@@ -85,7 +85,7 @@ The tools that run each step, with their versions, are listed in
 | Large build, 96 channels for 10 ms | no overrun, no drop, largest backlog one block | `make test T=perf_large_10ms` |
 | Worst setup slack at 2.5 ns before layout, small top | -86.3 ps, 21 endpoints, all in the engine | `make synth UNIT=grd_gnss_small SIZE=small` |
 | Worst setup slack at 2.5 ns before layout, engine at large-build sizes | -99.6 ps | `make synth UNIT=grd_engine SIZE=large` |
-| Mutants | 30 rows: 24 killed, 2 proved equivalent or waiting for their proof, 2 waived, 2 known survivors | `make mutants` |
+| Mutants | 30 rows: 24 killed, 2 proved equivalent, 2 waived, 2 known survivors | `make mutants` |
 
 Loop accuracy and false-lock recovery wait for the loop engine. The targets,
 the make target that measures each one and its result are in
