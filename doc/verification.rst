@@ -46,7 +46,7 @@ throughput, ``grd_gnss_large``.
      - Checks
    * - Engine (``dv/engine``)
      - ``grd_engine``
-     - ``engine_*`` (18 cases)
+     - ``engine_*`` (19 cases)
      - Passes from the model with epochs at every vector position, steps
        around epochs at offsets 240 to 255, RATE at the first sample and on
        the epoch's vector, Doppler through zero, saturation and the shift,
