@@ -386,9 +386,8 @@ Loop updates
   is applied at the start of the channel's next pass: it replaces the loop rate
   terms and adds its phase steps. An update carries the configuration version
   of its dump. When that version is no longer the channel's current one, its
-  subcarrier terms and phase steps are discarded. In ``CTRL_VECTOR`` the loop terms are held at zero. The loop
-  engine is not built yet: every update is returned at once with no change, so
-  loop terms stay zero.
+  subcarrier terms, phase steps and spacing are discarded. In ``CTRL_VECTOR``
+  the loop terms are held at zero. The loop engine below makes the updates.
 
 Configuration commit
   The host arms channels in ``COMMIT_ARM``. At the next tic each armed running
@@ -493,6 +492,243 @@ nothing, is counted in its reason's counter, sets ``IRQ_CMD_REJECT`` and, on
 the register path, answers the ``CMD_ISSUE`` write with SLVERR. No command
 source ever waits for a channel. Because an accepted target is never below the
 write index, the pass that holds it always finds the command queued.
+
+Loop engine
+-----------
+
+Every dump passes through the loop engine before it reaches the dump ring. The
+loop engine forms the carrier, code and subcarrier discriminators from the
+dump's eight taps, runs the loop filters of the dump's channel, returns one
+loop update to channel control and completes the dump record with its results.
+It takes dumps from the engines' dump FIFOs in round robin, at most one every
+16 core cycles. A channel never has two dumps in the loop engine, because it is
+not scheduled again until its update has returned.
+
+A dump carries the loop words (``CFG_LOOP0`` to ``3``), ``BOC_RATIO`` and the
+configured tap code offsets of the configuration that its integration used, so
+each dump is processed with the configuration of its own version. The gains
+come from one of eight global loop profiles, selected by ``PROFILE``.
+
+When the record path cannot take a record (the AXI master is busy), the loop
+engine stops taking dumps, so the engines' dump FIFOs fill and the engines
+stall as described under Dumps. The loop engine never drops a dump.
+
+Tap roles
+~~~~~~~~~
+
+The host places the taps through the tap table. The loop engine reads them in
+these roles. An early tap has a positive ``CODE_OFS`` (or ``SC_OFS``), so its
+replica leads the prompt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tap
+     - ``TRACK_CONV``
+     - ``TRACK_BJ``
+     - ``TRACK_DE``
+     - ``TRACK_DE`` with ``FOUR_POINT``
+   * - 0
+     - prompt
+     - prompt
+     - prompt
+     - prompt
+   * - 1
+     - early
+     - early
+     - code early
+     - code early, subcarrier early
+   * - 2
+     - late
+     - late
+     - code late
+     - code early, subcarrier late
+   * - 3
+     - not used
+     - very early (one sub-chip)
+     - subcarrier early
+     - code late, subcarrier early
+   * - 4
+     - not used
+     - very late (one sub-chip)
+     - subcarrier late
+     - code late, subcarrier late
+
+Taps 5 to 7 are free for the host and are only reported. A positive code or
+subcarrier discriminator means that the received signal leads the prompt
+replica, and a positive loop term advances the replica.
+
+Notation
+~~~~~~~~
+
+Every quantity is an integer and every operation is exact unless stated.
+``x >>> k`` is the arithmetic right shift (the floor of ``x / 2^k``).
+``sat_N(x)`` clamps ``x`` to the ``N``-bit signed range. ``bitlen(x)`` of
+``x >= 0`` is the number of bits needed to write ``x`` (``bitlen(0) = 0``). A
+gain ``G`` is a 16-bit signed mantissa ``m`` and a 5-bit signed exponent
+``k`` (-16 to 15), and ``g(G, e) = m e 2^k`` for ``k >= 0`` and
+``(m e) >>> -k`` for ``k < 0``. ``T_j = (I_j, Q_j)`` is the dumped value of
+tap ``j`` (24 bits signed). Results of step ``n`` below are used by the later
+steps of the same dump. ``state`` is the channel's loop state before the dump.
+
+Steps per dump
+~~~~~~~~~~~~~~
+
+1. Loop state. For a dump with ``FIRST`` the state is initialized and nothing
+   is read: ``FLL = FLL_PULLIN``, the lock count, all four integrators
+   (``W1``, ``W2``, ``U``, ``V``), the difference filter ``F`` and both jump
+   counters are 0, the previous angle is invalid, the spacing filter is
+   ``WIDE 2^16`` and the stored tracking mode is the dump's. Otherwise, when
+   the dump's tracking mode differs from the stored one (a commit has switched
+   it), the entry is handed over: on entry to ``TRACK_DE``, ``V = 0``,
+   ``F = 0`` and the spacing filter is ``WIDE 2^16``; on entry to ``TRACK_BJ``
+   both jump counters are 0; everything else carries over.
+   ``WIDE = min(|CODE_OFS_1|, 2047)`` from the dump's tap code offsets.
+
+2. Magnitudes and angles. Each tap goes through a CORDIC in vectoring mode.
+   The start is ``x = -4 I``, ``y = -4 Q``, ``z = 2^31`` when ``I < 0``, and
+   ``x = 4 I``, ``y = 4 Q``, ``z = 0`` otherwise. For ``i = 0`` to 23: when
+   ``y >= 0``, ``x, y, z = x + (y >>> i), y - (x >>> i), z + A_i``,
+   otherwise ``x, y, z = x - (y >>> i), y + (x >>> i), z - A_i``, with ``z``
+   modulo 2^32 and ``A_i = round(2^32 atan(2^-i) / (2 pi))`` (536,870,912,
+   316,933,406, 167,458,907, 85,004,756, and so on down to 81 for ``i = 23``).
+   ``x`` and ``y`` fit 28 bits signed. The magnitude is ``M_j = x`` at the
+   end (about 6.587 times ``|T_j|``) and the angle ``theta_j = z``, in units of
+   2^-32 cycle. Only ``theta_0`` is used.
+
+3. Prescaling for products. ``ns = max(0, bitlen(M_0) - 17)`` and
+   ``t_j = (sat_16(I_j >>> ns), sat_16(Q_j >>> ns))`` for every tap, so the
+   prompt ``p = t_0`` fits 15 bits and the other taps keep a factor of 1.6 of
+   headroom before they clamp.
+
+4. Carrier discriminators. ``fold(a)`` of a 32-bit angle is
+   ``((a + 2^30) mod 2^31) - 2^30``, which removes data bit flips. The Costas
+   arctangent is ``e_p = fold(theta_0) >>> 15``. The FLL discriminator is the
+   cross and dot arctangent ``atan2(cross, dot)`` of consecutive prompts,
+   which is the difference of their angles, so it is formed without products:
+   ``e_f = fold((theta_0 - theta_prev) mod 2^32) >>> 15`` when the previous
+   angle is valid and 0 otherwise. Both are 16 bits signed in units of 2^-17
+   cycle. The state keeps ``theta_prev = theta_0``, now valid.
+
+5. Code and subcarrier discriminators. ``div(n, d)`` is 0 for ``d = 0`` and
+   otherwise ``s min(floor(|n| 2^14 / d), 32767)`` with ``s`` the sign of
+   ``n`` (+1 for 0). For an early tap ``a`` and a late tap ``b`` the dot form
+   is ``div((a_I - b_I) p_I + (a_Q - b_Q) p_Q, p_I^2 + p_Q^2)`` on the
+   prescaled taps and the envelope form is ``div(M_a - M_b, M_a + M_b)``.
+   ``NORM`` selects the envelope form (set) or the dot form (clear).
+
+   * ``TRACK_CONV`` and ``TRACK_BJ``: ``D_code`` from taps 1 and 2,
+     ``D_sc = 0``.
+   * ``TRACK_DE``: ``D_code`` from taps 1 and 2, ``D_sc`` from taps 3 and 4.
+   * ``TRACK_DE`` with ``FOUR_POINT``: the code pair is (taps 1 + 2, taps
+     3 + 4) and the subcarrier pair is (taps 1 + 3, taps 2 + 4). The dot form
+     is ``div((a - b) . p, 2 (p_I^2 + p_Q^2))`` with ``a`` and ``b`` the sums
+     of the prescaled taps, and the envelope form is
+     ``div(M_a - M_b, M_a + M_b)`` with the sums of the magnitudes.
+
+6. Carrier filter. In FLL mode (``FLL`` set) ``W1 = sat_48(W1 + g(KF0,
+   e_f))``, ``W2 = 0`` and the carrier loop rate is ``r_c = W1``. The lock
+   count is incremented (up to 255) when ``|e_f| <= FLL_THR`` and cleared
+   otherwise, and ``FLL`` is cleared once the count reaches ``FLL_COUNT``, so
+   the next dump runs the PLL from the frequency that the FLL reached. In PLL
+   mode the second-order filter is ``W1 = sat_48(W1 + g(KP2, e_p) + g(KF1,
+   e_f))`` and ``r_c = sat_48(W1 + g(KP1, e_p))``. With ``CARR_ORDER3`` it is
+   preceded by ``W2 = sat_48(W2 + g(KP3, e_p) + g(KF2, e_f))``, and the new
+   ``W2`` is added into ``W1`` as well. ``KF1`` and ``KF2`` give the FLL-assisted
+   PLL, and zero gains give a pure PLL. Each sum is formed in full and
+   saturated once.
+
+7. Carrier aiding. ``a_k = (r_c AID_CODE) >>> (16 + AID_SHIFT)`` with
+   ``AID_CODE`` unsigned, the ratio of the chip rate to the carrier
+   frequency (for GPS L1 C/A, ``AID_SHIFT = 10`` and
+   ``AID_CODE = round(2^26 / 1540) = 43,577``). The subcarrier aiding is
+   ``a_s = sat_48(BOC_RATIO a_k)``.
+
+8. Code and subcarrier filters. The DLL gives ``r_k = sat_48(a_k +
+   g(KD1, D_code))``, or with ``CODE_ORDER2`` first ``U = sat_48(U + g(KD2,
+   D_code))`` and then ``r_k = sat_48(a_k + U + g(KD1, D_code))``. In
+   ``TRACK_DE`` the SLL gives ``r_s`` from ``a_s``, ``D_sc``, ``KS1``, ``KS2``
+   and ``V`` in the same way. In the other modes ``r_s = 0`` and ``V = 0``,
+   because the engine slaves the subcarrier to the code.
+
+9. Code and subcarrier difference, combined range. With the dump's code phase
+   ``C = chip 2^48 + fraction``, subcarrier phase
+   ``S = count 2^48 + fraction`` and ``R = BOC_RATIO``, the difference is
+   ``delta = (S - R C) mod 2^64`` read as signed, in units of 2^-48 sub-chip.
+   The nearest whole number of sub-chips is ``n = (delta + 2^47) >>> 48``,
+   and the combined range is ``rho = (S - n 2^48) mod 2^64`` for ``R > 0``
+   (the subcarrier estimate moved by whole sub-chips to within half a sub-chip
+   of the code estimate) and ``rho = C`` for ``R = 0``. In the slaved modes
+   ``delta`` is 0 and ``rho = S``. ``delta_14 = sat_16((delta + 2^33) >>> 34)``
+   is the difference in units of 2^-14 sub-chip.
+
+10. DLL-to-SLL correction (``TRACK_DE``). The difference filter is
+    ``F = sat_32(F + (delta_14 - (F >>> 16)) ALPHA)``, a first-order filter
+    with ``ALPHA`` in units of 2^-16 (the reference's coefficient of 0.01 is
+    655). With ``DE_CORR`` set and ``|F >>> 16| >= 2^13`` (half a sub-chip) a
+    correction is made: the subcarrier step is ``-delta``, which puts the
+    subcarrier onto the code estimate, ``F`` becomes 0 and the spacing filter
+    is reset to ``WIDE 2^16``. This is the improved DLL-to-SLL correction of
+    "Advanced Receiver Design for Modernised GNSS Signals", section 7.4. In
+    the other modes ``F = 0``.
+
+11. Adaptive spacing (``TRACK_DE`` with ``ADAPT``). Without a correction the
+    spacing filter moves towards ``NARROW``:
+    ``SF = SF + (NARROW - (SF >>> 16)) BETA``, with ``BETA`` in units of
+    2^-16 (0.02 is 1,311). The filtered spacing ``q = SF >>> 16`` is quantized
+    to steps of ``2^STEP_LOG2`` above ``NARROW``:
+    ``spacing = NARROW`` when ``q <= NARROW`` and otherwise
+    ``NARROW + (((q - NARROW) >>> STEP_LOG2) << STEP_LOG2)``. The update
+    carries it with ``spacing_en`` set, and the engine applies it to taps 1 to
+    4 from the next pass start (see Loop updates). This is the adaptive
+    spacing of section 7.5 of the same document, quantized to tap-table steps.
+    Without ``ADAPT`` or outside ``TRACK_DE`` no spacing is sent and ``SF`` is
+    kept.
+
+12. Bump-jumping (``TRACK_BJ``). With the magnitudes of taps 0, 3 and 4: when
+    ``M_3 > M_0`` and ``M_3 >= M_4`` the early counter is incremented (up to
+    255) and the late counter decremented (down to 0); otherwise when
+    ``M_4 > M_0`` the late counter is incremented and the early counter
+    decremented; otherwise both are decremented. When ``BJ_THR`` is not 0 and
+    the early counter reaches it, the channel jumps early by the code step
+    ``CODE_OFS_3 2^40`` (one sub-chip as the host placed the very early tap),
+    and when the late counter reaches it, by ``CODE_OFS_4 2^40``. Both
+    counters are then 0. The subcarrier follows the code, since it is slaved.
+    In the other modes the counters are 0.
+
+13. Control mode. In ``CTRL_SCALAR`` and ``CTRL_BLENDED`` the update carries
+    ``r_c``, ``r_k`` and ``r_s`` as loop rate terms and the steps of steps 10
+    and 12 (the blended mode differs only in the command rates that the host
+    adds). In ``CTRL_VECTOR`` every step above is still made and reported, and
+    a jump or correction still clears its counters or filter, but the
+    integrators ``W1``, ``W2``, ``U`` and ``V`` are set to 0 after the dump and
+    the update carries zero rates and no steps. The host sees the jump or
+    correction in the record and applies it with a RATE step. A change of
+    control mode therefore starts the loops from zero integrators, added to
+    whatever the commands hold.
+
+14. Update. The update carries the dump's channel and configuration version,
+    ``rate_en`` set, the three loop rates, ``step_en`` when it holds a step
+    (code step from a jump, subcarrier step from a correction, carrier step
+    always 0) and the spacing. The loop state is written back in full.
+
+The update returns to channel control within 200 core cycles after the dump
+left its engine's FIFO, when the record path is free.
+
+Loop update application
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Channel control applies an update at the channel's next pass start, as stated
+under Loop updates. The spacing rule of the engine is part of it. The channel
+context holds a spacing (11 bits, units of 2^-8 chip), set to 0 at START and
+at a commit switch. An update with ``spacing_en`` and a current configuration
+version sets it from that pass start on (an update of an old version loses it
+with its steps and subcarrier terms). While the configuration in use has
+``TRACK_DE`` and the spacing is not 0, each of taps 1 to 4 whose configured
+``CODE_OFS`` is not 0 uses ``+spacing`` (positive ``CODE_OFS``) or ``-spacing``
+(negative) as its code offset. Every other offset comes from the tap table. A
+spacing change inside an integration therefore mixes two spacings in that one
+integration, for at most the samples of one pass.
 
 Registers
 ---------
@@ -872,6 +1108,52 @@ The code RAM holds 64 slots of 16,384 chips. Word ``w`` holds chips ``32w`` to
 at word ``512 s``. A chip bit of 1 is the replica value -1. Code RAM contents
 are undefined after power-up and are kept through a core reset.
 
+Loop profiles (0x0800 + 0x40 k)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Eight profiles, ``k`` = 0 to 7, hold the gains and thresholds of the loop
+engine. All fields are RW with reset value 0. A gain word holds the mantissa
+in [15:0] (signed) and the exponent in [20:16] (signed, -16 to 15). A profile
+written while a channel uses it takes effect from some dump on; the order is
+free, so change a profile only while no running channel selects it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00, 0x04, 0x08
+     - ``KP1``, ``KP2``, ``KP3``
+     - PLL gains (gain words)
+   * - 0x0C
+     - ``KF0``
+     - FLL gain in FLL mode
+   * - 0x10, 0x14
+     - ``KF1``, ``KF2``
+     - FLL assist gains in PLL mode
+   * - 0x18, 0x1C
+     - ``KD1``, ``KD2``
+     - DLL gains
+   * - 0x20, 0x24
+     - ``KS1``, ``KS2``
+     - SLL gains
+   * - 0x28
+     - ``LOOP_FLL``
+     - [15:0] ``FLL_THR``, [23:16] ``FLL_COUNT``
+   * - 0x2C
+     - ``LOOP_DE``
+     - [15:0] ``ALPHA``, [31:16] ``BETA``
+   * - 0x30
+     - ``LOOP_SPACING``
+     - [10:0] ``NARROW``, [18:16] ``STEP_LOG2``
+   * - 0x34
+     - ``LOOP_BJ``
+     - [7:0] ``BJ_THR``
+   * - 0x38, 0x3C
+     - 
+     - Reserved for the lock supervisor, RW
+
 Channel status (0x1000 + 0x10 c)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -940,9 +1222,16 @@ All fields are RW with reset value 0.
    * - 0x10 to 0x2C
      - ``CFG_TAP0`` to ``7``
      - [11:0] ``CODE_OFS``, [27:16] ``SC_OFS``
-   * - 0x30 to 0x3C
-     - ``CFG_LOOP0`` to ``3``
-     - Loop gains and thresholds, stored for the loop engine
+   * - 0x30
+     - ``CFG_LOOP0``
+     - [2:0] ``PROFILE``, [3] ``FLL_PULLIN``, [4] ``NORM``, [5] ``FOUR_POINT``,
+       [6] ``ADAPT``, [7] ``CARR_ORDER3``, [8] ``CODE_ORDER2``, [9] ``DE_CORR``
+   * - 0x34
+     - ``CFG_LOOP1``
+     - [15:0] ``AID_CODE``, [19:16] ``AID_SHIFT``
+   * - 0x38, 0x3C
+     - ``CFG_LOOP2``, ``CFG_LOOP3``
+     - Stored and carried with the dumps, reserved for the lock supervisor
 
 Command format
 --------------
@@ -985,8 +1274,8 @@ Records
 Records are written as 128-bit beats, beat 0 at the lowest address; within a
 beat, bit 0 is the lowest bit of the lowest byte. Fields not listed are 0.
 
-Dump record (8 beats, 128 bytes)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Dump record (16 beats, 256 bytes)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -1048,9 +1337,47 @@ Dump record (8 beats, 128 bytes)
      - Code rate in use at ``n``
    * - 7
      - [127:96]
-     - Loop word 1: [15:0] code discriminator, [31:16] carrier discriminator
+     - Loop word 1: [15:0] code discriminator ``D_code``, [31:16] carrier
+       discriminator ``e_p``
+   * - 8
+     - [63:0]
+     - Combined range ``rho``
+   * - 8
+     - [79:64], [95:80], [111:96], [127:112]
+     - ``D_code``, ``D_sc``, ``e_p``, ``e_f``
+   * - 9
+     - [47:0], [95:48], [127:96]
+     - ``r_c``, ``r_k``, prompt angle ``theta_0``
+   * - 10
+     - [47:0], [63:48], [95:64]
+     - ``r_s``, ``delta_14``, difference filter ``F`` after the dump
+   * - 10
+     - [123:96], [127:124]
+     - Prompt magnitude ``M_0``, prescale ``ns``
+   * - 11
+     - [63:0], [127:64]
+     - Code step and subcarrier step of the update
+   * - 12
+     - [27:0], [59:32], [91:64], [123:96]
+     - ``M_1`` to ``M_4``
+   * - 13
+     - [27:0], [59:32], [91:64]
+     - ``M_5`` to ``M_7``
+   * - 13
+     - [103:96], [111:104], [119:112]
+     - Early and late jump counters, FLL lock count, after the dump
+   * - 13
+     - [124:120]
+     - Flags: [0] ``FLL`` after the dump, [1] jump, [2] correction,
+       [3] ``spacing_en``, [4] vector control
+   * - 14
+     - [10:0], [63:32]
+     - Spacing of the update, spacing filter ``SF`` after the dump
 
-The loop words are written by the loop engine and are 0 until it is built.
+The loop engine writes loop word 0 bit 12 (frequency lock, the inverse of
+``FLL`` after the dump), loop word 1 and beats 8 to 14. The other loop word 0
+fields and beat 15 belong to the lock supervisor and are 0 until it is built.
+The quantities are those of the steps under Loop engine.
 
 Measurement record (4 beats, 64 bytes)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1110,9 +1437,7 @@ one more record would make them equal, so one record slot always stays free.
 ``SIZE_LOG2`` reads back as written. A value outside 12 to 24 acts as the
 nearer limit. ``FULL`` is live: it is set while the next record would be
 dropped for lack of room, counting records in flight. ``CLEAR`` also makes
-the ring ignore the responses of records still in flight. For the command
-ring, ``RPTR``, ``RING_STATUS`` and ``RING_DROPS`` read 0 until its reader is
-built.
+the ring ignore the responses of records still in flight.
 
 Record rings
   A record is written at ``RING_BASE + WPTR`` as one INCR burst of its beats
@@ -1133,10 +1458,43 @@ Errors
   bus, and responses still outstanding are collected and ignored. Setting ``ENABLE`` again clears ``ERROR``.
 
 Command ring
-  The reader fetches 64-byte commands from ``RPTR`` up to the software
-  ``WPTR`` (``arid`` 3, INCR bursts of 4 beats) and advances ``RPTR`` after
-  each command has been checked. Rejected ring commands are counted and set
-  ``IRQ_CMD_REJECT``. Not built yet.
+  Software writes 64-byte commands (the command format below) into the ring
+  and then advances ``WPTR``, whose bits below 6 are ignored. While
+  ``ENABLE`` is set and ``RPTR`` differs from ``WPTR``, the reader fetches the
+  commands from ``RING_BASE + RPTR`` on the read channel, one command per
+  burst (``arlen`` 3, ``arsize`` 4, INCR, ``arcache`` 0011, ``arprot`` 000,
+  ``arid`` 3), with up to four bursts outstanding. Since the ring size is a
+  power of two of at least 4,096 bytes, a burst never crosses the ring end.
+  The read channel belongs to the reader alone, and the record writers share
+  the write channels, so reads and writes never wait for each other. Each
+  command whose four beats arrive with OKAY is checked exactly like a
+  register command, and ``RPTR`` advances by 64 (modulo the ring size) when
+  its verdict is given. A rejected ring command is counted in its reason's
+  ``REJ_COUNT``, in ``RING_DROPS`` of ring 3, and sets ``IRQ_CMD_REJECT``.
+  ``CMD_LAST`` reports register commands only. Nothing is ever held back by a
+  channel, because the checks never wait.
+
+Command sources
+  Commands reach the checks from three sources: the register path
+  (``CMD_ISSUE``), the acquisition hand-off and the command ring. One command
+  is checked every two core cycles at most. When several are waiting, the
+  register path goes first, then the acquisition hand-off, then the ring. Each
+  command is checked against the state left by the ones before it, so for
+  two commands to one channel the order of the check decides (for example
+  ``ORDER`` or ``FULL``). A command is checked only against the write index
+  of its port and the channel's queue, never against the progress of the
+  channel's passes, so the cycle on which it arrives relative to a dump or a
+  loop update of its channel does not matter. A RATE whose target lies in the
+  vector holding an epoch follows the rule under Order of meeting requests.
+
+Command ring errors
+  A SLVERR or DECERR on any beat of a command stops the ring: ``ENABLE`` is
+  cleared, ``ERROR`` and the response are recorded, ``IRQ_AXI_ERROR`` is set,
+  and neither that command nor any command behind it is checked, so ``RPTR``
+  stays at the failing command. Clearing ``ENABLE`` stops the fetch in the
+  same way without an error: bursts already issued complete on the bus and
+  their data is discarded. Setting ``ENABLE`` again clears ``ERROR`` and
+  fetches from ``RPTR`` again. ``CLEAR`` zeroes ``RPTR`` and ``WPTR``.
 
 Resets
 ------
@@ -1242,5 +1600,5 @@ Errors
    * - AXI error response
      - Ring stopped, ``ERROR``, ``IRQ_AXI_ERROR``
    * - False lock, loss of lock
-     - Re-jump, or stop with ``LOCK`` and ``IRQ_REACQ`` (loop engine, not
+     - Re-jump, or stop with ``LOCK`` and ``IRQ_REACQ`` (lock supervisor, not
        built yet)

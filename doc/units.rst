@@ -176,12 +176,36 @@ vector-tracking command port.
      - 1
      - One-cycle event pulses
 
+Loop engine (``grd_loop``)
+--------------------------
+
+Parameters ``NUM_ENGINES`` and ``NUM_CHANNELS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``i_dump_valid``, ``o_dump_ready``, ``i_dump``
+     - ``[E]``, ``[E]``, ``dump_t [E]``
+     - Outputs of the engines' dump FIFOs, taken round robin, at most one
+       every 16 cycles
+   * - ``o_upd_valid``, ``o_upd``
+     - 1, ``loop_upd_t``
+     - One update per dump, a one-cycle pulse, always accepted
+   * - ``o_rec_valid``, ``i_rec_ready``, ``o_rec``
+     - 1, 1, ``dump_rec_t``
+     - Completed dump record to the dump ring's writer
+   * - ``i_reg_req``, ``o_reg_rsp``
+     - ``reg_req_t``, ``reg_rsp_t``
+     - Loop profile window 0x0800 to 0x09FF, as for ``grd_chan``
+
 Host (``grd_host``) and DMA (``grd_dma``)
 -----------------------------------------
 
 ``grd_host`` is the AXI4-Lite slave, the register file for everything not
 behind ``grd_chan`` or the code RAM, the sticky status bits and the interrupt
-output. ``grd_dma`` takes dumps from the engines round robin (and, later,
+output. ``grd_dma`` takes the completed dump records from the loop engine (and, later,
 measurement and acquisition records), writes them to their rings and reads
-the command ring. Until the loop engine is built, the top returns an empty
-loop update for each dump as the dump path takes it.
+the command ring.

@@ -70,6 +70,19 @@ package grd_pkg;
   localparam int ACC_FULL_W = ACC_W + ACC_FRAC;
   localparam int TRIG_W = 5;
 
+  // Loop engine
+  localparam int LOOP_PROFILES = 8;
+  localparam int LOOP_PROFILE_W = 3;
+  localparam int LOOP_PROFILE_WORDS = 16;
+  localparam int CORDIC_STAGES = 24;
+  localparam int CORDIC_W = 28;
+  localparam int ANGLE_W = 32;
+  localparam int DISC_W = 16;
+  localparam int GAIN_W = 16;
+  localparam int GAIN_EXP_W = 5;
+  localparam int SPACING_W = TAP_OFS_W - 1;
+  localparam int LOOP_DUMP_INTERVAL = 16;
+
   // Code RAM
   localparam int CODE_SLOTS = 64;
   localparam int CODE_SLOT_W = 6;
@@ -92,7 +105,7 @@ package grd_pkg;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
 
   // Records
-  localparam int DUMP_BEATS = 8;
+  localparam int DUMP_BEATS = 16;
   localparam int MEAS_BEATS = 4;
   localparam int ACQ_BEATS = 4;
   localparam int CMD_BEATS = 4;
@@ -264,6 +277,7 @@ package grd_pkg;
     logic [PHASE_W-1:0]                     sc_phase;
     logic [PHASE_W-1:0]                     sc_rate_cmd;
     logic [PHASE_W-1:0]                     sc_rate_loop;
+    logic [SPACING_W-1:0]                   spacing;
     logic [1:0]                             cfg_ver;
     logic                                   sat;
     logic                                   first;
@@ -299,6 +313,8 @@ package grd_pkg;
     logic [PHASE_W-1:0] carr_step;
     logic [63:0]        code_step;
     logic [63:0]        sc_step;
+    logic               spacing_en;
+    logic [SPACING_W-1:0] spacing;
   } loop_upd_t;
 
   // One pass as handed to an engine
@@ -348,7 +364,70 @@ package grd_pkg;
     logic [PHASE_W-1:0]                code_rate;
     logic [31:0]                       loop_word0;
     logic [31:0]                       loop_word1;
+    logic [3:0][31:0]                  loop_cfg;
+    logic [BOC_W-1:0]                  boc_ratio;
+    logic [TAPS-1:0][TAP_OFS_W-1:0]    tap_code_ofs;
   } dump_t;
+
+  // Per-channel loop words of the configuration (CFG_LOOP0 and CFG_LOOP1)
+  typedef struct packed {
+    logic [21:0]               reserved0;
+    logic                      de_corr;
+    logic                      code_order2;
+    logic                      carr_order3;
+    logic                      adapt;
+    logic                      four_point;
+    logic                      norm;
+    logic                      fll_pullin;
+    logic [LOOP_PROFILE_W-1:0] profile;
+  } loop_word0_t;
+
+  typedef struct packed {
+    logic [11:0] reserved1;
+    logic [3:0]  aid_shift;
+    logic [15:0] aid_code;
+  } loop_word1_t;
+
+  // One gain of a loop profile: signed mantissa and signed power of two
+  typedef struct packed {
+    logic signed [GAIN_EXP_W-1:0] exp;
+    logic signed [GAIN_W-1:0]     mant;
+  } loop_gain_t;
+
+  // Loop engine results of one dump, as the dump record carries them
+  typedef struct packed {
+    logic [63:0]                   range;
+    logic signed [DISC_W-1:0]      disc_code;
+    logic signed [DISC_W-1:0]      disc_sc;
+    logic signed [DISC_W-1:0]      disc_pll;
+    logic signed [DISC_W-1:0]      disc_fll;
+    logic [PHASE_W-1:0]            carr_rate_loop;
+    logic [PHASE_W-1:0]            code_rate_loop;
+    logic [PHASE_W-1:0]            sc_rate_loop;
+    logic [ANGLE_W-1:0]            angle;
+    logic signed [15:0]            sc_diff;
+    logic signed [31:0]            sc_diff_filt;
+    logic [TAPS-1:0][CORDIC_W-1:0] mag;
+    logic [63:0]                   code_step;
+    logic [63:0]                   sc_step;
+    logic [7:0]                    bj_early;
+    logic [7:0]                    bj_late;
+    logic [SPACING_W-1:0]          spacing;
+    logic [31:0]                   spacing_filt;
+    logic                          spacing_en;
+    logic                          jump;
+    logic                          correction;
+    logic                          fll_mode;
+    logic                          vector;
+    logic [7:0]                    fll_count;
+    logic [3:0]                    prescale;
+  } loop_out_t;
+
+  // Completed dump record: the engine's dump with the loop results
+  typedef struct packed {
+    dump_t     dump;
+    loop_out_t loop;
+  } dump_rec_t;
 
   // Code RAM port of a client (engine window fetch, acquisition, host)
   typedef struct packed {
