@@ -61,7 +61,7 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
    * - ``make pnr``, equivalence of routed netlists and gate-level simulation
        not run
      - The layout trials were run by hand from ``syn/config.mk``. A release
-       target, eqcheck of each routed netlist and a netlist simulation from an
+       target, the equivalence check of each routed netlist and a netlist simulation from an
        unknown state are still to be added.
    * - SNR loss of short dumps
      - ``make snr`` measures 1 ms dumps. With 64 us dumps at 160 Hz Doppler one
