@@ -151,14 +151,16 @@ module grd_cfg_store
     return merged;
   endfunction
 
-  // The rules a START or a commit checks the shadow against
-  function automatic logic cfg_valid(logic [CODE_LEN_W-1:0] code_len,
-                                     logic [INT_EPOCHS_W-1:0] int_epochs, logic boc_odd,
-                                     logic ovl_en, logic align_en, logic [CODE_LEN_W-1:0] ovl_len,
-                                     logic [OVL_IDX_W-1:0] align_res);
+  // The rules a START or a commit checks the shadow against. Mode value 3 is
+  // reserved in both the tracking and the control field.
+  function automatic logic cfg_valid(
+      logic [CODE_LEN_W-1:0] code_len, logic [INT_EPOCHS_W-1:0] int_epochs, logic boc_odd,
+      logic ovl_en, logic align_en, logic [CODE_LEN_W-1:0] ovl_len, logic [OVL_IDX_W-1:0] align_res,
+      track_mode_e track, ctrl_mode_e ctrl);
     return 32'(code_len) >= CODE_LEN_MIN && 32'(code_len) <= CODE_LEN_MAX &&
         int_epochs != '0 && !(boc_odd && code_len[0]) && !(ovl_en && ovl_len == '0) &&
-        !(align_en && CODE_LEN_W'(align_res) >= ovl_len);
+        !(align_en && CODE_LEN_W'(align_res) >= ovl_len) && track != track_mode_e'(2'd3) &&
+        ctrl != ctrl_mode_e'(2'd3);
   endfunction
 
   // Per-channel state
@@ -304,6 +306,7 @@ module grd_cfg_store
       end
       if (req_shadow && !req_ch_ok) begin
         rsp_r.valid <= 1'b1;
+        rsp_r.error <= 1'b1;
       end
       if (req_refused) begin
         rsp_r.valid        <= 1'b1;
@@ -496,18 +499,24 @@ module grd_cfg_store
       port_r    <= '0;
       len_r     <= '0;
     end else if (host_wr_r) begin
-      written_r[host_ch_r] <= 1'b1;
-      valid_r[host_ch_r] <= cfg_valid(
-          merge_r.code_len,
-          merge_r.int_epochs,
-          merge_r.boc_ratio[0],
-          merge_r.ovl_en,
-          merge_r.align_en,
-          merge_r.ovl_len,
-          merge_r.align_res
-      );
-      port_r[host_ch_r] <= merge_r.port;
-      len_r[host_ch_r] <= merge_r.code_len;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (host_ch_r == CH_IDX_W'(c)) begin
+          written_r[c] <= 1'b1;
+          valid_r[c] <= cfg_valid(
+              merge_r.code_len,
+              merge_r.int_epochs,
+              merge_r.boc_ratio[0],
+              merge_r.ovl_en,
+              merge_r.align_en,
+              merge_r.ovl_len,
+              merge_r.align_res,
+              merge_r.track,
+              merge_r.ctrl
+          );
+          port_r[c] <= merge_r.port;
+          len_r[c] <= merge_r.code_len;
+        end
+      end
     end
   end
 

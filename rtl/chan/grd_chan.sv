@@ -24,6 +24,7 @@ module grd_chan
     input logic [NUM_PORTS-1:0]                i_port_down,
     input logic                                i_tic,
     input logic [SMP_IDX_W-1:0]                i_tic_index,
+    input logic [SMP_IDX_W-1:0]                i_time,
 
     // Engines
     output logic      [NUM_ENGINES-1:0] o_pass_valid,
@@ -117,6 +118,7 @@ module grd_chan
   logic      [ NUM_ENGINES-1:0]                 evt_overrun;
   logic      [ NUM_ENGINES-1:0]                 evt_cfg_error;
   logic                                         cfg_evt_cfg_error;
+  logic                                         upd_ok;
   logic      [        CH_W-1:0]                 upd_ch;
   logic      [       ENG_W-1:0]                 upd_bank;
   logic      [     LOCAL_W-1:0]                 upd_local;
@@ -141,6 +143,7 @@ module grd_chan
       local_rsp_r <= '0;
       if (i_reg_req.valid && !vtrk_req.valid && !cfg_req.valid) begin
         local_rsp_r.valid <= 1'b1;
+        local_rsp_r.error <= req_status && !status_ch_ok;
       end
       if (req_status && status_ch_ok && !i_reg_req.write) begin
         for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -181,7 +184,8 @@ module grd_chan
     o_reg_rsp.rdata = local_rsp_r.rdata | vtrk_rsp.rdata | cfg_rsp.rdata;
   end
 
-  // Loop update routing
+  // Loop update routing; an update for a channel that does not exist is dropped
+  assign upd_ok    = 32'(i_upd.ch) < NUM_CHANNELS;
   assign upd_ch    = i_upd.ch;
   assign upd_bank  = ENG_W'(upd_ch & CH_W'(NUM_ENGINES - 1));
   assign upd_local = LOCAL_W'(upd_ch >> ENG_SHIFT);
@@ -321,7 +325,7 @@ module grd_chan
       assign block_lo[C]             = block_lo_eng[l];
     end
 
-    assign upd_wr = i_upd_valid && upd_bank == ENG_W'(e);
+    assign upd_wr = i_upd_valid && upd_ok && upd_bank == ENG_W'(e);
 
     grd_sched #(
         .NUM_PORTS   (NUM_PORTS),
@@ -334,6 +338,7 @@ module grd_chan
         .i_wr_index        (i_wr_index),
         .i_port_up         (i_port_up),
         .i_port_down       (i_port_down),
+        .i_time            (i_time),
         .o_pass_valid      (o_pass_valid[e]),
         .i_pass_ready      (i_pass_ready[e]),
         .o_pass            (o_pass[e]),
@@ -341,6 +346,7 @@ module grd_chan
         .i_done            (i_done[e]),
         .i_upd_valid       (upd_wr),
         .i_upd_ch          (upd_local),
+        .i_upd_stop        (i_upd.stop),
         .o_ctx_rd_req      (ctx_rd_req),
         .o_ctx_rd_ch       (ctx_rd_ch),
         .i_ctx_rd_gnt      (ctx_rd_gnt),

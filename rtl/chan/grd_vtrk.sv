@@ -60,7 +60,6 @@ module grd_vtrk
   localparam int CMD_W = $bits(cmd_t);
   localparam int ENG_SHIFT = $clog2(NUM_ENGINES);
   localparam int CH_IDX_W = $clog2(NUM_CHANNELS);
-  localparam int PORT_IDX_W = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1;
   localparam int BANK_W = NUM_ENGINES > 1 ? $clog2(NUM_ENGINES) : 1;
   localparam int SLOT_ADDR_W = LOCAL_W + 1;
   localparam int REJ_REASONS = 6;
@@ -298,9 +297,15 @@ module grd_vtrk
         check_idx_r        <= take_idx;
         check_malformed_r  <= take_malformed;
         check_misaligned_r <= take_cmd.op != OP_STOP && take_cmd.target[1:0] != 2'b00;
-        check_windex_r     <= 32'(take_port) < NUM_PORTS ? i_wr_index[PORT_IDX_W'(take_port)] : '0;
-        check_port_up_r    <= 32'(take_port) < NUM_PORTS ? i_port_up[PORT_IDX_W'(take_port)] : 1'b0;
-        check_last_blk_r   <= take_newest_blk;
+        check_windex_r     <= '0;
+        check_port_up_r    <= 1'b0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (take_port == PORT_W'(p)) begin
+            check_windex_r  <= i_wr_index[p];
+            check_port_up_r <= i_port_up[p];
+          end
+        end
+        check_last_blk_r <= take_newest_blk;
       end
     end
   end
@@ -359,7 +364,7 @@ module grd_vtrk
           ext_rsp_r.reject <= check_reason;
         end
         if (check_reason == REJ_NONE && check_is_stop) begin
-          stop_host_r[check_idx_r] <= 1'b1;
+          stop_host_r <= NUM_CHANNELS'(1) << check_idx_r;
         end
       end
     end

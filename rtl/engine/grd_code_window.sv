@@ -278,7 +278,7 @@ module grd_code_window
       tag2_valid_r |-> i_code_rsp.valid)
     else $error("%m: code RAM word missing two cycles after its grant");
   a_request_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_code_req.valid && !i_code_gnt |=> o_code_req.valid && $stable(o_code_req.addr))
+      i_rst_n && o_code_req.valid && !i_code_gnt |=> o_code_req.valid && $stable(o_code_req.addr))
     else $error("%m: code request dropped before its grant");
   a_start_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start |-> state_r == WIN_IDLE)

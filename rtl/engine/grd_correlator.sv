@@ -21,6 +21,8 @@ module grd_correlator
 );
 
   localparam int ADD_W = V_W + ACC_FRAC;
+  localparam int SUM_LO_W = ADD_W - 1;
+  localparam int SUM_TOP_W = ACC_FULL_W + 1 - SUM_LO_W;
   localparam logic signed [ACC_FULL_W:0] ACC_MAX = (ACC_FULL_W + 1)'((1 << (ACC_FULL_W - 1)) - 1);
   localparam logic signed [ACC_FULL_W:0] ACC_MIN = -(ACC_FULL_W + 1)'(1 << (ACC_FULL_W - 1));
 
@@ -43,7 +45,6 @@ module grd_correlator
   logic                                                                  c2_close_r;
   logic      [       TAPS-1:0][     1:0][     ADD_W-1:0]                 c2_lo_r;
   logic      [       TAPS-1:0][     1:0][     ADD_W-1:0]                 c2_hi_r;
-  logic      [       TAPS-1:0][     1:0][ACC_FULL_W-1:0]                 c2_start_acc_r;
   logic                                                                  c2_start_sat_r;
 
   // Accumulate stage
@@ -77,6 +78,32 @@ module grd_correlator
       return value[ACC_FULL_W] ? ACC_MIN[ACC_FULL_W-1:0] : ACC_MAX[ACC_FULL_W-1:0];
     end
     return value[ACC_FULL_W-1:0];
+  endfunction
+
+  // Accumulator plus a tap sum. Only the low ADD_W - 1 bits take a full add.
+  // Above them the addend is all sign, so the top of the sum is the
+  // accumulator's top less the sign plus the low carry, and we pick it from
+  // the top, its increment and its decrement, which are formed beside the
+  // low add. This keeps the accumulator's loop to one short carry chain.
+  function automatic logic [ACC_FULL_W-1:0] accumulate(logic [ACC_FULL_W-1:0] acc,
+                                                       logic [ADD_W-1:0] add, output logic clamped);
+    logic [SUM_LO_W:0] low;
+    logic [SUM_TOP_W-1:0] top;
+    logic [SUM_TOP_W-1:0] top_up;
+    logic [SUM_TOP_W-1:0] top_down;
+    logic [SUM_TOP_W-1:0] top_sum;
+    top      = {acc[ACC_FULL_W-1], acc[ACC_FULL_W-1:SUM_LO_W]};
+    top_up   = top + 1'b1;
+    top_down = top - 1'b1;
+    low      = {1'b0, acc[SUM_LO_W-1:0]} + {1'b0, add[SUM_LO_W-1:0]};
+    case ({
+      add[ADD_W-1], low[SUM_LO_W]
+    })
+      2'b01:   top_sum = top_up;
+      2'b10:   top_sum = top_down;
+      default: top_sum = top;
+    endcase
+    return saturate({top_sum, low[SUM_LO_W-1:0]}, clamped);
   endfunction
 
   // Wipe-off stage
@@ -166,26 +193,19 @@ module grd_correlator
       c2_close_r     <= c1_close_r.close;
       c2_lo_r        <= add_lo;
       c2_hi_r        <= add_hi;
-      c2_start_acc_r <= bank1.acc;
       c2_start_sat_r <= bank1.sat;
     end
   end
 
-  // Accumulate stage
-  assign acc_in = c2_hdr_r.first ? c2_start_acc_r : acc_r;
+  // Accumulate stage. The accumulators are loaded with the pass's starting
+  // values as its first vector enters the stage, so the add needs no select.
+  assign acc_in = acc_r;
   assign sat_in = c2_hdr_r.first ? c2_start_sat_r : sat_base_r || |clamp_r;
 
   always_comb begin
     for (int j = 0; j < TAPS; j++) begin
       for (int c = 0; c < 2; c++) begin
-        acc_lo[j][c] = saturate(
-          $signed(
-              {acc_in[j][c][ACC_FULL_W-1], acc_in[j][c]}
-          ) + (ACC_FULL_W + 1)'($signed(
-              c2_lo_r[j][c]
-          )),
-          clamp_lo[j][c]
-        );
+        acc_lo[j][c] = accumulate(acc_in[j][c], c2_lo_r[j][c], clamp_lo[j][c]);
         acc_hi[j][c] = saturate((ACC_FULL_W + 1)'($signed(c2_hi_r[j][c])), clamp_hi[j][c]);
       end
     end
@@ -209,7 +229,9 @@ module grd_correlator
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_run && c2_hdr_r.valid) begin
+    if (i_run && c1_hdr_r.valid && c1_hdr_r.first) begin
+      acc_r <= bank1.acc;
+    end else if (i_run && c2_hdr_r.valid) begin
       acc_r <= acc_nxt;
     end
   end
@@ -263,6 +285,9 @@ module grd_correlator
 
   // Accumulator checks
   // verilog_format: off
+  a_first_after_tail: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c1_hdr_r.valid && c1_hdr_r.first |-> !c2_hdr_r.valid || c2_hdr_r.tail)
+    else $error("%m: pass started over a vector of the pass before");
   a_tail_empty: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c2_hdr_r.valid && c2_hdr_r.tail |-> !c2_close_r)
     else $error("%m: boundary on the tail vector");

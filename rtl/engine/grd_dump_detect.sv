@@ -1,10 +1,10 @@
 // Integration boundaries and the configuration switch of the current pass
 //
-// Every sample is tested against the epoch count at which the open integration
-// began, and a pending commit is switched at the first sample that meets its
-// rule. A pass closes at most one integration, and its NCO state is taken here
-// for the dump. Nothing closes or switches from the vector at which a pass
-// stops on the code rate check.
+// Every sample is tested against the epoch count that closes the open
+// integration, and a pending commit is switched at the first sample that meets
+// its rule. A pass closes at most one integration, so after its close nothing
+// is tested again, and its NCO state is taken here for the dump. Nothing closes
+// or switches from the vector at which a pass stops on the code rate check.
 module grd_dump_detect
   import grd_pkg::*;
   import grd_engine_pkg::*;
@@ -19,47 +19,44 @@ module grd_dump_detect
     output end_state_t  [1:0] o_end_state
 );
 
-  eng_bank_t                                     bank;
-  logic        [     EPOCH_W-1:0]                dump_epoch_r;
-  logic                                          switched_r;
-  logic                                          closed_r;
-  logic        [     EPOCH_W-1:0]                dump_epoch;
-  logic                                          switched;
-  logic                                          closed;
-  logic                                          live;
-  logic        [INT_EPOCHS_W-1:0]                int_epochs;
-  logic        [ VEC_SAMPLES-1:0][OVL_IDX_W-1:0] ovl_idx;
-  logic        [ VEC_SAMPLES-1:0][  EPOCH_W-1:0] margin;
-  logic        [ VEC_SAMPLES-1:0]                due;
-  logic        [ VEC_SAMPLES-1:0]                switch_hit;
-  logic                                          commit_armed;
-  logic                                          any_close;
-  logic        [             1:0]                pos;
-  close_t                                        close;
-  det_vec_t                                      vec_nxt;
-  det_vec_t                                      vec_r;
-  dump_state_t                                   dump_nxt;
-  end_state_t                                    end_nxt;
-  dump_state_t [             1:0]                dump_state_r;
-  end_state_t  [             1:0]                end_state_r;
+  eng_bank_t                                    bank;
+  logic        [    EPOCH_W-1:0]                dump_epoch_r;
+  logic                                         switched_r;
+  logic                                         closed_r;
+  logic        [    EPOCH_W-1:0]                dump_epoch;
+  logic                                         switched;
+  logic                                         closed;
+  logic        [VEC_SAMPLES-1:0][OVL_IDX_W-1:0] ovl_idx;
+  logic        [VEC_SAMPLES-1:0][  EPOCH_W-1:0] margin;
+  logic        [VEC_SAMPLES-1:0]                due;
+  logic        [VEC_SAMPLES-1:0]                switch_hit;
+  logic                                         commit_armed;
+  logic                                         any_close;
+  logic        [            1:0]                pos;
+  close_t                                       close;
+  det_vec_t                                     vec_nxt;
+  det_vec_t                                     vec_r;
+  dump_state_t                                  dump_nxt;
+  end_state_t                                   end_nxt;
+  dump_state_t [            1:0]                dump_state_r;
+  end_state_t  [            1:0]                end_state_r;
 
   assign bank = i_bank[i_vec.hdr.bank];
   assign dump_epoch = i_vec.hdr.first ? bank.dump_epoch : dump_epoch_r;
   assign switched = i_vec.hdr.first ? 1'b0 : switched_r;
   assign closed = i_vec.hdr.first ? 1'b0 : closed_r;
-  assign live = !i_vec.hdr.tail && {1'b0, i_vec.hdr.vec} < bank.stop_vec;
-  assign int_epochs = switched ? bank.cfg_new.int_epochs : bank.cfg_old.int_epochs;
-  assign commit_armed = bank.commit_valid && !switched && live &&
-      {1'b0, i_vec.hdr.vec} >= bank.commit_vec;
+  assign commit_armed = i_vec.commit_ok && !closed;
 
   // Close and switch tests of each sample
   always_comb begin
     for (int i = 0; i < VEC_SAMPLES; i++) begin
-      ovl_idx[i] = bank.ovl_picks[grd_engine_pkg::ovl_pick(i_vec.ovl_delta[i])];
-      margin[i]  = i_vec.epoch[i] - dump_epoch - EPOCH_W'(int_epochs);
-      due[i]     = !margin[i][EPOCH_W-1] && live;
+      logic [1:0] pick;
+      pick       = grd_engine_pkg::ovl_pick(i_vec.ovl_delta[i]);
+      ovl_idx[i] = bank.ovl_picks[pick];
+      margin[i]  = i_vec.epoch[i] - i_vec.due_epoch;
+      due[i]     = !margin[i][EPOCH_W-1] && i_vec.live && !closed;
       if (bank.cfg_new.align_en) begin
-        switch_hit[i] = commit_armed && i_vec.epoch_hit[i] && ovl_idx[i] == bank.cfg_new.align_res;
+        switch_hit[i] = commit_armed && i_vec.epoch_hit[i] && bank.align_match[pick];
       end else begin
         switch_hit[i] = commit_armed && due[i];
       end
@@ -106,13 +103,20 @@ module grd_dump_detect
     vec_nxt.ovl_delta  = i_vec.ovl_delta;
     vec_nxt.rel_chip   = i_vec.rel_chip;
     vec_nxt.close      = close;
-    vec_nxt.ratio_old  = bank.cfg_old.boc_ratio;
-    vec_nxt.ratio_new  = bank.cfg_new.boc_ratio;
-    if (bank.cfg_new.track == TRACK_DE) begin
-      vec_nxt.ratio_new = bank.cfg_old.boc_ratio;
-    end
+
+    // Slaved subcarrier ratio and epoch term of each sample. A sample in
+    // double-estimator mode keeps the old ones, from which the new mode starts.
     for (int i = 0; i < VEC_SAMPLES; i++) begin
+      logic [1:0] pick;
+      pick = grd_engine_pkg::ovl_pick(i_vec.ovl_delta[i]);
       vec_nxt.carr_index[i] = i_vec.carr_phase[i][PHASE_W-1-:TRIG_W];
+      if (close.new_cfg[i] && bank.cfg_new.track != TRACK_DE) begin
+        vec_nxt.ratio[i]  = bank.cfg_new.boc_ratio;
+        vec_nxt.sc_ext[i] = bank.sc_ext_new[pick];
+      end else begin
+        vec_nxt.ratio[i]  = bank.cfg_old.boc_ratio;
+        vec_nxt.sc_ext[i] = bank.sc_ext_old[pick];
+      end
     end
   end
 
@@ -133,8 +137,8 @@ module grd_dump_detect
       vec_r.ovl_delta  <= vec_nxt.ovl_delta;
       vec_r.rel_chip   <= vec_nxt.rel_chip;
       vec_r.close      <= vec_nxt.close;
-      vec_r.ratio_old  <= vec_nxt.ratio_old;
-      vec_r.ratio_new  <= vec_nxt.ratio_new;
+      vec_r.ratio      <= vec_nxt.ratio;
+      vec_r.sc_ext     <= vec_nxt.sc_ext;
     end
   end
 
@@ -151,7 +155,7 @@ module grd_dump_detect
     dump_nxt.carr_delta  = i_vec.carr_delta[pos];
     dump_nxt.carr_phase  = i_vec.carr_phase[pos];
     dump_nxt.ovl_idx     = ovl_idx[pos];
-    if ({1'b0, i_vec.hdr.vec} >= bank.rate_vec) begin
+    if (i_vec.hdr.rate_b) begin
       dump_nxt.carr_rate = bank.carr_rate_b;
       dump_nxt.code_rate = bank.code_rate_b;
     end else begin

@@ -102,6 +102,9 @@ module grd_engine
   logic                                                                  issue_first_r;
   logic                                                                  issue_tail_r;
   logic                                                                  issue_next_r;
+  logic                                                                  issue_rate_b_r;
+  logic                                                                  issue_rate_next_r;
+  nco_issue_t                                                            issue_ops_r;
   logic                                                                  issue_start;
   vec_hdr_t                                                              issue_hdr;
   vec_smp_t                                                              issue_smp;
@@ -308,13 +311,15 @@ module grd_engine
 
   // Vector issue: one vector per cycle, then the tail that carries the end state
   always_comb begin
-    issue_hdr       = '0;
-    issue_hdr.first = issue_first_r;
-    issue_hdr.tail  = issue_tail_r;
-    issue_hdr.bank  = issue_bank_r;
-    issue_hdr.vec   = issue_vec_r;
-    issue_hdr.valid = issue_active_r && (issue_tail_r || word_valid);
-    issue_smp       = word_data[issue_vec_r[1:0]*VEC_BITS+:VEC_BITS];
+    issue_hdr           = '0;
+    issue_hdr.first     = issue_first_r;
+    issue_hdr.tail      = issue_tail_r;
+    issue_hdr.bank      = issue_bank_r;
+    issue_hdr.vec       = issue_vec_r;
+    issue_hdr.rate_b    = issue_rate_b_r;
+    issue_hdr.rate_next = issue_rate_next_r;
+    issue_hdr.valid     = issue_active_r && (issue_tail_r || word_valid);
+    issue_smp           = word_data[issue_vec_r[1:0]*VEC_BITS+:VEC_BITS];
   end
 
   assign word_pop = run && issue_active_r && !issue_tail_r && word_valid && issue_vec_r[1:0] == 2'd3;
@@ -346,13 +351,47 @@ module grd_engine
     end
   end
 
+  // RATE target flags and NCO operands of the vector being issued, a cycle
+  // ahead of their use. The tail keeps those of the last vector.
+  always_ff @(posedge i_clk) begin
+    logic                        bank;
+    logic [VEC_W-1:0]            vec;
+    logic [VEC_W-1:0]            rate_vec;
+    logic                        rate_b;
+    logic                        rate_next;
+    logic [      3:0][MUL_W-1:0] carr_mul;
+    logic [      3:0][MUL_W-1:0] code_mul;
+    bank = issue_start ? issue_next_r : issue_bank_r;
+    vec  = issue_start ? {1'b0, bank_r[bank].first_vec} : {1'b0, issue_vec_r} + 1'b1;
+    rate_vec  = bank_r[bank].rate_vec;
+    rate_b    = vec >= rate_vec;
+    rate_next = vec + 1'b1 == rate_vec;
+    carr_mul  = rate_b ? bank_r[bank].carr_mul_b : bank_r[bank].carr_mul_a;
+    code_mul  = rate_b ? bank_r[bank].code_mul_b : bank_r[bank].code_mul_a;
+    if (issue_start || (run && issue_hdr.valid && !issue_tail_r && issue_vec_r != LAST_VEC)) begin
+      issue_rate_b_r    <= rate_b;
+      issue_rate_next_r <= rate_next;
+      for (int k = 0; k < 3; k++) begin
+        issue_ops_r.carr_mul[k] <= carr_mul[k][MUL_LO_W-1:0];
+        issue_ops_r.code_mul[k] <= code_mul[k][MUL_LO_W-1:0];
+      end
+      issue_ops_r.carr_inc <= rate_next ? bank_r[bank].carr_spec[MUL_LO_W-1:0] :
+          carr_mul[3][MUL_LO_W-1:0];
+      issue_ops_r.code_inc <= rate_next ? bank_r[bank].code_spec[MUL_LO_W-1:0] :
+          code_mul[3][MUL_LO_W-1:0];
+      issue_ops_r.carr_base <= bank_r[bank].carr_phase[MUL_LO_W-1:0];
+      issue_ops_r.code_base <= bank_r[bank].code_phase[MUL_LO_W-1:0];
+    end
+  end
+
   // Datapath
   grd_nco u_nco (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_run  (run),
-      .i_hdr  (run ? issue_hdr : '0),
+      .i_hdr  (issue_hdr),
       .i_smp  (issue_smp),
+      .i_issue(issue_ops_r),
       .i_bank (bank_r),
       .o_vec  (nco_vec)
   );
@@ -427,6 +466,15 @@ module grd_engine
     dump_rec.sc_phase            = sc_dump[end_bank][PHASE_W-1:0];
     dump_rec.carr_rate           = state.carr_rate;
     dump_rec.code_rate           = state.code_rate;
+    dump_rec.loop_cfg            = end_pass.cfg_old.loop;
+    dump_rec.boc_ratio           = end_pass.cfg_old.boc_ratio;
+    dump_rec.code_len            = end_pass.cfg_old.code_len;
+    dump_rec.port                = end_pass.cfg_old.port;
+    dump_rec.code_slot           = end_pass.cfg_old.code_slot;
+    dump_rec.boc_cos             = end_pass.cfg_old.boc_cos;
+    for (int j = 0; j < TAPS; j++) begin
+      dump_rec.tap_code_ofs[j] = end_pass.cfg_old.taps[j].code_ofs;
+    end
   end
 
   grd_fifo #(
@@ -466,6 +514,7 @@ module grd_engine
     o_done.ctx.sc_phase       = sc_end[end_bank][PHASE_W-1:0];
     o_done.ctx.sc_rate_cmd    = end_pass.sc_cmd_b;
     o_done.ctx.sc_rate_loop   = end_pass.sc_loop;
+    o_done.ctx.spacing        = state.switched ? '0 : end_pass.spacing;
     o_done.ctx.cfg_ver        = end_pass.cfg_ver + 2'(state.switched);
     o_done.ctx.sat            = end_sat[end_bank];
     o_done.ctx.first          = end_pass.first && !state.dumped;

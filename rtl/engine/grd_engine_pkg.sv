@@ -21,8 +21,10 @@ package grd_engine_pkg;
     return WORD_OFS_W'(offset >> (OFS_W - WORD_OFS_W));
   endfunction
 
-  // Rate multiples and steps, signed, wide enough for four rates plus a step
+  // Rate multiples and steps, signed, wide enough for four rates plus a step.
+  // The stream adds them in two halves.
   localparam int MUL_W = 52;
+  localparam int MUL_LO_W = MUL_W / 2;
   localparam int SC_W = SUBCHIP_W + PHASE_W;
 
   // Code window: chips of a pass seen relative to the window base
@@ -54,6 +56,10 @@ package grd_engine_pkg;
     chan_cfg_t            cfg_old;
     chan_cfg_t            cfg_new;
 
+    // Tap spacing and the code offsets it gives the old configuration
+    logic [SPACING_W-1:0]           spacing;
+    logic [TAPS-1:0][TAP_OFS_W-1:0] code_ofs;
+
     // State at the first processed sample
     logic [CYCLE_W-1:0] carr_cycles;
     logic [PHASE_W-1:0] carr_phase;
@@ -65,6 +71,11 @@ package grd_engine_pkg;
     logic [1:0]         ovl_delta;
     logic               epoch_first;
     logic [SC_W-1:0]    sc;
+
+    // Epoch count that closes the open integration, and the aligned-commit
+    // test of each overlay pick
+    logic [EPOCH_W-1:0]   due_epoch;
+    logic [OVL_PICKS-1:0] align_match;
 
     // Rate terms before and after the RATE target
     logic [PHASE_W-1:0] carr_cmd_a;
@@ -95,6 +106,11 @@ package grd_engine_pkg;
     // Overlay indexes for ovl_delta -1, 0 and +1
     logic [OVL_PICKS-1:0][OVL_IDX_W-1:0] ovl_picks;
 
+    // Epoch term R E LEN of the slaved sub-chip count for the same three
+    // epochs, with the old and the new ratio
+    logic [OVL_PICKS-1:0][SUBCHIP_W-1:0] sc_ext_old;
+    logic [OVL_PICKS-1:0][SUBCHIP_W-1:0] sc_ext_new;
+
     // Accumulators and flags of the open integration
     logic [TAPS-1:0][1:0][ACC_FULL_W-1:0] acc;
     logic                                 sat;
@@ -109,14 +125,29 @@ package grd_engine_pkg;
     logic [OVL_PICKS-1:0]   ovl_new;
   } eng_window_t;
 
-  // Vector header carried down the pipeline
+  // Vector header carried down the pipeline, with the vector's place against
+  // the RATE target: at or after it, or just before it
   typedef struct packed {
     logic                 valid;
     logic                 first;
     logic                 tail;
     logic                 bank;
     logic [VEC_IDX_W-1:0] vec;
+    logic                 rate_b;
+    logic                 rate_next;
   } vec_hdr_t;
+
+  // Low halves of the issue stage's NCO operands, picked from the bank a
+  // cycle ahead: the multiples for samples 1 to 3, the increment to the next
+  // vector and the pass's starting phase
+  typedef struct packed {
+    logic [2:0][MUL_LO_W-1:0] carr_mul;
+    logic [2:0][MUL_LO_W-1:0] code_mul;
+    logic [MUL_LO_W-1:0]      carr_inc;
+    logic [MUL_LO_W-1:0]      code_inc;
+    logic [MUL_LO_W-1:0]      carr_base;
+    logic [MUL_LO_W-1:0]      code_base;
+  } nco_issue_t;
 
   // Per-sample code and carrier state after the counters
   typedef struct packed {
@@ -131,6 +162,9 @@ package grd_engine_pkg;
     logic [VEC_SAMPLES-1:0][1:0]         ovl_delta;
     logic [VEC_SAMPLES-1:0][REL_W-1:0]   rel_chip;
     logic [VEC_SAMPLES-1:0]              epoch_hit;
+    logic [EPOCH_W-1:0]                  due_epoch;
+    logic                                live;
+    logic                                commit_ok;
   } nco_vec_t;
 
   // Integration boundary of a vector
@@ -143,16 +177,16 @@ package grd_engine_pkg;
 
   // Vector after the dump decision, as the replica needs it
   typedef struct packed {
-    vec_hdr_t                            hdr;
-    vec_smp_t                            smp;
-    logic [VEC_SAMPLES-1:0][TRIG_W-1:0]  carr_index;
-    logic [VEC_SAMPLES-1:0][CHIP_W-1:0]  chip;
-    logic [VEC_SAMPLES-1:0][PHASE_W-1:0] code_phase;
-    logic [VEC_SAMPLES-1:0][1:0]         ovl_delta;
-    logic [VEC_SAMPLES-1:0][REL_W-1:0]   rel_chip;
-    logic [BOC_W-1:0]                    ratio_old;
-    logic [BOC_W-1:0]                    ratio_new;
-    close_t                              close;
+    vec_hdr_t                              hdr;
+    vec_smp_t                              smp;
+    logic [VEC_SAMPLES-1:0][TRIG_W-1:0]    carr_index;
+    logic [VEC_SAMPLES-1:0][CHIP_W-1:0]    chip;
+    logic [VEC_SAMPLES-1:0][PHASE_W-1:0]   code_phase;
+    logic [VEC_SAMPLES-1:0][1:0]           ovl_delta;
+    logic [VEC_SAMPLES-1:0][REL_W-1:0]     rel_chip;
+    logic [VEC_SAMPLES-1:0][BOC_W-1:0]     ratio;
+    logic [VEC_SAMPLES-1:0][SUBCHIP_W-1:0] sc_ext;
+    close_t                                close;
   } det_vec_t;
 
   // Vector with its replica signs, as the correlator needs it

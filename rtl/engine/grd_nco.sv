@@ -1,21 +1,25 @@
 // Carrier and code NCOs of the current pass, four samples per clock
 //
 // The issue stage keeps the 48-bit carrier and code fractions and adds the
-// precomputed rate multiples to get every sample of the vector exactly. The
-// chip, epoch, overlay and carrier-cycle counters follow one stage later on
-// registered carries, and a third stage resolves the per-sample chip wraps.
+// precomputed rate multiples, which the engine picks from the bank a cycle
+// ahead, to get every sample of the vector exactly. Each 52-bit add is split:
+// the issue stage adds the low halves and the next stage the high halves with
+// the registered carries, so each half runs its own recurrence. The chip,
+// epoch, overlay and carrier-cycle counters follow on registered carries, and
+// a last stage resolves the per-sample chip wraps.
 // The subcarrier is derived further down, once the dump decision is known.
 module grd_nco
   import grd_pkg::*;
   import grd_engine_pkg::*;
 (
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  logic            i_run,
-    input  vec_hdr_t        i_hdr,
-    input  vec_smp_t        i_smp,
-    input  eng_bank_t [1:0] i_bank,
-    output nco_vec_t        o_vec
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_run,
+    input  vec_hdr_t         i_hdr,
+    input  vec_smp_t         i_smp,
+    input  nco_issue_t       i_issue,
+    input  eng_bank_t  [1:0] i_bank,
+    output nco_vec_t         o_vec
 );
 
   // Epoch and cycle counters are split in two halves
@@ -23,24 +27,48 @@ module grd_nco
   localparam int EPOCH_HI_W = EPOCH_W - HALF_W;
   localparam int CYCLE_HI_W = CYCLE_W - HALF_W;
 
-  // Issue stage state
-  logic        [    PHASE_W-1:0]                 carr_r;
-  logic        [    PHASE_W-1:0]                 code_r;
+  // Phase adds are split in a low and a high half
+  localparam int LO_W = MUL_LO_W;
+  localparam int HI_W = MUL_W - LO_W;
+  localparam int BASE_HI_W = PHASE_W - LO_W;
+
+  // Issue stage state: low halves of the next vector's base
+  logic        [       LO_W-1:0]                 carr_r;
+  logic        [       LO_W-1:0]                 code_r;
+
+  // Issue stage arithmetic
+  logic        [       LO_W-1:0]                 carr_base;
+  logic        [       LO_W-1:0]                 code_base;
+  logic        [VEC_SAMPLES-1:0][        LO_W:0] carr_lo;
+  logic        [VEC_SAMPLES-1:0][        LO_W:0] code_lo;
+  logic        [         LO_W:0]                 carr_next;
+  logic        [         LO_W:0]                 code_next;
+
+  // High stage inputs
+  vec_hdr_t                                      h_hdr_r;
+  vec_smp_t                                      h_smp_r;
+  logic        [VEC_SAMPLES-1:0][        LO_W:0] h_carr_lo_r;
+  logic        [VEC_SAMPLES-1:0][        LO_W:0] h_code_lo_r;
+  logic                                          h_carr_next_r;
+  logic                                          h_code_next_r;
+
+  // High stage state: high halves of the next vector's base and the carries
+  // into the cycle and chip counts
+  logic        [  BASE_HI_W-1:0]                 carr_hi_r;
+  logic        [  BASE_HI_W-1:0]                 code_hi_r;
   logic        [            3:0]                 carr_carry_r;
   logic        [            3:0]                 code_carry_r;
 
-  // Issue stage arithmetic
-  eng_bank_t                                     bank0;
-  logic                                          use_b0;
-  logic                                          into_target;
-  logic        [            3:0][     MUL_W-1:0] carr_mul;
-  logic        [            3:0][     MUL_W-1:0] code_mul;
-  logic        [    PHASE_W-1:0]                 carr_base;
-  logic        [    PHASE_W-1:0]                 code_base;
-  logic        [VEC_SAMPLES-1:0][     MUL_W-1:0] carr_sum;
-  logic        [VEC_SAMPLES-1:0][     MUL_W-1:0] code_sum;
-  logic        [      MUL_W-1:0]                 carr_next;
-  logic        [      MUL_W-1:0]                 code_next;
+  // High stage arithmetic
+  eng_bank_t                                     bank_h;
+  logic        [            3:0][     MUL_W-1:0] carr_mul_h;
+  logic        [            3:0][     MUL_W-1:0] code_mul_h;
+  logic        [       HI_W-1:0]                 carr_base_h;
+  logic        [       HI_W-1:0]                 code_base_h;
+  logic        [VEC_SAMPLES-1:0][      HI_W-1:0] carr_hi;
+  logic        [VEC_SAMPLES-1:0][      HI_W-1:0] code_hi;
+  logic        [       HI_W-1:0]                 carr_next_hi;
+  logic        [       HI_W-1:0]                 code_next_hi;
 
   // Counter stage inputs
   vec_hdr_t                                      n1_hdr_r;
@@ -99,40 +127,87 @@ module grd_nco
   nco_vec_t                                      vec_nxt;
   nco_vec_t                                      vec_r;
 
-  // Issue stage: every sample of the vector from the base and the multiples
-  assign bank0       = i_bank[i_hdr.bank];
-  assign use_b0      = {1'b0, i_hdr.vec} >= bank0.rate_vec;
-  assign into_target = {1'b0, i_hdr.vec} + 1'b1 == bank0.rate_vec;
-  assign carr_mul    = use_b0 ? bank0.carr_mul_b : bank0.carr_mul_a;
-  assign code_mul    = use_b0 ? bank0.code_mul_b : bank0.code_mul_a;
-  assign carr_base   = i_hdr.first ? bank0.carr_phase : carr_r;
-  assign code_base   = i_hdr.first ? bank0.code_phase : code_r;
+  // Issue stage: low halves of every sample of the vector, from operands the
+  // engine has already picked, so no bank or rate select sits before the adds
+  assign carr_base = i_hdr.first ? i_issue.carr_base : carr_r;
+  assign code_base = i_hdr.first ? i_issue.code_base : code_r;
 
   always_comb begin
     for (int i = 0; i < VEC_SAMPLES; i++) begin
-      carr_sum[i] = MUL_W'(carr_base);
-      code_sum[i] = MUL_W'(code_base);
+      carr_lo[i] = {1'b0, carr_base};
+      code_lo[i] = {1'b0, code_base};
       if (i > 0) begin
-        carr_sum[i] = MUL_W'(carr_base) + carr_mul[i-1];
-        code_sum[i] = MUL_W'(code_base) + code_mul[i-1];
+        carr_lo[i] = {1'b0, carr_base} + {1'b0, i_issue.carr_mul[i-1]};
+        code_lo[i] = {1'b0, code_base} + {1'b0, i_issue.code_mul[i-1]};
       end
     end
+    carr_next = {1'b0, carr_base} + {1'b0, i_issue.carr_inc};
+    code_next = {1'b0, code_base} + {1'b0, i_issue.code_inc};
   end
-
-  assign carr_next = MUL_W'(carr_base) + (into_target ? bank0.carr_spec : carr_mul[3]);
-  assign code_next = MUL_W'(code_base) + (into_target ? bank0.code_spec : code_mul[3]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      carr_r       <= '0;
-      code_r       <= '0;
+      carr_r <= '0;
+      code_r <= '0;
+    end else if (i_run && i_hdr.valid) begin
+      carr_r <= carr_next[LO_W-1:0];
+      code_r <= code_next[LO_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      h_hdr_r <= '0;
+    end else if (i_run) begin
+      h_hdr_r <= i_hdr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_run) begin
+      h_smp_r       <= i_smp;
+      h_carr_lo_r   <= carr_lo;
+      h_code_lo_r   <= code_lo;
+      h_carr_next_r <= carr_next[LO_W];
+      h_code_next_r <= code_next[LO_W];
+    end
+  end
+
+  // High stage: high halves with the carries out of the low halves
+  assign bank_h      = i_bank[h_hdr_r.bank];
+  assign carr_mul_h  = h_hdr_r.rate_b ? bank_h.carr_mul_b : bank_h.carr_mul_a;
+  assign code_mul_h  = h_hdr_r.rate_b ? bank_h.code_mul_b : bank_h.code_mul_a;
+  assign carr_base_h = HI_W'(h_hdr_r.first ? bank_h.carr_phase[PHASE_W-1:LO_W] : carr_hi_r);
+  assign code_base_h = HI_W'(h_hdr_r.first ? bank_h.code_phase[PHASE_W-1:LO_W] : code_hi_r);
+
+  always_comb begin
+    logic [HI_W-1:0] carr_inc;
+    logic [HI_W-1:0] code_inc;
+    for (int i = 0; i < VEC_SAMPLES; i++) begin
+      carr_hi[i] = carr_base_h;
+      code_hi[i] = code_base_h;
+      if (i > 0) begin
+        carr_hi[i] = carr_base_h + carr_mul_h[i-1][MUL_W-1:LO_W] + HI_W'(h_carr_lo_r[i][LO_W]);
+        code_hi[i] = code_base_h + code_mul_h[i-1][MUL_W-1:LO_W] + HI_W'(h_code_lo_r[i][LO_W]);
+      end
+    end
+    carr_inc = h_hdr_r.rate_next ? bank_h.carr_spec[MUL_W-1:LO_W] : carr_mul_h[3][MUL_W-1:LO_W];
+    code_inc = h_hdr_r.rate_next ? bank_h.code_spec[MUL_W-1:LO_W] : code_mul_h[3][MUL_W-1:LO_W];
+    carr_next_hi = carr_base_h + carr_inc + HI_W'(h_carr_next_r);
+    code_next_hi = code_base_h + code_inc + HI_W'(h_code_next_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      carr_hi_r    <= '0;
+      code_hi_r    <= '0;
       carr_carry_r <= '0;
       code_carry_r <= '0;
-    end else if (i_run && i_hdr.valid) begin
-      carr_r       <= carr_next[PHASE_W-1:0];
-      code_r       <= code_next[PHASE_W-1:0];
-      carr_carry_r <= carr_next[MUL_W-1:PHASE_W];
-      code_carry_r <= code_next[MUL_W-1:PHASE_W];
+    end else if (i_run && h_hdr_r.valid) begin
+      carr_hi_r    <= carr_next_hi[BASE_HI_W-1:0];
+      code_hi_r    <= code_next_hi[BASE_HI_W-1:0];
+      carr_carry_r <= carr_next_hi[HI_W-1:BASE_HI_W];
+      code_carry_r <= code_next_hi[HI_W-1:BASE_HI_W];
     end
   end
 
@@ -140,20 +215,20 @@ module grd_nco
     if (!i_rst_n) begin
       n1_hdr_r <= '0;
     end else if (i_run) begin
-      n1_hdr_r <= i_hdr;
+      n1_hdr_r <= h_hdr_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_run) begin
-      n1_smp_r       <= i_smp;
-      n1_carr_step_r <= i_hdr.first ? '0 : carr_carry_r;
-      n1_code_step_r <= i_hdr.first ? '0 : code_carry_r;
+      n1_smp_r       <= h_smp_r;
+      n1_carr_step_r <= h_hdr_r.first ? '0 : carr_carry_r;
+      n1_code_step_r <= h_hdr_r.first ? '0 : code_carry_r;
       for (int i = 0; i < VEC_SAMPLES; i++) begin
-        n1_carr_phase_r[i] <= carr_sum[i][PHASE_W-1:0];
-        n1_carr_delta_r[i] <= carr_sum[i][MUL_W-1:PHASE_W];
-        n1_code_phase_r[i] <= code_sum[i][PHASE_W-1:0];
-        n1_code_carry_r[i] <= code_sum[i][PHASE_W+1:PHASE_W];
+        n1_carr_phase_r[i] <= {carr_hi[i][BASE_HI_W-1:0], h_carr_lo_r[i][LO_W-1:0]};
+        n1_carr_delta_r[i] <= carr_hi[i][HI_W-1:BASE_HI_W];
+        n1_code_phase_r[i] <= {code_hi[i][BASE_HI_W-1:0], h_code_lo_r[i][LO_W-1:0]};
+        n1_code_carry_r[i] <= code_hi[i][BASE_HI_W+1:BASE_HI_W];
       end
     end
   end
@@ -257,13 +332,16 @@ module grd_nco
   assign epoch_wrap = {epoch_hi_r, epoch_lo_r} + {EPOCH_HI_W'($signed(epoch_carry_r)), HALF_W'(1)};
 
   always_comb begin
-    vec_nxt             = '0;
-    vec_nxt.hdr         = n2_hdr_r;
-    vec_nxt.smp         = n2_smp_r;
-    vec_nxt.carr_phase  = n2_carr_phase_r;
-    vec_nxt.carr_delta  = n2_carr_delta_r;
+    vec_nxt = '0;
+    vec_nxt.hdr = n2_hdr_r;
+    vec_nxt.smp = n2_smp_r;
+    vec_nxt.carr_phase = n2_carr_phase_r;
+    vec_nxt.carr_delta = n2_carr_delta_r;
     vec_nxt.carr_cycles = {cycles_hi_r + CYCLE_HI_W'($signed(cycles_carry_r)), cycles_lo_r};
-    vec_nxt.code_phase  = n2_code_phase_r;
+    vec_nxt.code_phase = n2_code_phase_r;
+    vec_nxt.due_epoch = bank2.due_epoch;
+    vec_nxt.live = !n2_hdr_r.tail && {1'b0, n2_hdr_r.vec} < bank2.stop_vec;
+    vec_nxt.commit_ok   = bank2.commit_valid && vec_nxt.live && {1'b0, n2_hdr_r.vec} >= bank2.commit_vec;
     for (int i = 0; i < VEC_SAMPLES; i++) begin
       chip_lin[i]          = {1'b0, chip_r} + CODE_LEN_W'(n2_code_carry_r[i]);
       wrap[i]              = chip_lin[i] >= len2;
@@ -302,6 +380,9 @@ module grd_nco
       vec_r.ovl_delta   <= vec_nxt.ovl_delta;
       vec_r.rel_chip    <= vec_nxt.rel_chip;
       vec_r.epoch_hit   <= vec_nxt.epoch_hit;
+      vec_r.due_epoch   <= vec_nxt.due_epoch;
+      vec_r.live        <= vec_nxt.live;
+      vec_r.commit_ok   <= vec_nxt.commit_ok;
     end
   end
 
@@ -309,7 +390,7 @@ module grd_nco
 
   // Each stage reads only its own fields of the shared bank
   logic unused_bank;
-  assign unused_bank = ^{bank0, bank1, bank2};
+  assign unused_bank = ^{bank_h, bank1, bank2};
 
   // Counter checks
   // verilog_format: off
