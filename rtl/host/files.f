@@ -2,4 +2,6 @@ rtl/host/grd_irq.sv
 rtl/host/grd_regs.sv
 rtl/host/grd_host.sv
 rtl/host/grd_ring_writer.sv
+rtl/host/grd_cmd_reader.sv
+rtl/host/grd_cmd_src.sv
 rtl/host/grd_dma.sv
