@@ -24,15 +24,17 @@ module grd_ram_1r1w
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
+    // Addresses past DEPTH are dropped explicitly, so a depth that is not a
+    // power of two never reads or writes outside the array.
     always_ff @(posedge i_clk) begin
-      if (i_we) begin
+      if (i_we && int'(i_waddr) < DEPTH) begin
         mem_r[i_waddr] <= i_wdata;
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (i_re) begin
-        rdata_r <= mem_r[i_raddr];
+        rdata_r <= int'(i_raddr) < DEPTH ? mem_r[i_raddr] : '0;
       end
     end
 

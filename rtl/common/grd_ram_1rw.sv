@@ -22,15 +22,17 @@ module grd_ram_1rw
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
+    // Addresses past DEPTH are dropped explicitly, so a depth that is not a
+    // power of two never reads or writes outside the array.
     always_ff @(posedge i_clk) begin
-      if (i_en && i_we) begin
+      if (i_en && i_we && int'(i_addr) < DEPTH) begin
         mem_r[i_addr] <= i_wdata;
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (i_en && !i_we) begin
-        rdata_r <= mem_r[i_addr];
+        rdata_r <= int'(i_addr) < DEPTH ? mem_r[i_addr] : '0;
       end
     end
 

@@ -27,7 +27,11 @@ module grd_frontend
     output logic                                                          o_evt_mark,
     output logic         [      ENG_W-1:0]                                o_slot,
     input  sbuf_rd_req_t [NUM_ENGINES-1:0]                                i_sbuf_req,
-    output sbuf_rd_rsp_t [NUM_ENGINES-1:0]                                o_sbuf_rsp
+    output sbuf_rd_rsp_t [NUM_ENGINES-1:0]                                o_sbuf_rsp,
+    output logic                                                          o_acq_smp_valid,
+    output logic         [     PORT_W-1:0]                                o_acq_smp_port,
+    output smp_t                                                          o_acq_smp,
+    output logic         [  SMP_IDX_W-1:0]                                o_acq_smp_index
 );
 
   logic [    ENG_W-1:0] slot_r;
@@ -120,6 +124,13 @@ module grd_frontend
       .o_tic_index (o_tic_index),
       .o_evt_mark  (o_evt_mark)
   );
+
+  // Samples as they are written, with their index, for the acquisition engine
+  assign o_acq_smp_valid = wr_valid;
+  assign o_acq_smp_port  = wr_port;
+  assign o_acq_smp       = wr_smp;
+  assign o_acq_smp_index = wr_realign ? time_now
+      : o_wr_index[32'(wr_port) < NUM_PORTS ? wr_port : '0];
 
   // Parameter checks
   if (NUM_PORTS < 1 || NUM_PORTS > MAX_PORTS) begin : g_bad_ports

@@ -4,8 +4,9 @@
 // visits the ports in a fixed four-slot round robin and takes at most one
 // sample per clock: the head pops the FIFO (or puts in an erased sample for
 // each drop the write side reported), then come DC-offset removal, pulse
-// blanking and requantization, and the result goes to the sample buffer. The
-// head also decides when a port goes down and comes back up.
+// blanking, the two notch filters and requantization, and the result goes to
+// the sample buffer. The head also decides when a port goes down and comes
+// back up.
 module grd_ingest
   import grd_pkg::*;
 #(
@@ -42,76 +43,98 @@ module grd_ingest
   localparam int QUANT_SHIFT = 11;
   localparam logic signed [BIASED_W-1:0] QUANT_BIAS = BIASED_W'(16384);
   localparam logic signed [LEVEL_W:0] LEVEL_OFFSET = (LEVEL_W + 1)'(15);
+  localparam int NOTCH_LAT = 3;
+  localparam int SIDE_DEPTH = NOTCHES * NOTCH_LAT;
 
   // Ports padded to the four slots, absent ports read as idle
-  fe_entry_t   [ TDM_SLOTS-1:0]                 fifo_data;
-  logic        [ TDM_SLOTS-1:0]                 fifo_valid;
-  logic        [ TDM_SLOTS-1:0]                 fifo_peer_down;
-  logic        [ TDM_SLOTS-1:0]                 port_head_up;
-  logic        [ TDM_SLOTS-1:0][DROP_RUN_W-1:0] port_inserted;
-  logic        [ TDM_SLOTS-1:0]                 port_lost;
-  logic        [ TDM_SLOTS-1:0]                 port_await;
-  logic        [ TDM_SLOTS-1:0]                 port_in_reset;
-  port_cfg_t   [ TDM_SLOTS-1:0]                 cfg;
-  logic        [ TDM_SLOTS-1:0][      DC_W-1:0] port_dc_i;
-  logic        [ TDM_SLOTS-1:0][      DC_W-1:0] port_dc_q;
+  fe_entry_t   [ TDM_SLOTS-1:0]                                     fifo_data;
+  logic        [ TDM_SLOTS-1:0]                                     fifo_valid;
+  logic        [ TDM_SLOTS-1:0]                                     fifo_peer_down;
+  logic        [ TDM_SLOTS-1:0]                                     port_head_up;
+  logic        [ TDM_SLOTS-1:0][DROP_RUN_W-1:0]                     port_inserted;
+  logic        [ TDM_SLOTS-1:0]                                     port_lost;
+  logic        [ TDM_SLOTS-1:0]                                     port_await;
+  logic        [ TDM_SLOTS-1:0]                                     port_in_reset;
+  port_cfg_t   [ TDM_SLOTS-1:0]                                     cfg;
+  logic        [ TDM_SLOTS-1:0][      DC_W-1:0]                     port_dc_i;
+  logic        [ TDM_SLOTS-1:0][      DC_W-1:0]                     port_dc_q;
+
+  // Notch settings and live frequencies, per notch and port
+  logic        [   NOTCHES-1:0][ NUM_PORTS-1:0]                     notch_en;
+  logic        [   NOTCHES-1:0][ NUM_PORTS-1:0][NOTCH_RADIUS_W-1:0] notch_radius;
+  logic        [   NOTCHES-1:0][ NUM_PORTS-1:0][  NOTCH_STEP_W-1:0] notch_step;
+  logic        [   NOTCHES-1:0][ NUM_PORTS-1:0][  NOTCH_FREQ_W-1:0] notch_start;
+  logic        [   NOTCHES-1:0][ NUM_PORTS-1:0][  NOTCH_FREQ_W-1:0] notch_freq;
 
   // Head decision for the port of this slot
-  fe_entry_t                                    head_entry;
-  logic                                         head_up;
-  logic                                         head_pop;
-  logic                                         head_emit;
-  logic                                         head_erased;
-  logic                                         head_realign;
-  logic                                         head_go_up;
-  logic                                         head_restart;
-  logic                                         head_clear_await;
-  logic                                         head_insert;
-  logic                                         head_skip;
-  logic        [DROP_RUN_W-1:0]                 head_drops;
+  fe_entry_t                                                        head_entry;
+  logic                                                             head_up;
+  logic                                                             head_pop;
+  logic                                                             head_emit;
+  logic                                                             head_erased;
+  logic                                                             head_realign;
+  logic                                                             head_go_up;
+  logic                                                             head_restart;
+  logic                                                             head_clear_await;
+  logic                                                             head_insert;
+  logic                                                             head_skip;
+  logic        [DROP_RUN_W-1:0]                                     head_drops;
 
   // Pipeline registers
-  logic                                         s1_valid_r;
-  logic        [    PORT_W-1:0]                 s1_port_r;
-  logic                                         s1_erased_r;
-  logic        [     RAW_W-1:0]                 s1_i_r;
-  logic        [     RAW_W-1:0]                 s1_q_r;
-  logic                                         s1_mark_r;
-  logic                                         s1_realign_r;
+  logic                                                             s1_valid_r;
+  logic        [    PORT_W-1:0]                                     s1_port_r;
+  logic                                                             s1_erased_r;
+  logic        [     RAW_W-1:0]                                     s1_i_r;
+  logic        [     RAW_W-1:0]                                     s1_q_r;
+  logic                                                             s1_mark_r;
+  logic                                                             s1_realign_r;
+  logic                                                             s1_up_r;
 
-  logic                                         s2_valid_r;
-  logic        [    PORT_W-1:0]                 s2_port_r;
-  logic                                         s2_erased_r;
-  logic signed [       Y_W-1:0]                 s2_y_i_r;
-  logic signed [       Y_W-1:0]                 s2_y_q_r;
-  logic                                         s2_mark_r;
-  logic                                         s2_realign_r;
+  logic                                                             s2_valid_r;
+  logic        [    PORT_W-1:0]                                     s2_port_r;
+  logic                                                             s2_erased_r;
+  logic signed [       Y_W-1:0]                                     s2_y_i_r;
+  logic signed [       Y_W-1:0]                                     s2_y_q_r;
+  logic                                                             s2_mark_r;
+  logic                                                             s2_realign_r;
+  logic                                                             s2_up_r;
 
-  logic                                         s3_valid_r;
-  logic        [    PORT_W-1:0]                 s3_port_r;
-  logic                                         s3_blanked_r;
-  logic                                         s3_erased_r;
-  logic signed [       Y_W-1:0]                 s3_y_i_r;
-  logic signed [       Y_W-1:0]                 s3_y_q_r;
-  logic                                         s3_mark_r;
-  logic                                         s3_realign_r;
+  logic                                                             s3_valid_r;
+  logic        [    PORT_W-1:0]                                     s3_port_r;
+  logic                                                             s3_blanked_r;
+  logic                                                             s3_erased_r;
+  logic signed [       Y_W-1:0]                                     s3_y_i_r;
+  logic signed [       Y_W-1:0]                                     s3_y_q_r;
+  logic                                                             s3_mark_r;
+  logic                                                             s3_realign_r;
+  logic                                                             s3_up_r;
 
-  logic                                         s4_valid_r;
-  logic        [    PORT_W-1:0]                 s4_port_r;
-  smp_t                                         s4_smp_r;
-  logic                                         s4_mark_r;
-  logic                                         s4_realign_r;
+  // Notch chain and the sample's other fields beside it
+  logic signed [     NOTCHES:0][       Y_W-1:0]                     notch_y_i;
+  logic signed [     NOTCHES:0][       Y_W-1:0]                     notch_y_q;
+  logic        [  SIDE_DEPTH:0]                                     side_valid;
+  logic        [  SIDE_DEPTH:0][    PORT_W-1:0]                     side_port;
+  logic        [  SIDE_DEPTH:0]                                     side_erased;
+  logic        [  SIDE_DEPTH:0]                                     side_mark;
+  logic        [  SIDE_DEPTH:0]                                     side_realign;
+  logic        [  SIDE_DEPTH:0]                                     side_up;
+
+  logic                                                             s4_valid_r;
+  logic        [    PORT_W-1:0]                                     s4_port_r;
+  smp_t                                                             s4_smp_r;
+  logic                                                             s4_mark_r;
+  logic                                                             s4_realign_r;
 
   // Datapath
-  logic signed [       Y_W-1:0]                 s1_y_i;
-  logic signed [       Y_W-1:0]                 s1_y_q;
-  logic signed [       Y_W-1:0]                 s2_step_i;
-  logic signed [       Y_W-1:0]                 s2_step_q;
-  logic        [       Y_W-1:0]                 s2_mag_i;
-  logic        [       Y_W-1:0]                 s2_mag_q;
-  logic                                         s2_blank;
-  logic        [     RAW_W-1:0]                 s3_code_i;
-  logic        [     RAW_W-1:0]                 s3_code_q;
+  logic signed [       Y_W-1:0]                                     s1_y_i;
+  logic signed [       Y_W-1:0]                                     s1_y_q;
+  logic signed [       Y_W-1:0]                                     s2_step_i;
+  logic signed [       Y_W-1:0]                                     s2_step_q;
+  logic        [       Y_W-1:0]                                     s2_mag_i;
+  logic        [       Y_W-1:0]                                     s2_mag_q;
+  logic                                                             s2_blank;
+  logic        [     RAW_W-1:0]                                     quant_code_i;
+  logic        [     RAW_W-1:0]                                     quant_code_q;
 
   function automatic logic signed [Y_W-1:0] scaled_level(logic [RAW_W-1:0] code);
     logic signed [LEVEL_W:0] level;
@@ -322,18 +345,26 @@ module grd_ingest
           .o_seq   (hist_seq)
       );
 
-      assign port_dc_i[p]             = dc_i_r;
-      assign port_dc_q[p]             = dc_q_r;
-      assign o_port_down[p]           = port_down_r;
-      assign o_evt_overflow[p]        = overflow_r;
-      assign o_status[p].up           = i_port_up[p];
-      assign o_status[p].overflow     = overflow_r;
-      assign o_status[p].drop_count   = drop_count_r;
-      assign o_status[p].blank_count  = blank_count_r;
-      assign o_status[p].dc_i         = dc_i_r;
-      assign o_status[p].dc_q         = dc_q_r;
-      assign o_status[p].hist_seq     = hist_seq;
-      assign o_status[p].down_count   = down_count_r;
+      assign port_dc_i[p]            = dc_i_r;
+      assign port_dc_q[p]            = dc_q_r;
+      assign o_port_down[p]          = port_down_r;
+      assign o_evt_overflow[p]       = overflow_r;
+      assign o_status[p].up          = i_port_up[p];
+      assign o_status[p].overflow    = overflow_r;
+      assign o_status[p].drop_count  = drop_count_r;
+      assign o_status[p].blank_count = blank_count_r;
+      assign o_status[p].dc_i        = dc_i_r;
+      assign o_status[p].dc_q        = dc_q_r;
+      assign o_status[p].hist_seq    = hist_seq;
+      assign o_status[p].down_count  = down_count_r;
+
+      for (genvar k = 0; k < NOTCHES; k++) begin : g_notch_cfg
+        assign notch_en[k][p]            = cfg[p].notch_en[k];
+        assign notch_radius[k][p]        = cfg[p].notch_radius[k];
+        assign notch_step[k][p]          = cfg[p].notch_step[k];
+        assign notch_start[k][p]         = cfg[p].notch_start[k];
+        assign o_status[p].notch_freq[k] = notch_freq[k][p];
+      end
 
       // Handshake checks
       // verilog_format: off
@@ -434,6 +465,20 @@ module grd_ingest
     s1_realign_r <= head_realign;
   end
 
+  // The slot's up state travels with it, so that the notches clear a port's
+  // state only in slots behind its last sample
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_up_r <= 1'b0;
+      s2_up_r <= 1'b0;
+      s3_up_r <= 1'b0;
+    end else begin
+      s1_up_r <= head_up;
+      s2_up_r <= s1_up_r;
+      s3_up_r <= s2_up_r;
+    end
+  end
+
   // DC-offset removal
   assign s1_y_i = scaled_level(
       s1_i_r
@@ -479,8 +524,6 @@ module grd_ingest
     end
   end
 
-  // The two notch filters go between this stage and requantization. Each port
-  // gets the four cycles of its round-robin period for the filter recursion.
   always_ff @(posedge i_clk) begin
     s3_port_r    <= s2_port_r;
     s3_erased_r  <= s2_erased_r || s2_blank;
@@ -491,25 +534,76 @@ module grd_ingest
     s3_realign_r <= s2_realign_r;
   end
 
+  // Notch filters
+  assign notch_y_i[0]    = s3_y_i_r;
+  assign notch_y_q[0]    = s3_y_q_r;
+  assign side_valid[0]   = s3_valid_r;
+  assign side_port[0]    = s3_port_r;
+  assign side_erased[0]  = s3_erased_r;
+  assign side_mark[0]    = s3_mark_r;
+  assign side_realign[0] = s3_realign_r;
+  assign side_up[0]      = s3_up_r;
+
+  for (genvar k = 0; k < NOTCHES; k++) begin : g_notch
+    grd_notch #(
+        .NUM_PORTS(NUM_PORTS),
+        .X_W      (Y_W)
+    ) u_notch (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_valid  (side_valid[k*NOTCH_LAT]),
+        .i_port   (side_port[k*NOTCH_LAT]),
+        .i_erased (side_erased[k*NOTCH_LAT]),
+        .i_realign(side_realign[k*NOTCH_LAT]),
+        .i_up     (side_up[k*NOTCH_LAT]),
+        .i_x_i    (notch_y_i[k]),
+        .i_x_q    (notch_y_q[k]),
+        .i_en     (notch_en[k]),
+        .i_radius (notch_radius[k]),
+        .i_step   (notch_step[k]),
+        .i_start  (notch_start[k]),
+        .o_e_i    (notch_y_i[k+1]),
+        .o_e_q    (notch_y_q[k+1]),
+        .o_freq   (notch_freq[k])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      side_valid[SIDE_DEPTH:1] <= '0;
+      side_up[SIDE_DEPTH:1]    <= '0;
+    end else begin
+      side_valid[SIDE_DEPTH:1] <= side_valid[SIDE_DEPTH-1:0];
+      side_up[SIDE_DEPTH:1]    <= side_up[SIDE_DEPTH-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    side_port[SIDE_DEPTH:1]    <= side_port[SIDE_DEPTH-1:0];
+    side_erased[SIDE_DEPTH:1]  <= side_erased[SIDE_DEPTH-1:0];
+    side_mark[SIDE_DEPTH:1]    <= side_mark[SIDE_DEPTH-1:0];
+    side_realign[SIDE_DEPTH:1] <= side_realign[SIDE_DEPTH-1:0];
+  end
+
   // Requantization to the buffer format
-  assign s3_code_i = s3_erased_r ? '0 : requantize(s3_y_i_r);
-  assign s3_code_q = s3_erased_r ? '0 : requantize(s3_y_q_r);
+  assign quant_code_i = side_erased[SIDE_DEPTH] ? '0 : requantize(notch_y_i[NOTCHES]);
+  assign quant_code_q = side_erased[SIDE_DEPTH] ? '0 : requantize(notch_y_q[NOTCHES]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s4_valid_r <= 1'b0;
     end else begin
-      s4_valid_r <= s3_valid_r;
+      s4_valid_r <= side_valid[SIDE_DEPTH];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s4_port_r       <= s3_port_r;
-    s4_smp_r.erased <= s3_erased_r;
-    s4_smp_r.i      <= s3_code_i;
-    s4_smp_r.q      <= s3_code_q;
-    s4_mark_r       <= s3_mark_r;
-    s4_realign_r    <= s3_realign_r;
+    s4_port_r       <= side_port[SIDE_DEPTH];
+    s4_smp_r.erased <= side_erased[SIDE_DEPTH];
+    s4_smp_r.i      <= quant_code_i;
+    s4_smp_r.q      <= quant_code_q;
+    s4_mark_r       <= side_mark[SIDE_DEPTH];
+    s4_realign_r    <= side_realign[SIDE_DEPTH];
   end
 
   assign o_wr_valid   = s4_valid_r;
