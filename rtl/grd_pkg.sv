@@ -199,13 +199,22 @@ package grd_pkg;
     logic [RAW_W-1:0]      q;
   } fe_entry_t;
 
+  // Notch filters of one port
+  localparam int NOTCHES = 2;
+  localparam int NOTCH_RADIUS_W = 4;
+  localparam int NOTCH_STEP_W = 5;
+  localparam int NOTCH_FREQ_W = 24;
+
   // Ingest settings of one port
   typedef struct packed {
     logic             dc_en;
     logic [3:0]       dc_shift;
     logic             blank_en;
     logic [15:0]      blank_thr;
-    logic             notch_en;
+    logic [NOTCHES-1:0]                     notch_en;
+    logic [NOTCHES-1:0][NOTCH_RADIUS_W-1:0] notch_radius;
+    logic [NOTCHES-1:0][NOTCH_STEP_W-1:0]   notch_step;
+    logic [NOTCHES-1:0][NOTCH_FREQ_W-1:0]   notch_start;
     logic [23:0]      hist_window;
   } port_cfg_t;
 
@@ -218,6 +227,7 @@ package grd_pkg;
     logic [DC_W-1:0]       dc_q;
     logic [31:0]           hist_seq;
     logic [15:0]           down_count;
+    logic [NOTCHES-1:0][NOTCH_FREQ_W-1:0] notch_freq;
   } port_status_t;
 
   // Engine read of the sample buffer (issued in the engine's slot)
@@ -315,6 +325,7 @@ package grd_pkg;
     logic [63:0]        sc_step;
     logic               spacing_en;
     logic [SPACING_W-1:0] spacing;
+    logic               stop;
   } loop_upd_t;
 
   // One pass as handed to an engine
@@ -366,6 +377,10 @@ package grd_pkg;
     logic [31:0]                       loop_word1;
     logic [3:0][31:0]                  loop_cfg;
     logic [BOC_W-1:0]                  boc_ratio;
+    logic [CODE_LEN_W-1:0]             code_len;
+    logic [PORT_W-1:0]                 port;
+    logic [CODE_SLOT_W-1:0]            code_slot;
+    logic                              boc_cos;
     logic [TAPS-1:0][TAP_OFS_W-1:0]    tap_code_ofs;
   } dump_t;
 
@@ -421,6 +436,7 @@ package grd_pkg;
     logic                          vector;
     logic [7:0]                    fll_count;
     logic [3:0]                    prescale;
+    logic [127:0]                  lock_beat;
   } loop_out_t;
 
   // Completed dump record: the engine's dump with the loop results
@@ -467,6 +483,16 @@ package grd_pkg;
     logic        valid;
     cmd_reject_e reject;
   } cmd_rsp_t;
+
+  // Reacquisition request of a stopped channel, for the acquisition engine
+  typedef struct packed {
+    logic [CH_W-1:0]        ch;
+    logic [PORT_W-1:0]      port;
+    logic [CODE_SLOT_W-1:0] code_slot;
+    logic [CODE_LEN_W-1:0]  code_len;
+    logic [BOC_W-1:0]       boc_ratio;
+    logic                   boc_cos;
+  } acq_reacq_t;
 
   // Time base settings and state
   typedef struct packed {

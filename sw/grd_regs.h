@@ -61,6 +61,9 @@
 #define GRD_DC_EST(p) (GRD_PORT_BASE(p) + 0x18u)
 #define GRD_HIST_SEQ(p) (GRD_PORT_BASE(p) + 0x1Cu)
 #define GRD_DOWN_COUNT(p) (GRD_PORT_BASE(p) + 0x20u)
+#define GRD_NOTCH_CFG(p, k) (GRD_PORT_BASE(p) + 0x24u + 8u * (k))
+#define GRD_NOTCH_FREQ(p, k) (GRD_PORT_BASE(p) + 0x28u + 8u * (k))
+#define GRD_NOTCHES 2u
 #define GRD_HIST_BIN(p, k) (0x0200u + 0x40u * (p) + 4u * (k))
 #define GRD_HIST_BINS 16u
 
@@ -68,7 +71,6 @@
 #define GRD_PORT_CTRL_DC_SHIFT_SHIFT 4
 #define GRD_PORT_CTRL_DC_SHIFT_MASK 0x000000F0u
 #define GRD_PORT_CTRL_BLANK_EN (1u << 8)
-#define GRD_PORT_CTRL_NOTCH_EN (1u << 9)
 #define GRD_BLANK_THR_MASK 0x0000FFFFu
 #define GRD_HIST_WINDOW_MASK 0x00FFFFFFu
 #define GRD_PORT_STATUS_UP (1u << 0)
@@ -79,6 +81,15 @@
 #define GRD_DC_EST_Q_SHIFT 16
 #define GRD_DC_EST_Q_MASK 0xFFFF0000u
 #define GRD_DOWN_COUNT_MASK 0x0000FFFFu
+#define GRD_NOTCH_CFG_EN (1u << 0)
+#define GRD_NOTCH_CFG_RADIUS_SHIFT 4
+#define GRD_NOTCH_CFG_RADIUS_MASK 0x000000F0u
+#define GRD_NOTCH_CFG_RADIUS_MAX 12u
+#define GRD_NOTCH_CFG_STEP_SHIFT 8
+#define GRD_NOTCH_CFG_STEP_MASK 0x00001F00u
+#define GRD_NOTCH_CFG_RESET 0x00001260u
+/* Signed 2^-24 cycles per sample; writes are clamped to +-GRD_NOTCH_FREQ_MAX */
+#define GRD_NOTCH_FREQ_MAX 7340032
 
 /* Time base */
 #define GRD_TB_NOW_LO 0x0300u
@@ -170,6 +181,131 @@
 #define GRD_CODE_SLOT_WORDS 512u
 #define GRD_CODE_WORD(slot, chip) (GRD_CODE_SLOT_WORDS * (slot) + (chip) / 32u)
 
+/* Loop profiles */
+#define GRD_LOOP_PROFILES 8u
+#define GRD_PROFILE_BASE(k) (0x0800u + 0x40u * (k))
+#define GRD_PROFILE_KP1(k) (GRD_PROFILE_BASE(k) + 0x00u)
+#define GRD_PROFILE_KP2(k) (GRD_PROFILE_BASE(k) + 0x04u)
+#define GRD_PROFILE_KP3(k) (GRD_PROFILE_BASE(k) + 0x08u)
+#define GRD_PROFILE_KF0(k) (GRD_PROFILE_BASE(k) + 0x0Cu)
+#define GRD_PROFILE_KF1(k) (GRD_PROFILE_BASE(k) + 0x10u)
+#define GRD_PROFILE_KF2(k) (GRD_PROFILE_BASE(k) + 0x14u)
+#define GRD_PROFILE_KD1(k) (GRD_PROFILE_BASE(k) + 0x18u)
+#define GRD_PROFILE_KD2(k) (GRD_PROFILE_BASE(k) + 0x1Cu)
+#define GRD_PROFILE_KS1(k) (GRD_PROFILE_BASE(k) + 0x20u)
+#define GRD_PROFILE_KS2(k) (GRD_PROFILE_BASE(k) + 0x24u)
+#define GRD_PROFILE_LOOP_FLL(k) (GRD_PROFILE_BASE(k) + 0x28u)
+#define GRD_PROFILE_LOOP_DE(k) (GRD_PROFILE_BASE(k) + 0x2Cu)
+#define GRD_PROFILE_LOOP_SPACING(k) (GRD_PROFILE_BASE(k) + 0x30u)
+#define GRD_PROFILE_LOOP_BJ(k) (GRD_PROFILE_BASE(k) + 0x34u)
+#define GRD_PROFILE_SUPERVISOR(k, i) (GRD_PROFILE_BASE(k) + 0x38u + 4u * (i))
+
+/* Gain word: signed mantissa and signed power of two (-16 to 15) */
+#define GRD_GAIN_MANT_SHIFT 0
+#define GRD_GAIN_MANT_MASK 0x0000FFFFu
+#define GRD_GAIN_EXP_SHIFT 16
+#define GRD_GAIN_EXP_MASK 0x001F0000u
+#define GRD_GAIN(mant, exp) \
+  ((((uint32_t)(mant)) & GRD_GAIN_MANT_MASK) | \
+   ((((uint32_t)(exp)) << GRD_GAIN_EXP_SHIFT) & GRD_GAIN_EXP_MASK))
+
+#define GRD_LOOP_FLL_THR_SHIFT 0
+#define GRD_LOOP_FLL_THR_MASK 0x0000FFFFu
+#define GRD_LOOP_FLL_COUNT_SHIFT 16
+#define GRD_LOOP_FLL_COUNT_MASK 0x00FF0000u
+#define GRD_LOOP_DE_ALPHA_SHIFT 0
+#define GRD_LOOP_DE_ALPHA_MASK 0x0000FFFFu
+#define GRD_LOOP_DE_BETA_SHIFT 16
+#define GRD_LOOP_DE_BETA_MASK 0xFFFF0000u
+#define GRD_LOOP_SPACING_NARROW_SHIFT 0
+#define GRD_LOOP_SPACING_NARROW_MASK 0x000007FFu
+#define GRD_LOOP_SPACING_STEP_LOG2_SHIFT 16
+#define GRD_LOOP_SPACING_STEP_LOG2_MASK 0x00070000u
+#define GRD_LOOP_BJ_THR_MASK 0x000000FFu
+
+/* Acquisition */
+#define GRD_ACQ_CTRL 0x0A00u
+#define GRD_ACQ_CMD 0x0A04u
+#define GRD_ACQ_STATUS 0x0A08u
+#define GRD_ACQ_CODE 0x0A0Cu
+#define GRD_ACQ_LEN 0x0A10u
+#define GRD_ACQ_DOPPLER 0x0A14u
+#define GRD_ACQ_COUNT 0x0A18u
+#define GRD_ACQ_START_LO 0x0A1Cu
+#define GRD_ACQ_START_HI 0x0A20u
+#define GRD_ACQ_HANDOFF 0x0A24u
+#define GRD_ACQ_MARGIN 0x0A28u
+#define GRD_ACQ_CODE_RATE_LO 0x0A2Cu
+#define GRD_ACQ_CODE_RATE_HI 0x0A30u
+#define GRD_ACQ_AID 0x0A34u
+#define GRD_ACQ_SCALE 0x0A38u
+#define GRD_ACQ_SCALE_DATA 0x0A3Cu
+#define GRD_ACQ_SCALE_CODE 0x0A40u
+#define GRD_ACQ_SCALE_INV 0x0A44u
+#define GRD_ACQ_REFUSED 0x0A48u
+#define GRD_ACQ_REACQ_DROPS 0x0A4Cu
+#define GRD_ACQ_CYCLES 0x0A50u
+#define GRD_ACQ_RECORDS 0x0A54u
+
+#define GRD_ACQ_CTRL_HANDOFF_EN (1u << 0)
+#define GRD_ACQ_CTRL_REACQ_EN (1u << 1)
+#define GRD_ACQ_CMD_GO (1u << 0)
+#define GRD_ACQ_CMD_ABORT (1u << 1)
+#define GRD_ACQ_CMD_FLUSH (1u << 2)
+#define GRD_ACQ_STATUS_BUSY (1u << 0)
+#define GRD_ACQ_STATUS_LAST_SHIFT 4
+#define GRD_ACQ_STATUS_LAST_MASK 0x000000F0u
+#define GRD_ACQ_STATUS_REFUSE_SHIFT 8
+#define GRD_ACQ_STATUS_REFUSE_MASK 0x00000F00u
+#define GRD_ACQ_STATUS_CACHE_VALID (1u << 12)
+#define GRD_ACQ_STATUS_QUEUED_SHIFT 16
+#define GRD_ACQ_STATUS_QUEUED_MASK 0x00070000u
+#define GRD_ACQ_CODE_SLOT_SHIFT 0
+#define GRD_ACQ_CODE_SLOT_MASK 0x0000003Fu
+#define GRD_ACQ_CODE_PORT_SHIFT 8
+#define GRD_ACQ_CODE_PORT_MASK 0x00000300u
+#define GRD_ACQ_CODE_SPC_LOG2_SHIFT 12
+#define GRD_ACQ_CODE_SPC_LOG2_MASK 0x00003000u
+#define GRD_ACQ_CODE_BOC_RATIO_SHIFT 16
+#define GRD_ACQ_CODE_BOC_RATIO_MASK 0x001F0000u
+#define GRD_ACQ_CODE_BOC_COS (1u << 21)
+#define GRD_ACQ_CODE_TAG_SHIFT 24
+#define GRD_ACQ_CODE_TAG_MASK 0xFF000000u
+#define GRD_ACQ_DOPPLER_MIN_SHIFT 0
+#define GRD_ACQ_DOPPLER_MIN_MASK 0x000000FFu
+#define GRD_ACQ_DOPPLER_BINS_SHIFT 8
+#define GRD_ACQ_DOPPLER_BINS_MASK 0x0000FF00u
+#define GRD_ACQ_DOPPLER_FINE_LOG2_SHIFT 16
+#define GRD_ACQ_DOPPLER_FINE_LOG2_MASK 0x00030000u
+#define GRD_ACQ_COUNT_COH_SHIFT 0
+#define GRD_ACQ_COUNT_COH_MASK 0x0000000Fu
+#define GRD_ACQ_COUNT_NONCOH_SHIFT 8
+#define GRD_ACQ_COUNT_NONCOH_MASK 0x00003F00u
+#define GRD_ACQ_HANDOFF_CH_SHIFT 0
+#define GRD_ACQ_HANDOFF_CH_MASK 0x0000007Fu
+#define GRD_ACQ_HANDOFF_THRESH_SHIFT 16
+#define GRD_ACQ_HANDOFF_THRESH_MASK 0xFFFF0000u
+#define GRD_ACQ_AID_CODE_SHIFT 0
+#define GRD_ACQ_AID_CODE_MASK 0x0000FFFFu
+#define GRD_ACQ_AID_SHIFT_SHIFT 16
+#define GRD_ACQ_AID_SHIFT_MASK 0x000F0000u
+#define GRD_ACQ_SCALE_QSHIFT_SHIFT 0
+#define GRD_ACQ_SCALE_QSHIFT_MASK 0x0000000Fu
+#define GRD_ACQ_SCALE_PROD_SHIFT_SHIFT 8
+#define GRD_ACQ_SCALE_PROD_SHIFT_MASK 0x00001F00u
+#define GRD_ACQ_SCALE_SIDE_THR_SHIFT 16
+#define GRD_ACQ_SCALE_SIDE_THR_MASK 0x00FF0000u
+
+/* Acquisition status codes, in ACQ_STATUS and the record */
+#define GRD_ACQ_DONE 0u
+#define GRD_ACQ_BUSY 1u
+#define GRD_ACQ_PARAM 2u
+#define GRD_ACQ_LONG 3u
+#define GRD_ACQ_SPAN 4u
+#define GRD_ACQ_PORT 5u
+#define GRD_ACQ_LATE 6u
+#define GRD_ACQ_ABORT 7u
+
 /* Channel status */
 #define GRD_CH_BASE(c) (0x1000u + 0x10u * (c))
 #define GRD_CH_STATE(c) (GRD_CH_BASE(c) + 0x0u)
@@ -245,6 +381,21 @@
 #define GRD_CFG_TAP_SC_OFS_SHIFT 16
 #define GRD_CFG_TAP_SC_OFS_MASK 0x0FFF0000u
 
+/* CFG_LOOP0 and CFG_LOOP1 */
+#define GRD_CFG_LOOP0_PROFILE_SHIFT 0
+#define GRD_CFG_LOOP0_PROFILE_MASK 0x00000007u
+#define GRD_CFG_LOOP0_FLL_PULLIN (1u << 3)
+#define GRD_CFG_LOOP0_NORM (1u << 4)
+#define GRD_CFG_LOOP0_FOUR_POINT (1u << 5)
+#define GRD_CFG_LOOP0_ADAPT (1u << 6)
+#define GRD_CFG_LOOP0_CARR_ORDER3 (1u << 7)
+#define GRD_CFG_LOOP0_CODE_ORDER2 (1u << 8)
+#define GRD_CFG_LOOP0_DE_CORR (1u << 9)
+#define GRD_CFG_LOOP1_AID_CODE_SHIFT 0
+#define GRD_CFG_LOOP1_AID_CODE_MASK 0x0000FFFFu
+#define GRD_CFG_LOOP1_AID_SHIFT_SHIFT 16
+#define GRD_CFG_LOOP1_AID_SHIFT_MASK 0x000F0000u
+
 /* Command, 16 little-endian words in CMD_DATA and in the command ring */
 #define GRD_CMD_WORDS 16u
 #define GRD_CMD_BYTES 64u
@@ -285,12 +436,12 @@ typedef struct {
 } grd_cmd_t;
 
 /* Records, written as 128-bit beats, beat 0 at the lowest address */
-#define GRD_DUMP_RECORD_BYTES 128u
+#define GRD_DUMP_RECORD_BYTES 256u
 #define GRD_MEAS_RECORD_BYTES 64u
 #define GRD_ACQ_RECORD_BYTES 64u
 #define GRD_MEAS_CLOSING_CHANNEL 127u
 
-/* Dump record, as 32 little-endian words */
+/* Dump record, as 64 little-endian words */
 #define GRD_DUMP_W_INDEX_LO 0u
 #define GRD_DUMP_W_INDEX_HI 1u
 #define GRD_DUMP_W_EPOCH 2u
@@ -340,12 +491,94 @@ typedef struct {
 #define GRD_LOOP1_CARR_DISC_SHIFT 16
 #define GRD_LOOP1_CARR_DISC_MASK 0xFFFF0000u
 
+/* Loop engine results, words 32 to 59 of the dump record (beats 8 to 14) */
+#define GRD_DUMP_W_RANGE_LO 32u
+#define GRD_DUMP_W_RANGE_HI 33u
+#define GRD_DUMP_W_DISC_CODE_SC 34u /* [15:0] D_code, [31:16] D_sc */
+#define GRD_DUMP_W_DISC_PLL_FLL 35u /* [15:0] e_p, [31:16] e_f */
+#define GRD_DUMP_W_CARR_LOOP_LO 36u
+#define GRD_DUMP_W_LOOP_RATES_MID 37u /* [15:0] r_c, [31:16] r_k */
+#define GRD_DUMP_W_CODE_LOOP_HI 38u
+#define GRD_DUMP_W_ANGLE 39u
+#define GRD_DUMP_W_SC_LOOP_LO 40u
+#define GRD_DUMP_W_SC_LOOP_DIFF 41u /* [15:0] r_s, [31:16] delta_14 */
+#define GRD_DUMP_W_DIFF_FILT 42u
+#define GRD_DUMP_W_MAG0 43u /* [27:0] M_0, [31:28] prescale */
+#define GRD_DUMP_W_CODE_STEP_LO 44u
+#define GRD_DUMP_W_CODE_STEP_HI 45u
+#define GRD_DUMP_W_SC_STEP_LO 46u
+#define GRD_DUMP_W_SC_STEP_HI 47u
+#define GRD_DUMP_W_MAG(j) (47u + (j)) /* j = 1 to 7, [27:0] */
+#define GRD_DUMP_W_LOOP_STATE 55u
+#define GRD_DUMP_W_SPACING 56u
+#define GRD_DUMP_W_SPACING_FILT 57u
+#define GRD_DUMP_MAG_MASK 0x0FFFFFFFu
+
+/* Fields of the loop state word (word 55) */
+#define GRD_DUMP_LS_BJ_EARLY_SHIFT 0
+#define GRD_DUMP_LS_BJ_EARLY_MASK 0x000000FFu
+#define GRD_DUMP_LS_BJ_LATE_SHIFT 8
+#define GRD_DUMP_LS_BJ_LATE_MASK 0x0000FF00u
+#define GRD_DUMP_LS_FLL_COUNT_SHIFT 16
+#define GRD_DUMP_LS_FLL_COUNT_MASK 0x00FF0000u
+#define GRD_DUMP_LS_FLL (1u << 24)
+#define GRD_DUMP_LS_JUMP (1u << 25)
+#define GRD_DUMP_LS_CORRECTION (1u << 26)
+#define GRD_DUMP_LS_SPACING_EN (1u << 27)
+#define GRD_DUMP_LS_VECTOR (1u << 28)
+#define GRD_DUMP_SPACING_MASK 0x000007FFu
+
 /* Measurement record header flags (beat 0 bits [111:104]) */
 #define GRD_MEAS_FLAG_VALID (1u << 0)
 #define GRD_MEAS_FLAG_STOPPED (1u << 1)
 #define GRD_MEAS_FLAG_AMBIGUITY_VALID (1u << 2)
 #define GRD_MEAS_FLAG_CODE_LOCK (1u << 3)
 #define GRD_MEAS_FLAG_PHASE_LOCK (1u << 4)
+
+/* Acquisition result record, as 16 little-endian words */
+#define GRD_ACQ_W_START_LO 0u
+#define GRD_ACQ_W_START_HI 1u
+#define GRD_ACQ_W_TARGET_LO 2u
+#define GRD_ACQ_W_TARGET_HI 3u
+#define GRD_ACQ_W_HEADER 4u
+#define GRD_ACQ_W_VERDICT 5u
+#define GRD_ACQ_W_NOISE 6u
+#define GRD_ACQ_W_SIDE 7u
+#define GRD_ACQ_W_PEAK_PHASE_DOP(q) (8u + 2u * (q))
+#define GRD_ACQ_W_PEAK_POWER(q) (9u + 2u * (q))
+#define GRD_ACQ_POWER_SHIFT 5
+
+#define GRD_ACQ_HDR_TAG_MASK 0x000000FFu
+#define GRD_ACQ_HDR_PORT_SHIFT 8
+#define GRD_ACQ_HDR_PORT_MASK 0x00000300u
+#define GRD_ACQ_HDR_SLOT_SHIFT 10
+#define GRD_ACQ_HDR_SLOT_MASK 0x0000FC00u
+#define GRD_ACQ_HDR_STATUS_SHIFT 16
+#define GRD_ACQ_HDR_STATUS_MASK 0x000F0000u
+#define GRD_ACQ_HDR_REACQ (1u << 20)
+#define GRD_ACQ_HDR_DETECT (1u << 21)
+#define GRD_ACQ_HDR_HANDOFF (1u << 22)
+#define GRD_ACQ_HDR_SIDE_TESTED (1u << 23)
+#define GRD_ACQ_HDR_SIDE_OK (1u << 24)
+#define GRD_ACQ_HDR_CACHE_HIT (1u << 25)
+#define GRD_ACQ_HDR_CH_SHIFT 28
+#define GRD_ACQ_HDR_CH_MASK 0xF0000000u
+#define GRD_ACQ_VERDICT_CH_HI_MASK 0x00000007u
+#define GRD_ACQ_VERDICT_SHIFT 4
+#define GRD_ACQ_VERDICT_MASK 0x00000070u
+
+static inline unsigned grd_acq_handoff_ch(const uint32_t *w) {
+  return (w[GRD_ACQ_W_HEADER] >> GRD_ACQ_HDR_CH_SHIFT) |
+         ((w[GRD_ACQ_W_VERDICT] & GRD_ACQ_VERDICT_CH_HI_MASK) << 4);
+}
+
+static inline unsigned grd_acq_peak_phase(const uint32_t *w, unsigned q) {
+  return w[GRD_ACQ_W_PEAK_PHASE_DOP(q)] & 0xFFFFu;
+}
+
+static inline int32_t grd_acq_peak_doppler(const uint32_t *w, unsigned q) {
+  return (int16_t)(w[GRD_ACQ_W_PEAK_PHASE_DOP(q)] >> 16);
+}
 
 /* Field extraction from a dump record held as 32 words */
 static inline uint64_t grd_dump_index(const uint32_t *w) {

@@ -1,14 +1,14 @@
 // DMA master: record rings over the 128-bit AXI4 master
 //
-// Dumps are taken from the engines in round robin, formatted into the 8-beat
-// dump record and handed to the dump ring's writer, which drops them when the
+// Completed dumps arrive from the loop engine, are formatted into the 16-beat
+// dump record and go to the dump ring's writer, which drops them when the
 // ring is full or disabled. The three record writers share the write channels:
 // one writer owns AW and W from its burst's address to its last beat, so W
 // beats always follow AW order. Responses return to the writer named by BID.
+// The command ring reader has the read channels to itself.
 module grd_dma
   import grd_pkg::*;
 #(
-    parameter int NUM_ENGINES = LARGE_ENGINES,
     localparam int RECORD_RINGS = 3,
     localparam int RINGS = 4,
     localparam int RING_W = $clog2(RINGS)
@@ -16,10 +16,11 @@ module grd_dma
     input logic i_clk,
     input logic i_rst_n,
 
-    // Dumps from the engines
-    input  logic  [NUM_ENGINES-1:0] i_dump_valid,
-    output logic  [NUM_ENGINES-1:0] o_dump_ready,
-    input  dump_t [NUM_ENGINES-1:0] i_dump,
+    // Completed dumps from the loop engine, and the records it dropped
+    input  logic      i_dump_valid,
+    output logic      o_dump_ready,
+    input  dump_rec_t i_dump,
+    input  logic      i_dump_drop,
 
     // Measurement and acquisition records
     input  logic                                  i_meas_valid,
@@ -37,6 +38,12 @@ module grd_dma
     output logic         [3:0][1:0] o_ring_resp,
     output logic         [2:0]      o_evt_thresh,
     output logic         [3:0]      o_ring_stop,
+
+    // Commands read from the command ring, and their verdicts
+    output logic     o_cmd_valid,
+    input  logic     i_cmd_ready,
+    output cmd_t     o_cmd,
+    input  cmd_rsp_t i_cmd_rsp,
 
     // AXI4 master
     output logic                    o_m_awvalid,
@@ -74,7 +81,6 @@ module grd_dma
     input  logic                    i_m_rlast
 );
 
-  localparam int ENG_IDX_W = NUM_ENGINES > 1 ? $clog2(NUM_ENGINES) : 1;
   localparam logic [2:0] BEAT_SIZE = 3'd4;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
@@ -82,95 +88,88 @@ module grd_dma
   localparam int RING_BEATS[RINGS] = '{DUMP_BEATS, MEAS_BEATS, ACQ_BEATS, CMD_BEATS};
 
   // Dump record layout
-  function automatic logic [DUMP_BEATS-1:0][AXI_DATA_W-1:0] format_dump(dump_t d);
+  function automatic logic [DUMP_BEATS-1:0][AXI_DATA_W-1:0] format_dump(dump_rec_t r);
     logic [DUMP_BEATS-1:0][AXI_DATA_W-1:0] rec;
     rec = '0;
 
     // Beat 0: header
-    rec[0][63:0]    = d.index;
-    rec[0][95:64]   = d.epoch;
-    rec[0][102:96]  = d.ch;
-    rec[0][111:104] = d.flags;
-    rec[0][113:112] = d.cfg_ver;
-    rec[0][115:114] = d.track;
-    rec[0][117:116] = d.ctrl;
+    rec[0][63:0]    = r.dump.index;
+    rec[0][95:64]   = r.dump.epoch;
+    rec[0][102:96]  = r.dump.ch;
+    rec[0][111:104] = r.dump.flags;
+    rec[0][113:112] = r.dump.cfg_ver;
+    rec[0][115:114] = r.dump.track;
+    rec[0][117:116] = r.dump.ctrl;
 
     // Beats 1 to 4: taps, two per beat, I below Q
     for (int j = 0; j < TAPS; j++) begin
-      rec[1+j/2][64*(j%2)+:32]    = 32'(signed'(d.taps[j][0]));
-      rec[1+j/2][64*(j%2)+32+:32] = 32'(signed'(d.taps[j][1]));
+      rec[1+j/2][64*(j%2)+:32]    = 32'(signed'(r.dump.taps[j][0]));
+      rec[1+j/2][64*(j%2)+32+:32] = 32'(signed'(r.dump.taps[j][1]));
     end
 
     // Beat 5: code phase, carrier fraction, sub-chip count
-    rec[5][61:0]    = {d.code_chip, d.code_phase};
-    rec[5][111:64]  = d.carr_phase;
-    rec[5][127:112] = d.sc_count;
+    rec[5][61:0]    = {r.dump.code_chip, r.dump.code_phase};
+    rec[5][111:64]  = r.dump.carr_phase;
+    rec[5][127:112] = r.dump.sc_count;
 
     // Beat 6: carrier cycles, overlay index, subcarrier fraction, loop word 0
-    rec[6][31:0]    = d.carr_cycles;
-    rec[6][45:32]   = d.ovl_idx;
-    rec[6][95:48]   = d.sc_phase;
-    rec[6][127:96]  = d.loop_word0;
+    rec[6][31:0]    = r.dump.carr_cycles;
+    rec[6][45:32]   = r.dump.ovl_idx;
+    rec[6][95:48]   = r.dump.sc_phase;
+    rec[6][127:96]  = r.dump.loop_word0;
 
     // Beat 7: rates and loop word 1
-    rec[7][47:0]    = d.carr_rate;
-    rec[7][95:48]   = d.code_rate;
-    rec[7][127:96]  = d.loop_word1;
+    rec[7][47:0]    = r.dump.carr_rate;
+    rec[7][95:48]   = r.dump.code_rate;
+    rec[7][127:96]  = r.dump.loop_word1;
+
+    // Beats 8 to 14: loop engine results
+    rec[8][63:0]     = r.loop.range;
+    rec[8][79:64]    = r.loop.disc_code;
+    rec[8][95:80]    = r.loop.disc_sc;
+    rec[8][111:96]   = r.loop.disc_pll;
+    rec[8][127:112]  = r.loop.disc_fll;
+    rec[9][47:0]     = r.loop.carr_rate_loop;
+    rec[9][95:48]    = r.loop.code_rate_loop;
+    rec[9][127:96]   = r.loop.angle;
+    rec[10][47:0]    = r.loop.sc_rate_loop;
+    rec[10][63:48]   = r.loop.sc_diff;
+    rec[10][95:64]   = r.loop.sc_diff_filt;
+    rec[10][123:96]  = r.loop.mag[0];
+    rec[10][127:124] = r.loop.prescale;
+    rec[11][63:0]    = r.loop.code_step;
+    rec[11][127:64]  = r.loop.sc_step;
+    for (int j = 1; j < TAPS; j++) begin
+      rec[12+j/5][32*((j-1)%4)+:CORDIC_W] = r.loop.mag[j];
+    end
+    rec[13][103:96]  = r.loop.bj_early;
+    rec[13][111:104] = r.loop.bj_late;
+    rec[13][119:112] = r.loop.fll_count;
+    rec[13][124:120] = {r.loop.vector, r.loop.spacing_en, r.loop.correction, r.loop.jump, r.loop.fll_mode};
+    rec[14][10:0]    = r.loop.spacing;
+    rec[14][63:32]   = r.loop.spacing_filt;
+    rec[15]          = r.loop.lock_beat;
     return rec;
   endfunction
 
-  // Dump arbitration, round robin from the engine after the last one taken.
-  // The engine vectors are padded to a power of two so that every index of
-  // the pick stays inside them.
-  localparam int ENG_SLOTS = 1 << ENG_IDX_W;
+  logic [DUMP_BEATS-1:0][AXI_DATA_W-1:0] dump_rec;
+  assign dump_rec = format_dump(i_dump);
 
-  logic  [ ENG_IDX_W-1:0]                 rr_r;
-  logic  [ ENG_IDX_W-1:0]                 pick;
-  logic                                   pick_valid;
-  logic                                   dump_ready;
-  logic  [ ENG_SLOTS-1:0]                 dump_valid;
-  dump_t [ ENG_SLOTS-1:0]                 dump_all;
-  dump_t                                  dump_pick;
-  logic  [DUMP_BEATS-1:0][AXI_DATA_W-1:0] dump_rec;
-
-  always_comb begin
-    dump_valid = '0;
-    dump_all   = '0;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      dump_valid[e] = i_dump_valid[e];
-      dump_all[e]   = i_dump[e];
-    end
-  end
-
-  always_comb begin
-    pick = rr_r;
-    pick_valid = 1'b0;
-    for (int k = NUM_ENGINES - 1; k >= 0; k--) begin
-      logic [ENG_IDX_W:0] e;
-      e = {1'b0, rr_r} + (ENG_IDX_W + 1)'(k);
-      if (e >= (ENG_IDX_W + 1)'(NUM_ENGINES)) begin
-        e -= (ENG_IDX_W + 1)'(NUM_ENGINES);
-      end
-      if (dump_valid[e[ENG_IDX_W-1:0]]) begin
-        pick = e[ENG_IDX_W-1:0];
-        pick_valid = 1'b1;
-      end
-    end
-  end
+  // Records that the loop engine dropped count in the dump ring's drops too
+  ring_status_t dump_status;
+  logic [31:0]  loop_drops_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_r <= '0;
-    end else if (pick_valid && dump_ready) begin
-      rr_r <= int'(pick) == NUM_ENGINES - 1 ? '0 : pick + 1'b1;
+      loop_drops_r <= '0;
+    end else if (i_dump_drop) begin
+      loop_drops_r <= loop_drops_r + 1'b1;
     end
   end
 
-  assign dump_pick = dump_all[pick];
-  assign dump_rec  = format_dump(dump_pick);
-
-  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_dump_ready
-    assign o_dump_ready[e] = dump_ready && pick == ENG_IDX_W'(e);
+  always_comb begin
+    o_ring_status[RING_DUMP]       = dump_status;
+    o_ring_status[RING_DUMP].drops = dump_status.drops + loop_drops_r;
   end
 
   // Record writers, one per ring
@@ -191,8 +190,8 @@ module grd_dma
       .i_rst_n     (i_rst_n),
       .i_cfg       (i_ring_cfg[RING_DUMP]),
       .i_clear     (i_ring_clear[RING_DUMP]),
-      .i_rec_valid (pick_valid),
-      .o_rec_ready (dump_ready),
+      .i_rec_valid (i_dump_valid),
+      .o_rec_ready (o_dump_ready),
       .i_rec       (dump_rec),
       .o_req       (req[RING_DUMP]),
       .o_aw_valid  (aw_valid[RING_DUMP]),
@@ -204,7 +203,7 @@ module grd_dma
       .o_w_last    (w_last[RING_DUMP]),
       .i_b_valid   (b_valid[RING_DUMP]),
       .i_b_resp    (i_m_bresp),
-      .o_status    (o_ring_status[RING_DUMP]),
+      .o_status    (dump_status),
       .o_full      (o_ring_full[RING_DUMP]),
       .o_resp      (o_ring_resp[RING_DUMP]),
       .o_evt_thresh(o_evt_thresh[RING_DUMP]),
@@ -330,37 +329,43 @@ module grd_dma
   assign o_m_wlast   = w_last[owner_r];
   assign o_m_bready  = 1'b1;
 
-  // The command ring reader is not built: the read channels stay idle and its
-  // ring reports no progress
-  assign o_m_arvalid = 1'b0;
+  // Command ring reader. The read channels are its own, so reads never wait
+  // for the record writers. Only the reader issues reads, so every read
+  // response carries its ID.
+  logic unused_cmd_ring_writer;
+  assign unused_cmd_ring_writer = ^{aw_ready[RING_CMD], w_ready[RING_CMD], b_valid[RING_CMD]};
+
+  grd_cmd_reader u_cmd_ring (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (i_ring_cfg[RING_CMD]),
+      .i_clear    (i_ring_clear[RING_CMD]),
+      .o_ar_valid (o_m_arvalid),
+      .i_ar_ready (i_m_arready),
+      .o_ar_addr  (o_m_araddr),
+      .i_r_valid  (i_m_rvalid),
+      .o_r_ready  (o_m_rready),
+      .i_r_data   (i_m_rdata),
+      .i_r_resp   (i_m_rresp),
+      .i_r_last   (i_m_rlast),
+      .o_cmd_valid(o_cmd_valid),
+      .i_cmd_ready(i_cmd_ready),
+      .o_cmd      (o_cmd),
+      .i_cmd_rsp  (i_cmd_rsp),
+      .o_status   (o_ring_status[RING_CMD]),
+      .o_resp     (o_ring_resp[RING_CMD]),
+      .o_evt_stop (o_ring_stop[RING_CMD])
+  );
+
   assign o_m_arid    = AXI_ID_W'(RING_CMD);
-  assign o_m_araddr  = '0;
   assign o_m_arlen   = AXI_LEN_W'(CMD_BEATS - 1);
   assign o_m_arsize  = BEAT_SIZE;
   assign o_m_arburst = BURST_INCR;
   assign o_m_arcache = CACHE_MODIFIABLE;
   assign o_m_arprot  = '0;
-  assign o_m_rready  = 1'b1;
 
-  assign o_ring_status[RING_CMD] = '0;
-  assign o_ring_full[RING_CMD]   = 1'b0;
-  assign o_ring_resp[RING_CMD]   = AXI_RESP_OKAY;
-  assign o_ring_stop[RING_CMD]   = 1'b0;
-
-  logic unused_cmd_ring;
-  assign unused_cmd_ring = ^{
-    i_ring_cfg[RING_CMD],
-    i_ring_clear[RING_CMD],
-    aw_ready[RING_CMD],
-    w_ready[RING_CMD],
-    b_valid[RING_CMD],
-    i_m_arready,
-    i_m_rvalid,
-    i_m_rid,
-    i_m_rdata,
-    i_m_rresp,
-    i_m_rlast
-  };
+  // No record is written to the command ring, so it is never full
+  assign o_ring_full[RING_CMD] = 1'b0;
 
   // Handshake and ordering checks
   // verilog_format: off
@@ -374,12 +379,16 @@ module grd_dma
   a_owner_kept: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       owned_r && req[owner_r] |=> owned_r && $stable(owner_r))
     else $error("%m: write channels changed owner inside a burst");
-  a_one_dump: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(o_dump_ready & i_dump_valid))
-    else $error("%m: two dumps taken in one cycle");
   a_bid_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_m_bvalid |-> int'(i_m_bid) < RECORD_RINGS)
     else $error("%m: write response with an ID that no ring uses");
+  a_ar_fixed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_m_arvalid |-> o_m_arlen == AXI_LEN_W'(CMD_BEATS - 1) && o_m_arburst == BURST_INCR
+        && o_m_arsize == BEAT_SIZE && o_m_arid == AXI_ID_W'(RING_CMD))
+    else $error("%m: AR burst length, type, size or ID not those of a command");
+  a_rid_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_m_rvalid |-> i_m_rid == AXI_ID_W'(RING_CMD))
+    else $error("%m: read data with an ID that the reader did not issue");
   // verilog_format: on
 
 endmodule

@@ -48,11 +48,15 @@ module grd_host
     input  logic                                                        i_evt_mark,
     input  logic                                                        i_tic,
 
-    // Channel controller and code RAM
+    // Channel controller, code RAM, loop engine and acquisition engine
     output reg_req_t       o_chan_req,
     input  reg_rsp_t       i_chan_rsp,
     output code_host_req_t o_code_req,
     input  reg_rsp_t       i_code_rsp,
+    output reg_req_t       o_loop_req,
+    input  reg_rsp_t       i_loop_rsp,
+    output reg_req_t       o_acq_req,
+    input  reg_rsp_t       i_acq_rsp,
 
     // Rings
     output ring_cfg_t    [3:0]      o_ring_cfg,
@@ -262,6 +266,10 @@ module grd_host
       .i_chan_rsp         (i_chan_rsp),
       .o_code_req         (o_code_req),
       .i_code_rsp         (i_code_rsp),
+      .o_loop_req         (o_loop_req),
+      .i_loop_rsp         (i_loop_rsp),
+      .o_acq_req          (o_acq_req),
+      .i_acq_rsp          (i_acq_rsp),
       .o_ring_cfg         (o_ring_cfg),
       .o_ring_clear       (o_ring_clear),
       .i_ring_status      (i_ring_status),

@@ -2,8 +2,10 @@
 //
 // One access at a time arrives from the slave and gets exactly one response.
 // Registers held here answer in the next cycle. The command, commit and
-// channel windows are forwarded to the channel controller and CODE_DATA to the
-// code RAM, and their answers are passed back a cycle after they arrive.
+// channel windows are forwarded to the channel controller, the loop profiles
+// to the loop engine, the acquisition window to the acquisition engine and
+// CODE_DATA to the code RAM, and their answers are
+// passed back a cycle after they arrive.
 // Ring settings use one convention for all four rings: the pointer that
 // software owns travels as ring_cfg_t.rptr and the one the hardware owns comes
 // back as ring_status_t.wptr, so for the command ring they are WPTR and RPTR.
@@ -37,11 +39,15 @@ module grd_regs
     input  logic         [NUM_PORTS-1:0]                                i_set_overflow,
     input  logic         [NUM_PORTS-1:0]                                i_set_discontinuity,
 
-    // Channel controller and code RAM
+    // Channel controller, code RAM and loop engine
     output reg_req_t       o_chan_req,
     input  reg_rsp_t       i_chan_rsp,
     output code_host_req_t o_code_req,
     input  reg_rsp_t       i_code_rsp,
+    output reg_req_t       o_loop_req,
+    input  reg_rsp_t       i_loop_rsp,
+    output reg_req_t       o_acq_req,
+    input  reg_rsp_t       i_acq_rsp,
 
     // Rings
     output ring_cfg_t    [3:0]      o_ring_cfg,
@@ -98,6 +104,14 @@ module grd_regs
   localparam logic [3:0] P_DC_EST = 4'h6;
   localparam logic [3:0] P_HIST_SEQ = 4'h7;
   localparam logic [3:0] P_DOWN_COUNT = 4'h8;
+  localparam logic [3:0] P_NOTCH_CFG = 4'h9;
+  localparam logic [3:0] P_NOTCH_FREQ = 4'hA;
+
+  // Notch settings: reset values, radius limit and frequency range
+  localparam logic [NOTCH_RADIUS_W-1:0] NOTCH_RADIUS_RESET = NOTCH_RADIUS_W'(6);
+  localparam logic [NOTCH_RADIUS_W-1:0] NOTCH_RADIUS_MAX = NOTCH_RADIUS_W'(12);
+  localparam logic [NOTCH_STEP_W-1:0] NOTCH_STEP_RESET = NOTCH_STEP_W'(18);
+  localparam logic signed [31:0] NOTCH_FREQ_MAX = 32'sd7340032;
 
   // Time base words, byte address bits [7:2]
   localparam logic [5:0] T_NOW_LO = 6'h00;
@@ -139,6 +153,8 @@ module grd_regs
   logic                  port_exists;
   logic                  to_chan;
   logic                  to_code;
+  logic                  to_loop;
+  logic                  to_acq;
   logic                  wr;
   logic                  rd;
 
@@ -154,6 +170,9 @@ module grd_regs
   assign to_chan = (i_req_addr >= 16'h0500 && i_req_addr < 16'h0700)
       || (i_req_addr >= 16'h1000 && i_req_addr < 16'h4000);
   assign to_code = page == PAGE_CODE && word == C_DATA;
+  assign to_loop = (i_req_addr >= 16'h0800 && i_req_addr < 16'h0A00)
+      || (i_req_addr >= 16'h0C00 && i_req_addr < 16'h0E00);
+  assign to_acq = i_req_addr >= 16'h0A00 && i_req_addr < 16'h0B00;
 
   assign wr = i_req_valid && i_req_write && i_req_strb_full;
   assign rd = i_req_valid && !i_req_write;
@@ -206,6 +225,21 @@ module grd_regs
   assign o_irq_enable_valid = wr && page == PAGE_GLOBAL && word == G_IRQ_ENABLE;
   assign o_irq_enable       = i_req_wdata[IRQ_W-1:0];
 
+  function automatic logic [NOTCH_RADIUS_W-1:0] notch_radius_clamp(
+      logic [NOTCH_RADIUS_W-1:0] value);
+    return value > NOTCH_RADIUS_MAX ? NOTCH_RADIUS_MAX : value;
+  endfunction
+
+  function automatic logic signed [31:0] notch_freq_clamp(logic signed [31:0] value);
+    if (value > NOTCH_FREQ_MAX) begin
+      return NOTCH_FREQ_MAX;
+    end else if (value < -NOTCH_FREQ_MAX) begin
+      return -NOTCH_FREQ_MAX;
+    end else begin
+      return value;
+    end
+  endfunction
+
   // Port settings and sticky status
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic sel;
@@ -216,12 +250,25 @@ module grd_regs
         port_cfg_r[p]      <= '0;
         overflow_r[p]      <= 1'b0;
         discontinuity_r[p] <= 1'b0;
+        for (int k = 0; k < NOTCHES; k++) begin
+          port_cfg_r[p].notch_radius[k] <= NOTCH_RADIUS_RESET;
+          port_cfg_r[p].notch_step[k]   <= NOTCH_STEP_RESET;
+        end
       end else begin
         if (sel && port_word == P_CTRL) begin
           port_cfg_r[p].dc_en    <= i_req_wdata[0];
           port_cfg_r[p].dc_shift <= i_req_wdata[7:4];
           port_cfg_r[p].blank_en <= i_req_wdata[8];
-          port_cfg_r[p].notch_en <= i_req_wdata[9];
+        end
+        for (int k = 0; k < NOTCHES; k++) begin
+          if (sel && port_word == P_NOTCH_CFG + 4'(2 * k)) begin
+            port_cfg_r[p].notch_en[k]     <= i_req_wdata[0];
+            port_cfg_r[p].notch_radius[k] <= notch_radius_clamp(i_req_wdata[7:4]);
+            port_cfg_r[p].notch_step[k]   <= i_req_wdata[12:8];
+          end
+          if (sel && port_word == P_NOTCH_FREQ + 4'(2 * k)) begin
+            port_cfg_r[p].notch_start[k] <= NOTCH_FREQ_W'(notch_freq_clamp(i_req_wdata));
+          end
         end
         if (sel && port_word == P_BLANK_THR) begin
           port_cfg_r[p].blank_thr <= i_req_wdata[15:0];
@@ -400,7 +447,6 @@ module grd_regs
               local_rdata[0]   = port_cfg_r[port_idx].dc_en;
               local_rdata[7:4] = port_cfg_r[port_idx].dc_shift;
               local_rdata[8]   = port_cfg_r[port_idx].blank_en;
-              local_rdata[9]   = port_cfg_r[port_idx].notch_en;
             end
             P_BLANK_THR: local_rdata = 32'(port_cfg_r[port_idx].blank_thr);
             P_HIST_WINDOW: local_rdata = 32'(port_cfg_r[port_idx].hist_window);
@@ -414,7 +460,18 @@ module grd_regs
             P_DC_EST: local_rdata = {i_port_status[port_idx].dc_q, i_port_status[port_idx].dc_i};
             P_HIST_SEQ: local_rdata = i_port_status[port_idx].hist_seq;
             P_DOWN_COUNT: local_rdata = 32'(i_port_status[port_idx].down_count);
-            default: ;
+            default: begin
+              for (int k = 0; k < NOTCHES; k++) begin
+                if (port_word == P_NOTCH_CFG + 4'(2 * k)) begin
+                  local_rdata[0]    = port_cfg_r[port_idx].notch_en[k];
+                  local_rdata[7:4]  = port_cfg_r[port_idx].notch_radius[k];
+                  local_rdata[12:8] = port_cfg_r[port_idx].notch_step[k];
+                end
+                if (port_word == P_NOTCH_FREQ + 4'(2 * k)) begin
+                  local_rdata = 32'($signed(i_port_status[port_idx].notch_freq[k]));
+                end
+              end
+            end
           endcase
         end
       end
@@ -486,21 +543,51 @@ module grd_regs
   // Forwarded accesses
   reg_req_t       chan_req_r;
   code_host_req_t code_req_r;
+  reg_req_t       loop_req_r;
+  reg_req_t       acq_req_r;
   logic           wait_chan_r;
   logic           wait_code_r;
+  logic           wait_loop_r;
+  logic           wait_acq_r;
   logic           forward;
 
-  assign forward = i_req_valid && !refused && (to_chan || to_code);
+  assign forward = i_req_valid && !refused && (to_chan || to_code || to_loop || to_acq);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chan_req_r  <= '0;
       code_req_r  <= '0;
+      loop_req_r  <= '0;
+      acq_req_r   <= '0;
       wait_chan_r <= 1'b0;
       wait_code_r <= 1'b0;
+      wait_loop_r <= 1'b0;
+      wait_acq_r  <= 1'b0;
     end else begin
       chan_req_r.valid <= forward && to_chan;
       code_req_r.valid <= forward && to_code;
+      loop_req_r.valid <= forward && to_loop;
+      acq_req_r.valid  <= forward && to_acq;
+      if (forward && to_acq) begin
+        acq_req_r.write <= i_req_write;
+        acq_req_r.addr  <= i_req_addr[13:2];
+        acq_req_r.wdata <= i_req_wdata;
+      end
+      if (forward && to_acq) begin
+        wait_acq_r <= 1'b1;
+      end else if (i_acq_rsp.valid) begin
+        wait_acq_r <= 1'b0;
+      end
+      if (forward && to_loop) begin
+        loop_req_r.write <= i_req_write;
+        loop_req_r.addr  <= i_req_addr[13:2];
+        loop_req_r.wdata <= i_req_wdata;
+      end
+      if (forward && to_loop) begin
+        wait_loop_r <= 1'b1;
+      end else if (i_loop_rsp.valid) begin
+        wait_loop_r <= 1'b0;
+      end
       if (forward && to_chan) begin
         chan_req_r.write <= i_req_write;
         chan_req_r.addr  <= i_req_addr[13:2];
@@ -526,6 +613,8 @@ module grd_regs
 
   assign o_chan_req = chan_req_r;
   assign o_code_req = code_req_r;
+  assign o_loop_req = loop_req_r;
+  assign o_acq_req  = acq_req_r;
 
   // Responses
   logic                   rsp_valid_r;
@@ -551,6 +640,14 @@ module grd_regs
         rsp_valid_r <= 1'b1;
         rsp_error_r <= i_code_rsp.error;
         rsp_rdata_r <= i_code_rsp.rdata;
+      end else if (wait_loop_r && i_loop_rsp.valid) begin
+        rsp_valid_r <= 1'b1;
+        rsp_error_r <= i_loop_rsp.error;
+        rsp_rdata_r <= i_loop_rsp.rdata;
+      end else if (wait_acq_r && i_acq_rsp.valid) begin
+        rsp_valid_r <= 1'b1;
+        rsp_error_r <= i_acq_rsp.error;
+        rsp_rdata_r <= i_acq_rsp.rdata;
       end
     end
   end
@@ -561,7 +658,8 @@ module grd_regs
 
   // One access at a time, one answer each
   logic busy;
-  assign busy = rsp_valid_r || wait_chan_r || wait_code_r || chan_req_r.valid || code_req_r.valid;
+  assign busy = rsp_valid_r || wait_chan_r || wait_code_r || wait_loop_r || wait_acq_r
+      || chan_req_r.valid || code_req_r.valid || loop_req_r.valid || acq_req_r.valid;
 
   // verilog_format: off
   a_one_access: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -576,8 +674,14 @@ module grd_regs
   a_chan_in_time: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       chan_req_r.valid |-> ##[0:8] i_chan_rsp.valid)
     else $error("%m: channel controller did not answer within 8 cycles");
+  a_loop_answer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_loop_rsp.valid |-> wait_loop_r)
+    else $error("%m: loop engine answer with no access forwarded");
+  a_acq_answer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_acq_rsp.valid |-> wait_acq_r)
+    else $error("%m: acquisition engine answer with no access forwarded");
   a_one_forward: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(wait_chan_r && wait_code_r))
+      $onehot0({wait_chan_r, wait_code_r, wait_loop_r, wait_acq_r}))
     else $error("%m: two forwarded accesses in flight");
   // verilog_format: on
 

@@ -2,9 +2,11 @@
 //
 // The front end moves each port's samples into the core clock and the sample
 // buffers, the channel controller hands passes to the correlator engines, and
-// the engines' dumps leave through the DMA rings. The host reaches the units
-// through the register slave. Until the loop engine exists, every dump gets an
-// empty loop update in the cycle after the dump path takes it.
+// the engines' dumps pass through the loop engine, which answers each with a
+// loop update and hands the completed record to the DMA rings. The
+// acquisition engine searches a captured span of a port and can start a
+// channel through the same command checks. The host reaches the units through
+// the register slave.
 module grd_gnss
   import grd_pkg::*;
 #(
@@ -128,14 +130,18 @@ module grd_gnss
   // Channel control
   reg_req_t                                                          chan_reg_req;
   reg_rsp_t                                                          chan_reg_rsp;
-  logic                                                              upd_valid_nxt;
-  logic                                                              upd_valid_r;
-  loop_upd_t                                                         upd_nxt;
-  loop_upd_t                                                         upd_r;
+  logic                                                              upd_valid;
+  loop_upd_t                                                         upd;
   logic                                                              ext_cmd_valid;
   logic                                                              ext_cmd_ready;
   cmd_t                                                              ext_cmd;
   cmd_rsp_t                                                          ext_cmd_rsp;
+  logic                                                              ring_cmd_valid;
+  logic                                                              ring_cmd_ready;
+  cmd_t                                                              ring_cmd;
+  cmd_rsp_t                                                          ring_cmd_rsp;
+  logic                                                              handoff_ready;
+  cmd_rsp_t                                                          handoff_rsp;
   logic                                                              evt_overrun;
   logic                                                              evt_cfg_error;
   logic                                                              evt_cmd_reject;
@@ -153,6 +159,25 @@ module grd_gnss
   logic           [   ACQ_BEATS-1:0][AXI_DATA_W-1:0]                 acq_rec;
   logic                                                              meas_ready;
   logic                                                              acq_ready;
+  logic                                                              acq_valid;
+
+  // Acquisition engine
+  reg_req_t                                                          acq_reg_req;
+  reg_rsp_t                                                          acq_reg_rsp;
+  logic                                                              acq_smp_valid;
+  logic           [      PORT_W-1:0]                                 acq_smp_port;
+  smp_t                                                              acq_smp;
+  logic           [   SMP_IDX_W-1:0]                                 acq_smp_index;
+  logic                                                              handoff_valid;
+  cmd_t                                                              handoff_cmd;
+  logic                                                              evt_acq_done;
+  logic                                                              evt_reacq;
+
+  // Reacquisition requests of the lock supervisor. They name only a channel,
+  // so the acquisition engine's queue, which needs the channel's port and
+  // code, does not take them yet and the host serves them.
+  logic                                                              lock_reacq_valid;
+  logic           [        CH_W-1:0]                                 lock_reacq_ch;
 
   // Front end
   grd_frontend #(
@@ -181,7 +206,11 @@ module grd_gnss
       .o_evt_mark    (evt_mark),
       .o_slot        (slot),
       .i_sbuf_req    (sbuf_req),
-      .o_sbuf_rsp    (sbuf_rsp)
+      .o_sbuf_rsp    (sbuf_rsp),
+      .o_acq_smp_valid(acq_smp_valid),
+      .o_acq_smp_port(acq_smp_port),
+      .o_acq_smp     (acq_smp),
+      .o_acq_smp_index(acq_smp_index)
   );
 
   // Correlator engines
@@ -210,8 +239,37 @@ module grd_gnss
     );
   end
 
-  // The acquisition engine is not built, so its code RAM client stays idle
-  assign code_req[ACQ_CLIENT] = '0;
+  // Acquisition engine
+  grd_acq #(
+      .NUM_PORTS (NUM_PORTS),
+      .FFT_POINTS(FFT_POINTS)
+  ) u_acq (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_reg_req      (acq_reg_req),
+      .o_reg_rsp      (acq_reg_rsp),
+      .i_smp_valid    (acq_smp_valid),
+      .i_smp_port     (acq_smp_port),
+      .i_smp          (acq_smp),
+      .i_smp_index    (acq_smp_index),
+      .i_wr_index     (wr_index),
+      .i_port_up      (port_up),
+      .i_port_down    (port_down),
+      .o_code_req     (code_req[ACQ_CLIENT]),
+      .i_code_gnt     (code_gnt[ACQ_CLIENT]),
+      .i_code_rsp     (code_rsp[ACQ_CLIENT]),
+      .i_reacq_valid  (1'b0),
+      .i_reacq        ('0),
+      .o_handoff_valid(handoff_valid),
+      .i_handoff_ready(handoff_ready),
+      .o_handoff_cmd  (handoff_cmd),
+      .i_handoff_rsp  (handoff_rsp),
+      .o_rec_valid    (acq_valid),
+      .i_rec_ready    (acq_ready),
+      .o_rec          (acq_rec),
+      .o_evt_done     (evt_acq_done),
+      .o_evt_reacq    (evt_reacq)
+  );
 
   // Code RAM
   grd_code_ram #(
@@ -241,13 +299,14 @@ module grd_gnss
       .i_port_down       (port_down),
       .i_tic             (tic),
       .i_tic_index       (tic_index),
+      .i_time            (tb_status.now),
       .o_pass_valid      (pass_valid),
       .i_pass_ready      (pass_ready),
       .o_pass            (pass),
       .i_done_valid      (done_valid),
       .i_done            (done),
-      .i_upd_valid       (upd_valid_r),
-      .i_upd             (upd_r),
+      .i_upd_valid       (upd_valid),
+      .i_upd             (upd),
       .i_ext_cmd_valid   (ext_cmd_valid),
       .o_ext_cmd_ready   (ext_cmd_ready),
       .i_ext_cmd         (ext_cmd),
@@ -258,37 +317,53 @@ module grd_gnss
       .o_evt_frozen_write(evt_frozen_write)
   );
 
-  // The command ring reader and the acquisition hand-off are not built, so
-  // no external command is ever offered
-  assign ext_cmd_valid = 1'b0;
-  assign ext_cmd       = '0;
+  // Command sources of the external port: the acquisition hand-off ahead of
+  // the command ring
+  grd_cmd_src u_cmd_src (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_handoff_valid(handoff_valid),
+      .o_handoff_ready(handoff_ready),
+      .i_handoff_cmd  (handoff_cmd),
+      .o_handoff_rsp  (handoff_rsp),
+      .i_ring_valid   (ring_cmd_valid),
+      .o_ring_ready   (ring_cmd_ready),
+      .i_ring_cmd     (ring_cmd),
+      .o_ring_rsp     (ring_cmd_rsp),
+      .o_cmd_valid    (ext_cmd_valid),
+      .i_cmd_ready    (ext_cmd_ready),
+      .o_cmd          (ext_cmd),
+      .i_cmd_rsp      (ext_cmd_rsp)
+  );
 
-  // Empty loop updates
-  //
-  // The loop engine is not built. Each dump that the dump path takes gets an
-  // update with no rate and no step, carrying the dump's channel and
-  // configuration version, so the channel is scheduled again.
-  always_comb begin
-    upd_nxt = '0;
-    upd_valid_nxt = 1'b0;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      if (dump_valid[e] && dump_ready[e]) begin
-        upd_valid_nxt   = 1'b1;
-        upd_nxt.ch      = dump[e].ch;
-        upd_nxt.cfg_ver = dump[e].cfg_ver;
-      end
-    end
-  end
+  // Loop engine
+  logic      rec_valid;
+  logic      rec_ready;
+  dump_rec_t rec;
+  logic      rec_drop;
+  reg_req_t  loop_reg_req;
+  reg_rsp_t  loop_reg_rsp;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      upd_valid_r <= 1'b0;
-      upd_r       <= '0;
-    end else begin
-      upd_valid_r <= upd_valid_nxt;
-      upd_r       <= upd_nxt;
-    end
-  end
+  grd_loop #(
+      .NUM_ENGINES (NUM_ENGINES),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_loop (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_dump_valid(dump_valid),
+      .o_dump_ready(dump_ready),
+      .i_dump      (dump),
+      .o_upd_valid (upd_valid),
+      .o_upd       (upd),
+      .o_reacq_valid(lock_reacq_valid),
+      .o_reacq_ch  (lock_reacq_ch),
+      .o_rec_valid (rec_valid),
+      .i_rec_ready (rec_ready),
+      .o_rec       (rec),
+      .o_rec_drop  (rec_drop),
+      .i_reg_req   (loop_reg_req),
+      .o_reg_rsp   (loop_reg_rsp)
+  );
 
   // Host registers and interrupts
   grd_host #(
@@ -331,6 +406,10 @@ module grd_gnss
       .i_chan_rsp        (chan_reg_rsp),
       .o_code_req        (code_host_req),
       .i_code_rsp        (code_host_rsp),
+      .o_loop_req        (loop_reg_req),
+      .i_loop_rsp        (loop_reg_rsp),
+      .o_acq_req         (acq_reg_req),
+      .i_acq_rsp         (acq_reg_rsp),
       .o_ring_cfg        (ring_cfg),
       .o_ring_clear      (ring_clear),
       .i_ring_status     (ring_status),
@@ -343,29 +422,26 @@ module grd_gnss
       .i_evt_cfg_error   (evt_cfg_error),
       .i_evt_cmd_reject  (evt_cmd_reject),
       .i_evt_frozen_write(evt_frozen_write),
-      .i_evt_acq_done    (1'b0),
-      .i_evt_reacq       (1'b0),
+      .i_evt_acq_done    (evt_acq_done),
+      .i_evt_reacq       (evt_reacq || lock_reacq_valid),
       .o_irq             (o_irq)
   );
 
-  // The measurement assembler and the acquisition engine are not built, so
-  // their rings get no records
+  // The measurement assembler is not built, so its ring gets no records
   assign meas_rec = '0;
-  assign acq_rec  = '0;
 
   // DMA
-  grd_dma #(
-      .NUM_ENGINES(NUM_ENGINES)
-  ) u_dma (
+  grd_dma u_dma (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_dump_valid (dump_valid),
-      .o_dump_ready (dump_ready),
-      .i_dump       (dump),
+      .i_dump_valid (rec_valid),
+      .o_dump_ready (rec_ready),
+      .i_dump       (rec),
+      .i_dump_drop  (rec_drop),
       .i_meas_valid (1'b0),
       .o_meas_ready (meas_ready),
       .i_meas       (meas_rec),
-      .i_acq_valid  (1'b0),
+      .i_acq_valid  (acq_valid),
       .o_acq_ready  (acq_ready),
       .i_acq        (acq_rec),
       .i_ring_cfg   (ring_cfg),
@@ -375,6 +451,10 @@ module grd_gnss
       .o_ring_resp  (ring_resp),
       .o_evt_thresh (evt_ring_thresh),
       .o_ring_stop  (ring_stop),
+      .o_cmd_valid  (ring_cmd_valid),
+      .i_cmd_ready  (ring_cmd_ready),
+      .o_cmd        (ring_cmd),
+      .i_cmd_rsp    (ring_cmd_rsp),
       .o_m_awvalid  (o_m_awvalid),
       .i_m_awready  (i_m_awready),
       .o_m_awid     (o_m_awid),
@@ -410,23 +490,12 @@ module grd_gnss
       .i_m_rlast    (i_m_rlast)
   );
 
-  // Outputs that nothing reads yet: the acquisition engine, the command ring
-  // reader and the measurement assembler are not built
+  // Outputs that nothing reads yet: the measurement assembler is not built
   logic unused_outputs;
-  assign unused_outputs = ^{
-    code_gnt[ACQ_CLIENT],
-    code_rsp[ACQ_CLIENT],
-    ext_cmd_ready,
-    ext_cmd_rsp,
-    meas_ready,
-    acq_ready
-  };
+  assign unused_outputs = ^{meas_ready, lock_reacq_ch};
 
-  // Loop update and reset checks
+  // Dump path and reset checks
   // verilog_format: off
-  a_update_per_dump: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      upd_valid_r == $past(|(dump_valid & dump_ready)))
-    else $error("%m: a dump taken without its loop update, or an update without a dump");
   a_one_dump_taken: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $onehot0(dump_valid & dump_ready))
     else $error("%m: two dumps taken in one cycle");

@@ -1,0 +1,550 @@
+// Lock supervisor of the loop engine
+//
+// We start with the loop state at the context window and run the C/N0
+// estimator, the phase error filter and the side-tap test of the false-lock
+// monitor from the dump alone. The decisions that depend on the filters
+// (frequency lock, jump, correction and the bump-jumping counters) wait for
+// i_decide, when the carrier and double-estimator results are out, and the
+// results then hold until the loop engine writes the update and the state.
+module grd_loop_lock
+  import grd_pkg::*;
+  import grd_loop_pkg::*;
+  import grd_loop_log_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Context window (ST_LATE)
+    input logic                          i_start,
+    input lock_state_t                   i_state,
+    input loop_ctx_t                     i_ctx,
+    input logic [31:0]                   i_word2,
+    input logic [31:0]                   i_word3,
+    input logic [DFLAG_W-1:0]            i_flags,
+    input logic [7:0]                    i_epoch,
+    input logic [OVL_IDX_W-1:0]          i_ovl_idx,
+    input logic [1:0][ACC_W-1:0]         i_prompt,
+    input logic [1:0][ACC_W-1:0]         i_noise,
+    input logic [ANGLE_W-1:0]            i_angle,
+    input logic [NS_W-1:0]               i_prescale,
+    input logic [TAP_OFS_W-1:0]          i_ofs_side_early,
+    input logic [TAP_OFS_W-1:0]          i_ofs_side_late,
+
+    // Magnitudes, three cycles after i_start
+    input logic [CORDIC_W-1:0] i_mag_prompt,
+    input logic [CORDIC_W-1:0] i_mag_side_early,
+    input logic [CORDIC_W-1:0] i_mag_side_late,
+
+    // Filter results
+    input logic               i_decide,
+    input logic               i_fll,
+    input logic               i_jump,
+    input logic               i_correction,
+    input logic [COUNT_W-1:0] i_bj_early,
+    input logic [COUNT_W-1:0] i_bj_late,
+
+    output lock_out_t o_lock
+);
+
+  localparam int STEPS = 16;
+
+  logic [STEPS-1:0] step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= '0;
+    end else begin
+      step_r <= {step_r[STEPS-2:0], i_start};
+    end
+  end
+
+  // Log in units of 2^-8 octave, split into leading one and table stages
+  function automatic logic [5:0] leading_one(logic [POWER_W-1:0] x);
+    logic [5:0] e;
+    e = '0;
+    for (int b = 0; b < POWER_W; b++) begin
+      if (x[b]) begin
+        e = 6'(b);
+      end
+    end
+    return e;
+  endfunction
+
+  function automatic logic [2*TAP_W-1:0] square(logic signed [TAP_W-1:0] x);
+    logic signed [2*TAP_W-1:0] extended;
+    extended = 32'(x);
+    return extended * extended;
+  endfunction
+
+  function automatic logic signed [TAP_W-1:0] prescale(logic [ACC_W-1:0] x, logic [NS_W-1:0] ns);
+    logic signed [ACC_W-1:0] shifted;
+    shifted = $signed(x) >>> ns;
+    if (shifted > 24'sd32767) begin
+      return 16'sh7fff;
+    end else if (shifted < -24'sd32768) begin
+      return 16'sh8000;
+    end
+    return shifted[TAP_W-1:0];
+  endfunction
+
+  // Capture at the context window
+  lock_state_t             state_r;
+  loop_profile_t           profile_r;
+  loop_word2_t             word2_r;
+  logic        [      7:0] fl_ratio_r;
+  track_mode_e             track_r;
+  logic                    clear_r;
+  logic        [BOC_W-1:0] boc_r;
+  logic                    first_r;
+  logic                    short_r;
+  logic                    commit_r;
+  logic        [      7:0] epoch_r;
+  logic        [RESIDUE_W-1:0] ovl_r;
+  logic                    sign_r;
+  logic        [  NS_W-1:0] ns_r;
+  logic signed [ TAP_W-1:0] tap_r[4];
+  logic        [ TAP_OFS_W-1:0] ofs_early_r;
+  logic        [ TAP_OFS_W-1:0] ofs_late_r;
+  logic        [     16:0] phase_err_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      logic [30:0] folded;
+      logic signed [DISC_W-1:0] e_p;
+      state_r     <= i_state;
+      profile_r   <= i_ctx.profile;
+      word2_r     <= i_word2;
+      fl_ratio_r  <= i_word3[7:0];
+      track_r     <= i_ctx.track;
+      clear_r     <= i_ctx.lock_clear;
+      boc_r       <= i_ctx.boc_ratio;
+      first_r     <= i_flags[DFLAG_FIRST];
+      short_r     <= i_flags[DFLAG_SHORT];
+      commit_r    <= i_flags[DFLAG_COMMIT];
+      epoch_r     <= i_epoch;
+      ovl_r       <= i_ovl_idx > OVL_IDX_W'(31) ? 5'd31 : i_ovl_idx[RESIDUE_W-1:0];
+      sign_r      <= i_prompt[0][ACC_W-1];
+      ns_r        <= i_prescale;
+      ofs_early_r <= i_ofs_side_early;
+      ofs_late_r  <= i_ofs_side_late;
+      folded = i_angle[30:0] + 31'h4000_0000;
+      e_p = {~folded[30], folded[29:15]};
+      phase_err_r <= e_p[DISC_W-1] ? 17'(-$signed({e_p[DISC_W-1], e_p})) : 17'(e_p);
+    end
+  end
+
+  // Prescaled prompt and noise taps, then their powers
+  logic [   2*TAP_W-1:0] square_r   [4];
+  logic [     POWER_W-1:0] power_p_r;
+  logic [     POWER_W-1:0] power_n_r;
+  logic [  2*TAP_W:0]    sum_p_r;
+  logic [  2*TAP_W:0]    sum_n_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      tap_r[0] <= prescale(i_prompt[0], i_prescale);
+      tap_r[1] <= prescale(i_prompt[1], i_prescale);
+      tap_r[2] <= prescale(i_noise[0], i_prescale);
+      tap_r[3] <= prescale(i_noise[1], i_prescale);
+    end
+    if (step_r[0]) begin
+      for (int k = 0; k < 4; k++) begin
+        square_r[k] <= square(tap_r[k]);
+      end
+    end
+    if (step_r[1]) begin
+      sum_p_r <= {1'b0, square_r[0]} + {1'b0, square_r[1]};
+      sum_n_r <= {1'b0, square_r[2]} + {1'b0, square_r[3]};
+    end
+    if (step_r[2]) begin
+      power_p_r <= POWER_W'(sum_p_r) << {ns_r, 1'b0};
+      power_n_r <= POWER_W'(sum_n_r) << {ns_r, 1'b0};
+    end
+  end
+
+  // Power sums, SP - (SP >> K) + P in two halves
+  localparam int HALF = POWER_W / 2;
+
+  logic [3:0] k_avg;
+  logic [POWER_W-1:0] drop_inv_p_r;
+  logic [POWER_W-1:0] drop_inv_n_r;
+  logic [HALF+1:0] low_p_r;
+  logic [HALF+1:0] low_n_r;
+  logic [POWER_W-1:0] sp_r;
+  logic [POWER_W-1:0] sn_r;
+
+  assign k_avg = profile_r.cn0_log2 > 4'd10 ? 4'd10 : profile_r.cn0_log2;
+
+  // Keep the drop inverted, so that -drop is ~drop + 1 with the 1 added in the
+  // low half. Inverting after a cast to the low sum's width would flip its
+  // carry bits as well.
+  always_ff @(posedge i_clk) begin
+    if (step_r[2]) begin
+      drop_inv_p_r <= ~(state_r.sp >> k_avg);
+      drop_inv_n_r <= ~(state_r.sn >> k_avg);
+    end
+    if (step_r[3]) begin
+      low_p_r <= {2'b00, state_r.sp[HALF-1:0]} + {2'b00, drop_inv_p_r[HALF-1:0]}
+          + {2'b00, power_p_r[HALF-1:0]} + (HALF + 2)'(1);
+      low_n_r <= {2'b00, state_r.sn[HALF-1:0]} + {2'b00, drop_inv_n_r[HALF-1:0]}
+          + {2'b00, power_n_r[HALF-1:0]} + (HALF + 2)'(1);
+    end
+    if (step_r[4]) begin
+      sp_r <= {state_r.sp[POWER_W-1:HALF] + drop_inv_p_r[POWER_W-1:HALF] + power_p_r[POWER_W-1:HALF]
+                 + {{(HALF - 2) {1'b0}}, low_p_r[HALF+1:HALF]}, low_p_r[HALF-1:0]};
+      sn_r <= {state_r.sn[POWER_W-1:HALF] + drop_inv_n_r[POWER_W-1:HALF] + power_n_r[POWER_W-1:HALF]
+                 + {{(HALF - 2) {1'b0}}, low_n_r[HALF+1:HALF]}, low_n_r[HALF-1:0]};
+    end
+  end
+
+  // Signal power D = SP - SN, again in two halves
+  logic [HALF:0] diff_low_r;
+  logic [POWER_W-1:0] diff_r;
+  logic diff_pos_r;
+  logic [POWER_W-1:0] sn_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (step_r[5]) begin
+      diff_low_r <= {1'b0, sp_r[HALF-1:0]} - {1'b0, sn_r[HALF-1:0]};
+    end
+    if (step_r[6]) begin
+      logic [HALF:0] high;
+      high = {1'b0, sp_r[POWER_W-1:HALF]} - {1'b0, sn_r[POWER_W-1:HALF]}
+          - (HALF + 1)'(diff_low_r[HALF]);
+      diff_r     <= {high[HALF-1:0], diff_low_r[HALF-1:0]};
+      diff_pos_r <= !high[HALF] && {high[HALF-1:0], diff_low_r[HALF-1:0]} != '0;
+      sn_hold_r  <= sn_r;
+    end
+  end
+
+  // Logs: leading one, normalization, table
+  logic [5:0] e_d_r;
+  logic [5:0] e_n_r;
+  logic [7:0] f_d_r;
+  logic [7:0] f_n_r;
+  logic [LG_W-1:0] lg_d_r;
+  logic [LG_W-1:0] lg_n_r;
+  logic            diff_pos_hold_r;
+  logic            noise_pos_r;
+  logic [POWER_W-1:0] norm_d;
+  logic [POWER_W-1:0] norm_n;
+
+  assign norm_d = diff_r << (6'd63 - e_d_r);
+  assign norm_n = sn_hold_r << (6'd63 - e_n_r);
+
+  always_ff @(posedge i_clk) begin
+    if (step_r[7]) begin
+      e_d_r <= leading_one(diff_r);
+      e_n_r <= leading_one(sn_hold_r);
+    end
+    if (step_r[8]) begin
+      f_d_r <= norm_d[62:55];
+      f_n_r <= norm_n[62:55];
+    end
+    if (step_r[9]) begin
+      lg_d_r          <= diff_pos_r ? {2'b00, e_d_r, LOG2T[f_d_r]} : '0;
+      lg_n_r          <= sn_hold_r != '0 ? {2'b00, e_n_r, LOG2T[f_n_r]} : '0;
+      diff_pos_hold_r <= diff_pos_r;
+      noise_pos_r     <= sn_hold_r != '0;
+    end
+  end
+
+  // C/N0 in 0.1 dB-Hz: 7706 d is d octaves in units of 2^-16 of 0.1 dB
+  localparam logic [15:0] DB_PER_LG = 16'd7706;
+
+  logic signed [LG_W-1:0] lg_diff_r;
+  logic                   cn0_valid_r;
+  logic signed [31:0]     cn0_prod_r;
+  logic        [CN0_W-1:0] cn0_r;
+
+  always_ff @(posedge i_clk) begin
+    if (step_r[10]) begin
+      lg_diff_r   <= diff_pos_hold_r && noise_pos_r ? $signed(lg_d_r - lg_n_r) : '0;
+      cn0_valid_r <= diff_pos_hold_r && noise_pos_r;
+    end
+    if (step_r[11]) begin
+      cn0_prod_r <= 32'(lg_diff_r) * $signed(32'(DB_PER_LG));
+    end
+    if (step_r[12]) begin
+      logic signed [17:0] value;
+      value = 18'((cn0_prod_r + 32'sd32768) >>> 16) + 18'($signed(word2_r.cn0_ofs));
+      if (!cn0_valid_r || value < 0) begin
+        cn0_r <= '0;
+      end else if (value > 18'sd1023) begin
+        cn0_r <= '1;
+      end else begin
+        cn0_r <= value[CN0_W-1:0];
+      end
+    end
+  end
+
+  // Code lock and loss of lock
+  logic              cl_r;
+  logic [LOSS_W-1:0] lc_r;
+  logic              loss_r;
+
+  always_ff @(posedge i_clk) begin
+    if (step_r[13]) begin
+      logic [11:0] on_level;
+      logic [11:0] off_level;
+      logic        cl;
+      logic [LOSS_W-1:0] lc;
+      on_level  = 12'(profile_r.cl_on) * 12'd10;
+      off_level = 12'(profile_r.cl_off) * 12'd10;
+      cl = state_r.cl;
+      if (!state_r.cl && 12'(cn0_r) >= on_level) begin
+        cl = 1'b1;
+      end else if (state_r.cl && 12'(cn0_r) < off_level) begin
+        cl = 1'b0;
+      end
+      lc = cl ? '0 : (state_r.lc == '1 ? state_r.lc : state_r.lc + 1'b1);
+      cl_r   <= cl;
+      lc_r   <= lc;
+      loss_r <= word2_r.loss_limit != '0 && lc >= {word2_r.loss_limit, 4'h0};
+    end
+  end
+
+  // Phase error average and the lock candidate before the frequency lock
+  logic [3:0] k_phase;
+  logic [PHASE_SUM_W-1:0] pf_r;
+  logic pl_candidate_r;
+
+  assign k_phase = profile_r.pl_log2 > 4'd8 ? 4'd8 : profile_r.pl_log2;
+
+  always_ff @(posedge i_clk) begin
+    if (step_r[0]) begin
+      pf_r <= state_r.pf - (state_r.pf >> k_phase) + PHASE_SUM_W'(phase_err_r);
+    end
+    if (step_r[1]) begin
+      logic [PHASE_SUM_W-1:0] m;
+      m = pf_r >> ({1'b0, k_phase} + 5'd8);
+      pl_candidate_r <= state_r.pl ? !(m > PHASE_SUM_W'(profile_r.pl_off))
+          : m <= PHASE_SUM_W'(profile_r.pl_on);
+    end
+  end
+
+  // Side-tap test of the double-estimator monitor and the forced step
+  logic                 side_late_r;
+  logic [CORDIC_W-1:0]  side_mag_r;
+  logic [CORDIC_W-1:0]  prompt_mag_r;
+  logic                 hit_r;
+  logic [COUNT_W-1:0]   flc_hit_r;
+  logic signed [TAP_OFS_W-1:0] jump_ofs_r;
+  logic signed [TAP_OFS_W+BOC_W:0] jump_sc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (step_r[2]) begin
+      side_late_r  <= i_mag_side_late > i_mag_side_early;
+      side_mag_r   <= i_mag_side_late > i_mag_side_early ? i_mag_side_late : i_mag_side_early;
+      prompt_mag_r <= i_mag_prompt;
+    end
+    if (step_r[3]) begin
+      logic signed [TAP_OFS_W-1:0] ofs;
+      hit_r <= {2'b00, side_mag_r, 6'd0} > 36'(prompt_mag_r) * 36'(fl_ratio_r);
+      ofs = side_late_r ? ofs_late_r : ofs_early_r;
+      if (ofs > 12'sd512) begin
+        jump_ofs_r <= 12'sd512;
+      end else if (ofs < -12'sd512) begin
+        jump_ofs_r <= -12'sd512;
+      end else begin
+        jump_ofs_r <= ofs;
+      end
+    end
+    if (step_r[4]) begin
+      jump_sc_r <= $signed({1'b0, boc_r}) * jump_ofs_r;
+      if (hit_r) begin
+        flc_hit_r <= state_r.flc == '1 ? state_r.flc : state_r.flc + 1'b1;
+      end else begin
+        flc_hit_r <= state_r.flc == '0 ? state_r.flc : state_r.flc - 1'b1;
+      end
+    end
+  end
+
+  // Values the decisions read after the capture registers have moved on to
+  // the next dump
+  lock_state_t                     state_d;
+  loop_profile_t                   profile_d;
+  loop_word2_t                     word2_d;
+  track_mode_e                     track_d;
+  logic                            clear_d;
+  logic        [BOC_W-1:0]         boc_d;
+  logic                            first_d;
+  logic                            short_d;
+  logic                            commit_d;
+  logic        [7:0]               epoch_d;
+  logic        [RESIDUE_W-1:0]     ovl_d;
+  logic                            sign_d;
+  logic        [POWER_W-1:0]       sp_d;
+  logic        [POWER_W-1:0]       sn_d;
+  logic        [PHASE_SUM_W-1:0]   pf_d;
+  logic                            pl_candidate_d;
+  logic        [COUNT_W-1:0]       flc_hit_d;
+  logic signed [TAP_OFS_W-1:0]     jump_ofs_d;
+  logic signed [TAP_OFS_W+BOC_W:0] jump_sc_d;
+
+  always_ff @(posedge i_clk) begin
+    if (step_r[13]) begin
+      state_d        <= state_r;
+      profile_d      <= profile_r;
+      word2_d        <= word2_r;
+      track_d        <= track_r;
+      clear_d        <= clear_r;
+      boc_d          <= boc_r;
+      first_d        <= first_r;
+      short_d        <= short_r;
+      commit_d       <= commit_r;
+      epoch_d        <= epoch_r;
+      ovl_d          <= ovl_r;
+      sign_d         <= sign_r;
+      sp_d           <= sp_r;
+      sn_d           <= sn_r;
+      pf_d           <= pf_r;
+      pl_candidate_d <= pl_candidate_r;
+      flc_hit_d      <= flc_hit_r;
+      jump_ofs_d     <= jump_ofs_r;
+      jump_sc_d      <= jump_sc_r;
+    end
+  end
+
+  // Decisions after the filters
+  lock_out_t out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_decide) begin
+      lock_state_t next;
+      logic [8:0]  half_thr;
+      logic [8:0]  half_bj;
+      logic [COUNT_W-1:0] bj_max;
+      logic        pl;
+      logic        detect;
+      logic        suspect;
+      logic        fail;
+      logic        rejump;
+      logic        clear;
+      logic        counts;
+      logic        av_set;
+      logic [BIN_W-1:0] bin;
+      logic [RESIDUE_W-1:0] bin_index;
+
+      next       = state_d;
+      next.sp    = sp_d;
+      next.sn    = sn_d;
+      next.pf    = pf_d;
+      next.cl    = cl_r;
+      next.lc    = lc_r;
+      pl         = !i_fll && pl_candidate_d;
+      next.pl    = pl;
+
+      // False-lock monitor
+      half_thr = ({1'b0, profile_d.fl_thr} + 9'd1) >> 1;
+      half_bj  = ({1'b0, profile_d.bj_thr} + 9'd1) >> 1;
+      bj_max   = i_bj_early > i_bj_late ? i_bj_early : i_bj_late;
+      detect   = 1'b0;
+      suspect  = 1'b0;
+      next.flc = '0;
+      if (track_d == TRACK_DE) begin
+        next.flc = flc_hit_d;
+        detect   = profile_d.fl_thr != '0 && flc_hit_d >= profile_d.fl_thr && !commit_d
+            && !i_correction;
+        suspect  = profile_d.fl_thr != '0 && 9'(flc_hit_d) >= half_thr;
+      end else if (track_d == TRACK_BJ) begin
+        detect  = i_jump;
+        suspect = i_jump || (profile_d.bj_thr != '0 && 9'(bj_max) >= half_bj);
+      end
+
+      // Re-jump or stop
+      fail   = detect && profile_d.rj_limit != '0 && state_d.rj >= profile_d.rj_limit;
+      rejump = detect && !fail;
+      if (rejump) begin
+        next.rj = state_d.rj == '1 ? state_d.rj : state_d.rj + 1'b1;
+        if (track_d == TRACK_DE) begin
+          next.flc = '0;
+        end
+      end
+
+      // Ambiguity
+      clear  = clear_d || i_jump || i_correction || rejump || suspect;
+      av_set = 1'b0;
+      if ((track_d == TRACK_CONV && boc_d != '0) || clear) begin
+        next.av = 1'b0;
+        next.ac = '0;
+      end else begin
+        next.ac = state_d.ac == '1 ? state_d.ac : state_d.ac + 1'b1;
+        next.av = state_d.av || next.ac >= {profile_d.confirm, 2'b00};
+        av_set  = next.av && !state_d.av;
+      end
+      if (av_set) begin
+        next.rj = '0;
+      end
+
+      // Bit synchronization
+      bin_index = state_d.po < RESIDUE_W'(BIT_BINS) ? state_d.po : '0;
+      counts = word2_d.bit_len >= 5'd2 && word2_d.bit_len <= 5'(BIT_BINS) && !state_d.bs
+          && state_d.pv && !first_d && !short_d && epoch_d == state_d.pe + 8'd1
+          && state_d.po < word2_d.bit_len && pl;
+      if (counts && sign_d != state_d.ps) begin
+        bin = state_d.hist[bin_index];
+        bin = bin == '1 ? bin : bin + 1'b1;
+        next.hist[bin_index] = bin;
+        if (word2_d.bit_count != '0 && bin >= word2_d.bit_count) begin
+          next.bs = 1'b1;
+          next.br = state_d.po;
+        end
+      end
+      next.pv = !short_d;
+      next.ps = sign_d;
+      next.pe = epoch_d;
+      next.po = ovl_d;
+
+      // Results
+      out_r.state     <= next;
+      out_r.word0     <= {next.bs, suspect, next.av, 1'b0, next.cl, pl, cn0_r};
+      out_r.stop      <= fail || loss_r;
+      out_r.loss      <= loss_r;
+      out_r.fail      <= fail;
+      out_r.rejump    <= rejump && track_d == TRACK_DE;
+      out_r.code_step <= 64'($signed(jump_ofs_d)) <<< 40;
+      out_r.sc_step   <= 64'($signed(jump_sc_d)) <<< 40;
+      out_r.status    <= {
+        4'd0, rejump, fail, loss_r, next.rj, next.br,
+        next.bs, suspect, next.av, 1'b0, next.cl, pl, cn0_r
+      };
+      out_r.beat      <= {
+        lg_diff_r, lg_d_r, lg_n_r, 11'd0, clear, rejump, detect, loss_r, fail || loss_r,
+        1'b0, next.br, next.ac, next.lc, next.rj, next.flc, next.pf
+      };
+    end
+  end
+
+  assign o_lock = out_r;
+
+  // Fields read elsewhere in the loop engine, and the stored rest of CFG_LOOP3
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    i_ctx.word0,
+    i_ctx.word1,
+    i_ctx.commit,
+    i_ctx.wide,
+    i_ctx.ofs_very_early,
+    i_ctx.ofs_very_late,
+    i_word3[31:8],
+    i_angle[31],
+    step_r[STEPS-1],
+    norm_d[POWER_W-1],
+    norm_d[54:0],
+    norm_n[POWER_W-1],
+    norm_n[54:0],
+    profile_d,
+    word2_d.reserved2,
+    word2_d.cn0_ofs,
+    word2_d.loss_limit
+  };
+
+  // Schedule checks
+  // verilog_format: off
+  a_decide_after_estimates: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start |-> ##[14:STEPS+10] i_decide)
+    else $error("%m: lock decisions made before the C/N0 estimate was ready");
+  // verilog_format: on
+
+endmodule
