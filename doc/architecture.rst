@@ -88,12 +88,28 @@ Dataflow
 Each port's samples arrive on their own clock and go through a 16-entry
 asynchronous FIFO. In the core one pipeline serves all ports in a fixed
 four-slot round robin, one sample per cycle, so every port's recursive filters
-(the DC estimate and, later, the notches) get four cycles per sample. The
-pipeline removes the DC offset, blanks pulses above a programmed magnitude and
-requantizes to the 4-bit codes of the buffer. The two notch filters per port
-have their place between blanking and requantization but are not built yet, and
-samples pass them unchanged. A histogram of the raw input codes is kept beside
-it for the external AGC. When the FIFO overflows, the write side counts the
+(the DC estimate and the notches) get four cycles per sample. The pipeline
+removes the DC offset, blanks pulses above a programmed magnitude, runs two
+adaptive notch filters and requantizes to the 4-bit codes of the buffer. A
+histogram of the raw input codes is kept beside it for the external AGC.
+
+Each notch (``grd_notch``) is a complex one-pole notch whose zero sits on the
+unit circle at the tracked frequency, with the pole at a programmed radius
+inside it. It is run as a tone estimator: the estimate, rotated by the
+coefficient, predicts the next sample, the prediction is subtracted, and a
+gradient step on the product of output and prediction moves the frequency. The
+estimate recursion (multiply, prediction sum, estimate sum, rounding) takes
+exactly the port's four cycles, so each port keeps its own estimate, frequency
+and coefficients in registers and the multipliers are shared. Turning the
+frequency into a coefficient (a quarter-wave sine table with first-order
+interpolation, ``grd_notch_coef``) takes three more stages. The coefficient is
+therefore handed back through two registers that only processed samples move,
+and a sample always uses the frequency of three samples earlier. That keeps the
+filter exact per sample whatever the gaps between a port's samples. The
+specification's overflow and limit-cycle argument rests on two choices: the
+recursion rounds once and toward zero, and the coefficient's magnitude stays
+below ``1 + 2^-15``. Each notch adds three cycles of latency to the ingest
+pipeline, also when it is disabled. When the FIFO overflows, the write side counts the
 dropped samples and the read side writes one erased sample for each, so the
 buffer's index still counts sample periods.
 

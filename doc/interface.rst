@@ -189,13 +189,131 @@ Pulse blanking
   ``BLANK_COUNT``.
 
 Notch filters
-  Two adaptive second-order notch filters per port follow the blanking stage.
-  Each port's recursion gets the four cycles of its round-robin period. They
-  are not built yet and pass ``y`` unchanged, whatever ``NOTCH_EN`` holds.
+  Two adaptive notch filters per port follow the blanking stage, notch 0 and
+  then notch 1, so notch 1 works on what notch 0 leaves and two tones can be
+  removed. With notch 0 disabled, notch 1 takes ``y``. Each is a complex notch
+  with its zero ``u = exp(j w)`` on the unit circle and its pole at
+  ``rho u``, ``H(z) = (1 - u/z) / (1 - rho u/z)``, applied to
+  ``x = xI + j xQ``. We use the complex form because the samples
+  are complex: one zero removes a tone at its signed frequency without a
+  mirror notch at ``-w``, and its two real states (I and Q) are rotated and
+  scaled by ``rho`` each sample, which gives the overflow and limit-cycle
+  bounds below. The filter is run as a tone estimator ``t`` and a prediction
+  ``p = u t[n-1]``: ``e[n] = x[n] - p`` and
+  ``t[n] = rho p + (1 - rho) x[n]``, which is the transfer function above.
+  The frequency ``w`` is adapted by a gradient step on the notch's own output,
+  ``w += mu Im(e conj(p))``.
+
+  Each notch has its own ``NOTCH_CFG`` (enable ``EN``, radius ``RADIUS``,
+  step ``STEP``) and ``NOTCH_FREQ`` register. ``rho = 1 - 2^-R`` with
+  ``R = RADIUS`` (0 to 12) and ``mu`` is a right shift by ``STEP`` (0 to 31).
+  The frequency ``W`` is a signed count of ``2^-24`` cycles per sample and is
+  kept in ``[-W_MAX, W_MAX]`` with ``W_MAX = 7 * 2^20`` (0.4375 cycles per
+  sample, 14.32 MHz at 32.736 Msps). A value outside that range, written or
+  adapted, is clamped to it.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Quantity
+       - Format
+     * - Notch input ``X`` and output ``E`` (per component)
+       - Signed, units of 2^-10 level, within ``+-32767``. The blanking output
+         always lies within ``+-30720``.
+     * - Coefficient ``C``, ``S`` (``u = (C + j S) / 2^15``)
+       - Signed 16-bit.
+     * - Tone estimate ``T`` (per component)
+       - Signed 22-bit, units of 2^-15 level (five bits below ``X``).
+     * - Prediction ``P`` (per component)
+       - Signed 17-bit, units of 2^-10 level.
+     * - Frequency ``W``
+       - Signed 24-bit, ``2^-24`` cycles per sample.
+
+  Coefficients. ``Q[j] = floor(2^17 sin(2 pi (j + 0.5) / 1024) + 0.5)`` for
+  ``j = 0..255`` is extended to a full period by
+  ``TAB[i] = Q[i mod 256]`` for ``i`` in 0..255 and 512..767 with the sign
+  ``+1`` and ``-1`` respectively, and ``TAB[i] = Q[255 - (i mod 256)]`` for
+  ``i`` in 256..511 and 768..1023 with the sign ``+1`` and ``-1``
+  (``TAB[i]`` is ``2^17 sin(2 pi (i + 0.5) / 1024)`` rounded). For a frequency
+  ``W``, ``theta = (W >>> 6) mod 2^18``, ``i = theta >> 8``,
+  ``f = (theta mod 256) - 128``, ``b = (f * 51472) >>> 9``,
+  ``s0 = TAB[i]`` and ``c0 = TAB[(i + 256) mod 1024]``. Then
+  ``C = sat16((c0 * 2^22 - b * s0 + 2^23) >>> 24)`` and
+  ``S = sat16((s0 * 2^22 + b * c0 + 2^23) >>> 24)``, where ``sat16`` clamps
+  to -32768..32767. This is a first-order interpolation of the table, and over
+  all ``W``, ``|u|`` lies between ``1 - 2^-15`` and ``1 + 0.9 * 2^-15``.
+
+  Per processed sample ``n`` with input ``(XI, XQ)``, in this order:
+
+  #. ``(C, S)`` is the coefficient of ``W[n-3]``, where ``W[k]`` is the
+     frequency after processed sample ``k`` (the coefficient path is three
+     samples deep, so the frequency update is a delayed gradient step).
+  #. ``PF_I = C TI - S TQ`` and ``PF_Q = C TQ + S TI``, exact, from the
+     current ``T``. ``P = PF >>> 20`` per component.
+  #. ``E = sat(X - P)`` per component, with ``sat`` clamping to
+     ``+-32767``. ``E`` is the notch output.
+  #. ``V = PF * 2^R - PF + X * 2^20`` per component, exact, and
+     ``T = trunc(V / 2^(15 + R))``, where ``trunc`` rounds toward zero. This
+     is ``rho u t + (1 - rho) x`` with a single rounding.
+  #. ``G = XQ PI - XI PQ``, exact. It equals ``Im(e conj(p))`` in units of
+     2^-20 level squared, because ``X - P`` is exact before the clamp.
+  #. ``W = clamp(W + ((G + H) >>> STEP), -W_MAX, W_MAX)`` with
+     ``H = 2^(STEP - 1)`` for ``STEP > 0`` and 0 otherwise. The step is
+     rounded to nearest, because a floored step drifts by half an LSB per
+     sample under noise and walks an idle notch off to the range limit.
+
+  A processed sample is a sample of the port that is not erased while the
+  notch is enabled. An erased sample passes as erased and changes no notch
+  state, like the DC estimate. With ``EN`` clear the notch passes ``X``
+  unchanged.
+
+  Clearing sets ``T = 0``, sets ``W`` to the start value of ``NOTCH_FREQ`` and
+  marks the next three processed samples as warm-up samples. A warm-up sample
+  passes ``X`` unchanged and leaves ``T = 0`` and ``W`` at the start value, so
+  ``W[n-3]`` for the first filtered sample is the start value. The notch state
+  is cleared at core reset, while ``EN`` is clear, while the port is down, and
+  before the first sample after the port comes up (also when a drop run of
+  65,535 restarts the port, and also when that sample is erased). A write to
+  ``NOTCH_FREQ`` sets the start value only, which the live frequency takes at
+  the next clear. A read returns the live ``W``. A change of ``NOTCH_CFG``
+  reaches the filter a few core cycles after the write, so the first sample
+  that sees it is not defined. A test therefore changes ``EN``, ``RADIUS`` and
+  ``STEP`` while no samples flow, or compares only samples after the change.
+
+  Range and limit cycles. ``TAB`` and the interpolation keep ``|u|`` below
+  ``1 + 2^-15``, so ``rho |u| < 1`` for every ``R`` up to 12. Because the
+  recursion rounds once and toward zero, ``|t[n]| <= rho |u| |t[n-1]| +
+  (1 - rho) |x[n]|`` for the complex magnitudes, and by induction
+  ``|t| <= 1.13 max|x| < 53,000`` in units of 2^-10 level, since
+  ``|x| <= sqrt(2) * 32767``. ``T`` therefore never leaves its 22 bits and
+  ``P`` its 17 bits, on any input, with any coefficient sequence. With zero
+  input, ``|t|`` falls by at least the factor ``rho |u|`` every sample and
+  reaches exactly zero, so there is no zero-input limit cycle. ``E`` is
+  clamped to ``+-32767`` only for the next stage. The clamp changes no
+  requantized code, because codes saturate at ``+-14336``. ``G`` fits 33
+  bits and ``V`` 49 bits.
+
+  Adaptation and figures. For a tone of amplitude ``A`` levels near the notch,
+  ``G >>> STEP`` moves ``w`` toward the tone with a time constant of about
+  ``2^(STEP + 4 - R) / (2 pi A^2)`` samples. This holds, and the loop is well
+  damped, while the time constant is several times ``2^R`` samples. The loop
+  pulls in from a start value within about one notch width of the tone (the
+  3 dB width is about ``2^-R fs / pi``, 163 kHz at ``R = 6``).
+
+  With ``RADIUS = 6`` and ``STEP = 18`` on notch 0 (notch 1 disabled), a
+  4-bit ADC input of complex Gaussian noise of 3 levels rms per
+  component plus a tone of 8 levels at +2.000 MHz, and a start value of
+  1.900 MHz, the live frequency first comes within 2 kHz of the tone within
+  1,500 samples and stays within 10 kHz of it from sample 2,000 on. From
+  sample 10,000 to 20,000 the tone's power in the requantized codes is at
+  least 30 dB below its power in the input codes. A NumPy run of this
+  definition over five noise seeds gives 600 to 680 samples, 4.3 kHz, and 39
+  to 41 dB (51 to 55 dB at the notch output before requantization).
 
 Requantization
-  ``code = clamp(floor((y + 16384) / 2048), 0, 15)``. With ``DC_EN`` and
-  ``BLANK_EN`` clear the chain is the identity on codes.
+  ``code = clamp(floor((z + 16384) / 2048), 0, 15)``, with ``z`` the output
+  of notch 1 (``z = y`` with both notches disabled). With ``DC_EN``,
+  ``BLANK_EN`` and both ``EN`` clear the chain is the identity on codes.
 
 Histogram
   Each port counts the input codes (before DC removal) of I and Q into 16 bins,
@@ -318,9 +436,13 @@ NCO recursion
   the chip count (wrapping at ``LEN`` into the epoch count), and the subcarrier
   phase by the subcarrier rate. Each rate in use is its command term plus its
   loop term, modulo 2^48. In conventional (``TRACK_CONV``) and bump-jumping
-  (``TRACK_BJ``) modes with ``BOC_RATIO = R``, the subcarrier is slaved:
-  ``S(n) = R * (k(n) * 2^48 + f(n))`` modulo 2^64, which makes it follow code
-  steps too. In double-estimator mode (``TRACK_DE``) it runs on its own. The
+  (``TRACK_BJ``) modes with ``BOC_RATIO = R``, the subcarrier is slaved to the
+  epoch-extended code phase ``C_ext(n) = (E(n) LEN + k(n)) 2^48 + f(n)``:
+  ``S(n) = R C_ext(n)`` modulo 2^64, which makes it follow code steps too.
+  Because ``R LEN`` is even, the epoch term never changes a replica bit. It
+  keeps the 16-bit sub-chip count consistent with the code phase across
+  epochs, so the loop engine can compare an independent subcarrier with the
+  code. In double-estimator mode (``TRACK_DE``) it runs on its own. The
   overlay index counts epochs modulo ``OVL_LEN`` (it stays 0 while
   ``OVL_LEN = 0``): it is incremented when ``E`` is incremented and decremented
   when a backward code step decrements ``E``.
@@ -386,7 +508,9 @@ Loop updates
   is applied at the start of the channel's next pass: it replaces the loop rate
   terms and adds its phase steps. An update carries the configuration version
   of its dump. When that version is no longer the channel's current one, its
-  subcarrier terms, phase steps and spacing are discarded. In ``CTRL_VECTOR``
+  subcarrier terms, phase steps and spacing are discarded. An update with a
+  stop request stops the channel with reason ``LOCK`` (see Lock supervisor).
+  In ``CTRL_VECTOR``
   the loop terms are held at zero. The loop engine below makes the updates.
 
 Configuration commit
@@ -413,10 +537,15 @@ Configuration commit
   commit: they take effect at the first pass start after ``n``, so the
   integration begun at ``n`` would mix old and new values. Change them with
   STOP and START. On entry to a slaved mode the subcarrier
-  phase is forced to ``R`` times the code phase at ``n``. On entry to
+  phase is forced to its slaved value ``R C_ext(n)``. On entry to
   ``TRACK_DE`` it continues from the slaved phase. A commit whose shadow
   is invalid (see START rejections) stops the channel with reason ``CONFIG``
   at the tic. A channel stopped while frozen copies its shadow when it stops.
+  So that the switch sample never depends on when a pass is set up, a pass
+  over block ``b`` starts only once the time base has also reached the end of
+  the block (``T >= 256 (b + 1)``), which means that every tic inside or
+  before the block has frozen its commits first. A port that runs ahead of the
+  time base therefore waits for it.
 
 Changes to a channel take effect as follows:
 
@@ -439,7 +568,7 @@ Changes to a channel take effect as follows:
      - host arms, next tic freezes
      - the switch sample (above)
    * - STOP
-     - host, port down, errors
+     - host, port down, errors, lock supervisor
      - the next pass boundary
 
 Command checks
@@ -461,8 +590,8 @@ first that fails gives the reason:
        2^47, a code step above two chips (2^49) in magnitude, or for START a
        shadow that is invalid: ``LEN`` outside 256 to 16,384, ``INT_EPOCHS``
        zero, ``BOC_RATIO * LEN`` odd, ``OVL_EN`` with ``OVL_LEN`` zero,
-       ``ALIGN_RES`` not below ``OVL_LEN`` with ``ALIGN_EN``, or a code phase
-       not below ``LEN`` chips.
+       ``ALIGN_RES`` not below ``OVL_LEN`` with ``ALIGN_EN``, ``TRACK`` or
+       ``CTRL`` of 3 (reserved), or a code phase not below ``LEN`` chips.
    * - ``MISALIGNED``
      - 1
      - Target not a multiple of 4.
@@ -504,14 +633,18 @@ It takes dumps from the engines' dump FIFOs in round robin, at most one every
 16 core cycles. A channel never has two dumps in the loop engine, because it is
 not scheduled again until its update has returned.
 
-A dump carries the loop words (``CFG_LOOP0`` to ``3``), ``BOC_RATIO`` and the
-configured tap code offsets of the configuration that its integration used, so
+A dump carries the loop words (``CFG_LOOP0`` to ``3``), ``BOC_RATIO``, ``LEN``
+and the configured tap code offsets of the configuration that its integration used, so
 each dump is processed with the configuration of its own version. The gains
 come from one of eight global loop profiles, selected by ``PROFILE``.
 
-When the record path cannot take a record (the AXI master is busy), the loop
-engine stops taking dumps, so the engines' dump FIFOs fill and the engines
-stall as described under Dumps. The loop engine never drops a dump.
+The loop engine never waits for the memory. Completed records wait in a
+record FIFO of four records for the dump ring's writer. A record that finds
+this FIFO full is dropped and counted in ``RING_DROPS`` of ring 0, like a
+record that meets a full ring, and its update is returned all the same. A
+slow AXI interconnect therefore costs dump records, never tracking. The
+engines' dump FIFOs back up only while dumps arrive faster than one every 16
+cycles.
 
 Tap roles
 ~~~~~~~~~
@@ -628,8 +761,9 @@ Steps per dump
 
 6. Carrier filter. In FLL mode (``FLL`` set) ``W1 = sat_48(W1 + g(KF0,
    e_f))``, ``W2 = 0`` and the carrier loop rate is ``r_c = W1``. The lock
-   count is incremented (up to 255) when ``|e_f| <= FLL_THR`` and cleared
-   otherwise, and ``FLL`` is cleared once the count reaches ``FLL_COUNT``, so
+   count is incremented (up to 255) when the previous angle was valid and
+   ``|e_f| <= FLL_THR``, kept when the previous angle was invalid, and cleared
+   otherwise. ``FLL`` is cleared once the count is at least ``FLL_COUNT``, so
    the next dump runs the PLL from the frequency that the FLL reached. In PLL
    mode the second-order filter is ``W1 = sat_48(W1 + g(KP2, e_p) + g(KF1,
    e_f))`` and ``r_c = sat_48(W1 + g(KP1, e_p))``. With ``CARR_ORDER3`` it is
@@ -652,15 +786,21 @@ Steps per dump
    because the engine slaves the subcarrier to the code.
 
 9. Code and subcarrier difference, combined range. With the dump's code phase
-   ``C = chip 2^48 + fraction``, subcarrier phase
-   ``S = count 2^48 + fraction`` and ``R = BOC_RATIO``, the difference is
-   ``delta = (S - R C) mod 2^64`` read as signed, in units of 2^-48 sub-chip.
+   ``C = chip 2^48 + fraction``, its epoch-extended form
+   ``C_ext = (epoch LEN + chip) 2^48 + fraction`` (modulo 2^64, with the
+   dump's ``LEN``), the subcarrier phase ``S = count 2^48 + fraction`` and
+   ``R = BOC_RATIO``, the difference is ``delta = (S - R C_ext) mod 2^64``
+   read as signed, in units of 2^-48 sub-chip. Only the low 16 bits of
+   ``epoch LEN + chip`` matter.
    The nearest whole number of sub-chips is ``n = (delta + 2^47) >>> 48``,
-   and the combined range is ``rho = (S - n 2^48) mod 2^64`` for ``R > 0``
-   (the subcarrier estimate moved by whole sub-chips to within half a sub-chip
-   of the code estimate) and ``rho = C`` for ``R = 0``. In the slaved modes
-   ``delta`` is 0 and ``rho = S``. ``delta_14 = sat_16((delta + 2^33) >>> 34)``
-   is the difference in units of 2^-14 sub-chip.
+   and the range residual is ``rho = delta - n 2^48`` for ``R > 0`` and 0 for
+   ``R = 0``, a signed value of at most half a sub-chip in units of 2^-48
+   sub-chip. It is what the subcarrier estimate adds to the code estimate once
+   its sub-chip ambiguity has been resolved by the code, so the combined range
+   in chips is ``C_ext 2^-48 + rho 2^-48 / R``, formed by software from the
+   record. In the slaved modes ``delta`` and ``rho`` are 0.
+   ``delta_14 = sat_16((delta + 2^33) >>> 34)`` is the difference in units of
+   2^-14 sub-chip.
 
 10. DLL-to-SLL correction (``TRACK_DE``). The difference filter is
     ``F = sat_32(F + (delta_14 - (F >>> 16)) ALPHA)``, a first-order filter
@@ -690,11 +830,18 @@ Steps per dump
     255) and the late counter decremented (down to 0); otherwise when
     ``M_4 > M_0`` the late counter is incremented and the early counter
     decremented; otherwise both are decremented. When ``BJ_THR`` is not 0 and
-    the early counter reaches it, the channel jumps early by the code step
-    ``CODE_OFS_3 2^40`` (one sub-chip as the host placed the very early tap),
-    and when the late counter reaches it, by ``CODE_OFS_4 2^40``. Both
-    counters are then 0. The subcarrier follows the code, since it is slaved.
+    the early counter is at least ``BJ_THR``, the channel jumps early by the
+    code step ``CODE_OFS_3 2^40`` (one sub-chip as the host placed the very
+    early tap), and otherwise when the late counter is at least ``BJ_THR``, by
+    ``CODE_OFS_4 2^40``. The step is clamped to two chips (``+-2^49``), the
+    limit of a code step. Both counters are then 0. The subcarrier follows the code, since it is slaved.
     In the other modes the counters are 0.
+
+    Jumps and corrections on a commit dump: a dump with ``COMMIT`` carries the
+    old configuration version, so channel control discards the steps of its
+    update. On such a dump the counters and ``F`` are updated as above, but no
+    jump or correction is decided, so the counters and ``F`` keep their values
+    for the next dump and the spacing filter is not reset.
 
 13. Control mode. In ``CTRL_SCALAR`` and ``CTRL_BLENDED`` the update carries
     ``r_c``, ``r_k`` and ``r_s`` as loop rate terms and the steps of steps 10
@@ -713,7 +860,7 @@ Steps per dump
     always 0) and the spacing. The loop state is written back in full.
 
 The update returns to channel control within 200 core cycles after the dump
-left its engine's FIFO, when the record path is free.
+left its engine's FIFO, whatever the state of the record path.
 
 Loop update application
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -730,14 +877,770 @@ with its steps and subcarrier terms). While the configuration in use has
 spacing change inside an integration therefore mixes two spacings in that one
 integration, for at most the samples of one pass.
 
+In the slaved modes the engine ignores the subcarrier rate terms, and on entry
+to ``TRACK_DE`` the subcarrier runs on from its command rate and a loop term of
+0. Software that commits a channel into ``TRACK_DE`` must therefore keep the
+subcarrier command rate at ``BOC_RATIO`` times the code command rate (START
+with ``SC_RATE``, and RATE with ``SC_RATE_EN``), or the SLL starts from a rate
+error that it may not pull in.
+
+Lock supervisor
+---------------
+
+The lock supervisor is the last part of the loop engine's pipeline. For every
+dump it estimates the channel's C/N0, keeps phase- and code-lock indicators,
+finds bit synchronization, watches the channel for a false lock of its
+subcarrier ambiguity and keeps the ambiguity-valid flag that the measurements
+carry. It can change the loop update in two ways: a forced re-jump of code and
+subcarrier, and a stop request that ends the channel with reason ``LOCK`` and
+raises a reacquisition request. The results go into loop word 0 and beat 15 of
+the dump record and into ``LOCK_STATUS``.
+
+It uses the quantities of the loop engine's steps of the same dump (the
+prescale ``ns``, ``t_j``, ``M_j``, ``e_p``, ``FLL`` after step 6, the
+correction of step 10, the jump and the counters of step 12) and runs after
+step 13. Step 14 then sends the update as changed below. With every lock field
+of the profile and of ``CFG_LOOP2`` and ``CFG_LOOP3`` at 0, the update is the
+one that the loop engine alone would send. The notation is that of the loop
+engine, ``min`` and ``max`` are taken on integers and ``lock`` is the
+channel's lock state before the dump.
+
+Lock state
+~~~~~~~~~~
+
+The lock state is part of the channel's loop state. A dump with ``FIRST``
+starts from all fields 0. When step 1 hands the state over to a new tracking
+mode, ``FLC``, ``RJ``, ``AC`` and ``AV`` are 0 and the other fields carry
+over.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Contents
+   * - ``SP``, ``SN``
+     - 64, unsigned
+     - Prompt and noise power sums of the C/N0 estimator
+   * - ``PF``
+     - 24, unsigned
+     - Phase error sum of the phase-lock indicator
+   * - ``PL``, ``CL``
+     - 1 each
+     - Phase lock, code lock
+   * - ``LC``
+     - 12
+     - Dumps since code lock was last set
+   * - ``FLC``
+     - 8
+     - False-lock counter of ``TRACK_DE``
+   * - ``RJ``
+     - 4
+     - Re-jumps since the ambiguity was last confirmed
+   * - ``AC``, ``AV``
+     - 10, 1
+     - Confirmation count, ambiguity valid
+   * - ``H_0`` to ``H_19``
+     - 6 each
+     - Bit transition histogram
+   * - ``BS``, ``BR``
+     - 1, 5
+     - Bit sync found, its overlay index residue
+   * - ``PV``, ``PS``, ``PE``, ``PO``
+     - 1, 1, 8, 5
+     - Previous dump usable, sign of its ``I_0``, ``E(n) mod 256`` and
+       ``min(o(n), 31)`` of the previous dump
+
+Fields
+~~~~~~
+
+The profile (``PROFILE`` of ``CFG_LOOP0``) holds the thresholds, and the
+channel's ``CFG_LOOP2`` and ``CFG_LOOP3`` hold what depends on the signal and
+the tap placement. The dump carries the loop words of its own configuration
+version, as for the loop engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Place
+     - Meaning
+   * - ``CN0_LOG2``
+     - ``LOCK0`` [3:0]
+     - C/N0 averaging length ``2^K`` dumps, ``K = min(CN0_LOG2, 10)``
+   * - ``PL_LOG2``
+     - ``LOCK0`` [7:4]
+     - Phase error averaging length ``2^KP`` dumps, ``KP = min(PL_LOG2, 8)``
+   * - ``PL_ON``, ``PL_OFF``
+     - ``LOCK0`` [15:8], [23:16]
+     - Phase-lock thresholds, units of 2^-9 cycle
+   * - ``CONFIRM``
+     - ``LOCK0`` [31:24]
+     - Confirmation period of the ambiguity, units of 4 dumps
+   * - ``CL_ON``, ``CL_OFF``
+     - ``LOCK1`` [7:0], [15:8]
+     - Code-lock thresholds, dB-Hz
+   * - ``FL_THR``
+     - ``LOCK1`` [23:16]
+     - False-lock threshold of ``FLC`` (0 turns the ``TRACK_DE`` monitor off)
+   * - ``RJ_LIMIT``
+     - ``LOCK1`` [27:24]
+     - Failed re-jumps before a stop (0 never stops on re-jumps)
+   * - ``CN0_OFS``
+     - ``CFG_LOOP2`` [11:0]
+     - C/N0 offset ``10 log10(1 / T)`` for an integration time of ``T``
+       seconds, plus any loss the host corrects, signed, units of 0.1 dB
+   * - ``BIT_LEN``
+     - ``CFG_LOOP2`` [16:12]
+     - Epochs per data bit for bit synchronization, 2 to 20 (other values turn
+       it off)
+   * - ``BIT_COUNT``
+     - ``CFG_LOOP2`` [22:17]
+     - Transitions in one bin that declare bit sync (0 never declares)
+   * - ``LOSS_LIMIT``
+     - ``CFG_LOOP2`` [31:24]
+     - Loss of lock after ``16 LOSS_LIMIT`` dumps without code lock (0 never)
+   * - ``FL_RATIO``
+     - ``CFG_LOOP3`` [7:0]
+     - Side-tap ratio of the ``TRACK_DE`` monitor, units of 1/64
+
+For a 1 ms integration ``CN0_OFS`` is 300, and for 20 ms it is 170.
+
+Steps per dump
+~~~~~~~~~~~~~~
+
+1. C/N0 averages. The estimator is the power ratio of the prompt against a
+   noise correlator, as in "SoC-Based Real-Time Vector Tracking GPS
+   Receiver", section 4.5. The host places tap 7 as the noise correlator, at
+   least two chips away from the prompt in code (``|CODE_OFS_7| >= 512``). With ``t_7``
+   prescaled like the other taps (step 3), the prompt power is
+   ``P = (p_I^2 + p_Q^2) 2^(2 ns)`` and the noise power
+   ``N = (t7_I^2 + t7_Q^2) 2^(2 ns)``, both below 2^54. The sums are
+   ``SP = SP - (SP >> K) + P`` and ``SN = SN - (SN >> K) + N``. They hold
+   ``2^K`` times an exponential average with a time constant of ``2^K``
+   dumps and never exceed 2^64.
+
+2. C/N0. For ``x >= 1`` the log is ``lg(x) = 256 e + LOG2T[f]`` with
+   ``e = bitlen(x) - 1`` and ``f = ((x 2^8) >> e) - 256``, the eight bits
+   below the leading one (zeros below bit 0 when ``e < 8``), and
+   ``LOG2T[f] = round(256 log2(1 + f / 256))`` for ``f`` = 0 to 255 (0, 1,
+   3, 4, 6, 7, 9, 10, 11, 13, and so on up to 255; no entry is within 10^-3
+   of a half). ``lg`` is in units of 2^-8 octave and below 2^14. With
+   ``D = SP - SN``, the estimate is ``cn0 = 0`` when ``SN = 0`` or
+   ``D <= 0``. Otherwise ``d = lg(D) - lg(SN)`` and
+   ``cn0 = clamp(((7706 d + 2^15) >>> 16) + CN0_OFS, 0, 1023)`` in units of
+   0.1 dB-Hz, where ``7706 = round(2^16 100 log10(2) / 256)``. It rests on
+   ``|P|^2 = A^2 + 2 sigma^2`` and ``|N|^2 = 2 sigma^2`` for a prompt of
+   amplitude ``A``, so ``D / SN`` estimates ``C/N0 T``. ``rtl/loop/gen_log_table.py``
+   writes the table.
+
+3. Phase lock. ``PF = PF - (PF >> KP) + |e_p|`` (``|e_p|`` at most 2^15) and
+   ``m = PF >> (KP + 8)``, the average of ``|e_p|`` in units of 2^-9 cycle.
+   While ``FLL`` is set after step 6 of the loop engine, ``PL = 0``.
+   Otherwise ``PL`` is set when it was clear and ``m <= PL_ON``, cleared
+   when it was set and ``m > PL_OFF``, and kept in any other case.
+
+4. Code lock and loss of lock. ``CL`` is set when it was clear and
+   ``cn0 >= 10 CL_ON``, cleared when it was set and ``cn0 < 10 CL_OFF``, and
+   kept otherwise. ``LC`` is 0 when ``CL`` is now set and
+   ``min(LC + 1, 4095)`` otherwise. A loss of lock is found when
+   ``LOSS_LIMIT`` is not 0 and ``LC >= 16 LOSS_LIMIT``. Because the averages
+   start from 0 at START, ``16 LOSS_LIMIT`` must cover the pull-in, for
+   example at least ``4 2^K`` dumps.
+
+5. False-lock monitor. In ``TRACK_DE`` the host places taps 5 and 6 as code
+   side taps, one early and one late, where the true correlation peak lies
+   when the DLL holds a false lock (about one chip off for BOCs(1,1), see
+   "Advanced Receiver Design for Modernised GNSS Signals", sections 5.5 and
+   6.9). The stronger side tap is ``s = 5`` when ``M_5 >= M_6`` and ``s = 6``
+   otherwise. It is a hit when ``64 M_s > FL_RATIO M_0``. ``FLC`` is
+   incremented on a hit (up to 255) and decremented otherwise (down to 0). A
+   false lock is detected when ``FL_THR`` is not 0, ``FLC >= FL_THR``, the
+   dump has no ``COMMIT`` and step 10 made no correction. The channel is
+   suspect when ``FL_THR`` is not 0 and ``FLC >= (FL_THR + 1) >> 1``.
+
+   In ``TRACK_BJ`` the bump-jumping counters are the monitor. A false lock is
+   detected when step 12 makes a jump. The channel is suspect when it jumps,
+   or when ``BJ_THR`` is not 0 and either counter after step 12 is at least
+   ``(BJ_THR + 1) >> 1``. ``FLC`` is 0.
+
+   In ``TRACK_CONV`` nothing is detected, the channel is never suspect and
+   ``FLC`` is 0.
+
+6. Re-jump and stop. When a false lock is detected and ``RJ_LIMIT`` is not 0
+   and ``RJ >= RJ_LIMIT``, the re-jumps have failed and the update carries a
+   stop request. Otherwise a detected false lock is a re-jump and
+   ``RJ = min(RJ + 1, 15)``. In ``TRACK_BJ`` the re-jump is the jump of step
+   12. In ``TRACK_DE`` it is forced: the code step is
+   ``c = CODE_OFS_s 2^40`` clamped to ``+-2^49`` and the subcarrier step is
+   ``R c`` (``R = BOC_RATIO``, 64 bits), so the sub-chip count moves with the
+   code and ``delta`` of step 9 is unchanged, and ``FLC`` becomes 0. A loss
+   of lock (step 4) also gives a stop request. Step 13 applies to a forced
+   re-jump as to a jump: in ``CTRL_VECTOR`` it is decided and reported but
+   not sent.
+
+7. Ambiguity. The flag is cleared (``AV = 0``, ``AC = 0``) by a dump with
+   ``FIRST``, by a hand-over to a new tracking mode, by a jump of step 12, a
+   correction of step 10, a re-jump and a suspect channel. On any other dump
+   ``AC = min(AC + 1, 1023)``, and ``AV`` is set once ``AC >= 4 CONFIRM``. In
+   ``TRACK_CONV`` with ``R`` not 0 the ambiguity is not watched, so ``AV`` and
+   ``AC`` stay 0 there. A dump that sets ``AV`` clears ``RJ``, because the
+   last re-jump has then been confirmed.
+
+8. Bit synchronization. It is meant for ``INT_EPOCHS = 1`` and ``OVL_LEN``
+   equal to ``BIT_LEN`` (for GPS L1 C/A an all-zero overlay of 20 with
+   ``OVL_EN`` clear, or the real overlay code where the signal has one). A
+   dump counts when ``BIT_LEN`` is 2 to 20, ``BS`` is clear, ``PV`` is set,
+   the dump has neither ``FIRST`` nor ``SHORT``, ``E(n) mod 256 = PE + 1``
+   (mod 256), ``PO < BIT_LEN`` and ``PL`` is set after step 3. When such a
+   dump's sign of ``I_0`` (set when ``I_0 < 0``) differs from ``PS``, the
+   data changed at the epoch with overlay index ``PO``, the first of this
+   dump's integration, so ``H_PO = min(H_PO + 1, 63)``. When ``BIT_COUNT``
+   is not 0 and ``H_PO`` reaches ``BIT_COUNT``, ``BS`` is set and
+   ``BR = PO``. The histogram then stands still until the next ``FIRST``.
+   Every dump then sets ``PV`` to the inverse of ``SHORT``, ``PS``, ``PE``
+   and ``PO``. ``BR`` is the overlay index of the first epoch of a bit, which
+   is the ``ALIGN_RES`` that the host commits with ``ALIGN_EN`` to align a
+   long coherent integration to the data.
+
+   The same histogram gives symbol synchronization on a signal whose overlay
+   code spans one data symbol (``OVL_LEN`` epochs per symbol, the overlay
+   wiped with the correct ``OVL_OFFSET``), because the wiped prompt then
+   changes sign only at symbol boundaries. The supervisor does not search the
+   overlay code phase itself. The host finds ``OVL_OFFSET`` from the prompt
+   signs in the dump records before it sets ``OVL_EN``.
+
+Stop and reacquisition
+~~~~~~~~~~~~~~~~~~~~~~
+
+An update with a stop request carries ``stop`` set. Channel control applies
+it when the update arrives, which is a pass boundary, because the channel is
+not scheduled while its update is outstanding. It applies it whatever the
+update's configuration version. The channel is stopped with reason ``LOCK``
+like a ``STOP`` from the host, its queue is flushed and its open integration
+is discarded. A stop for another reason decided in the same cycle takes
+precedence and keeps its own reason. A channel that is already stopped is
+left as it is.
+
+The loop engine raises the reacquisition request in the cycle in which it
+sends the update with the stop request. The request sets ``IRQ_REACQ`` and
+appears at the top level of ``grd_gnss`` as a valid and channel pair. It is
+not yet queued in the acquisition engine, because its queue entry needs the
+channel's port, code slot and BOC phasing, which the loop engine does not
+hold. The host serves the request: it reads ``LOCK_STATUS`` and ``CH_STATE``
+and starts a search with ``GO``.
+
+``LOCK_STATUS`` of each channel (read-only at ``0x0C00 + 4 c``, 0 after core
+reset) holds the results of the channel's last dump:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [15:0]
+     - Loop word 0 of the dump record
+   * - [20:16]
+     - ``BR``
+   * - [24:21]
+     - ``RJ`` after the dump
+   * - [25]
+     - Loss of lock found
+   * - [26]
+     - Stop request for failed re-jumps
+   * - [27]
+     - Re-jump made
+
+Record fields
+~~~~~~~~~~~~~
+
+Loop word 0 (beat 6 [127:96]) holds ``cn0`` in [9:0], ``PL`` in [10],
+``CL`` in [11], the frequency lock of the loop engine in [12], ``AV`` in
+[13], the suspect flag in [14] and ``BS`` in [15], all after the dump.
+Beat 15 holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [23:0]
+     - ``PF``
+   * - [31:24]
+     - ``FLC``
+   * - [35:32]
+     - ``RJ``
+   * - [47:36]
+     - ``LC``
+   * - [57:48]
+     - ``AC``
+   * - [62:58]
+     - ``BR``
+   * - [68:64]
+     - Flags: [0] stop request, [1] loss of lock, [2] false lock detected,
+       [3] re-jump, [4] ambiguity cleared by this dump
+   * - [95:80]
+     - ``lg(SN)`` (0 when ``SN = 0``)
+   * - [111:96]
+     - ``lg(D)`` (0 when ``D <= 0``)
+   * - [127:112]
+     - ``d``, signed (0 when ``SN = 0`` or ``D <= 0``)
+
+Every field is the value after the dump. The update of step 14 returns within
+the loop engine's 200 cycles.
+
+Acquisition
+-----------
+
+The acquisition engine searches one signal at a time on one port. It captures
+a span of the port's requantized samples, decimated by 8 to 4.092 Msps, and
+correlates the capture with the code at every code phase and at a grid of
+Doppler hypotheses, using one FFT pipeline for both directions. It reports the
+four best peaks and a noise floor in a record on the acquisition ring and,
+when asked, starts a channel on the best peak through the command checks.
+
+In what follows ``N`` is ``FFT_POINTS`` with ``n = log2 N`` (13 in the large
+build, 11 in the small one), ``L = N / 2`` is the segment and lag-window
+length, and ``CAP`` is the capture size, 65,536 decimated samples in the large
+build and 32,768 in the small one. Every quantity is an integer and every
+operation is exact unless stated. ``sat_b(x)`` clamps ``x`` to the ``b``-bit
+signed range, ``x >>> k`` is the arithmetic right shift and
+``rnd_k(x) = (x + 2^(k-1)) >>> k`` for ``k >= 1`` (``rnd_0(x) = x``).
+``bitrev(t)`` reverses the ``n`` bits of ``t``.
+
+Request
+~~~~~~~
+
+A search is requested by writing ``GO`` to ``ACQ_CMD`` or by a reacquisition
+request (below). The request takes the values of the acquisition registers at
+that moment, so they can be rewritten for the next request while a search
+runs. The code parameters are:
+
+* ``LEN`` chips of the code in ``CODE_SLOT``, sampled at ``SPC = 2^SPC_LOG2``
+  decimated samples per chip, so one code period is ``S = LEN * SPC``
+  samples (1.023 Mchip/s codes use ``SPC_LOG2 = 2``);
+* ``BOC_RATIO`` sub-chips per chip (0 for BPSK) and ``BOC_COS``;
+* ``COH`` code periods summed coherently, so the coherent code is
+  ``C * S`` samples long with ``C = COH``;
+* ``NONCOH`` coherent sums added in power, ``P = NONCOH``;
+* ``DOP_MIN`` (signed, in bins), ``DOP_BINS`` and ``FINE_LOG2``, giving
+  ``F = 2^FINE_LOG2`` fine steps per bin and ``ND = DOP_BINS * F`` Doppler
+  hypotheses;
+* the capture start index ``START`` (64 bits, an index of the port).
+
+From these the engine derives ``W = ceil(S / L)`` lag windows,
+``M = ceil(C S / L)`` code segments and the capture length
+``NEED = (W + M) L + (P - 1) C S``.
+
+A request is checked in this order, and the first check that fails gives the
+status. A refused ``GO`` write is answered with SLVERR, writes no record,
+leaves ``REFUSE`` in ``ACQ_STATUS`` and is counted in ``ACQ_REFUSED``. A
+refused reacquisition request writes a record with the status and raises
+``IRQ_ACQ_DONE``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Code
+     - Condition
+   * - ``BUSY``
+     - 1
+     - A search is under way (``GO`` only; reacquisition requests wait).
+   * - ``PARAM``
+     - 2
+     - ``PORT`` not below ``NUM_PORTS``, ``LEN`` outside 256 to 16,384,
+       ``SPC_LOG2`` above 2, ``COH`` 0, ``NONCOH`` 0 or above 32,
+       ``DOP_BINS`` 0, or ``DOP_MIN + DOP_BINS - 1`` above 127.
+   * - ``LONG``
+     - 3
+     - The code is longer than half the capture: ``S > CAP / 2``.
+   * - ``SPAN``
+     - 4
+     - ``NEED > CAP``.
+   * - ``PORT``
+     - 5
+     - The port is down.
+   * - ``LATE``
+     - 6
+     - ``START`` is below the port's write index ``W[p]`` in the cycle of the
+       check. When it equals it, the sample has not been written yet and the
+       request is accepted.
+
+A code of up to ``CAP / 2`` samples always passes ``SPAN`` with
+``COH = NONCOH = 1``. Galileo E1 (4,092 chips, ``S = 16,368``) is searched in
+both builds, with ``NONCOH`` up to 3 in the large build. GPS C/A
+(``S = 4,092``) with ``COH = 1`` allows ``NONCOH`` up to 15 in the large
+build and 7 in the small one. Status 0 (``DONE``) means the search ran to
+its end, and status 7 (``ABORT``) that the host wrote ``ABORT``.
+
+The code is copied from the code RAM into the engine when the request is
+accepted, so a write to the slot after that does not affect the search.
+
+Decimation and capture
+~~~~~~~~~~~~~~~~~~~~~~
+
+The engine watches the samples written into the port's sample buffer. With
+``x[i]`` the level of the port's buffer sample of index ``i`` per component
+(``2c - 15``, and 0 for an erased sample), decimated sample ``c`` is
+
+``v[c] = sum over t = 0..14 of h[t] x[START + 8c + t]``, with
+``h[t] = 8 - |t - 7|`` (1, 2, ..., 8, ..., 2, 1, sum 64),
+
+per component, and is stored as the code
+``clamp((v[c] >>> QSHIFT) + 8, 0, 15)``, whose level is again ``2c - 15``. The
+filter is two boxcars of 8 in series, so decimated sample ``c`` is centred on
+port index ``START + 8c + 7``. The capture holds ``c = 0`` to ``NEED - 1`` and
+is complete when the sample of index ``START + 8 NEED + 6`` has been written.
+While the engine waits for ``START`` or captures, the port must stay up. A port
+that goes down in that time ends the request with status ``PORT``, because its
+index would jump at the re-alignment. Once the capture is complete the port
+state no longer matters.
+
+Code samples
+~~~~~~~~~~~~
+
+Code sample ``q`` (0 to ``S - 1``) belongs to chip ``ch = q >> SPC_LOG2`` at
+``j = q mod SPC`` within it. With ``a`` the chip's bit in the code RAM and
+``H = 2 BOC_RATIO ch + floor(2 BOC_RATIO j / SPC)`` the count of half
+sub-chips, the subcarrier bit is ``s = (H >> 1) mod 2`` for sine phasing and
+``s = ((H >> 1) XOR H) mod 2`` for cosine phasing, and ``s = 0`` when
+``BOC_RATIO`` is 0. The sample value is ``64 (1 - 2 (a XOR s))``. This is the
+channel's replica of the chip phase ``q / SPC`` (see Correlation).
+
+Segment ``m`` (0 to ``M - 1``) is the FFT input ``g_m[i] = value of sample
+(m L + i) mod S`` for ``i < L`` and ``m L + i < C S``, and 0 otherwise (the
+second half is always zero padding).
+
+FFT
+~~~
+
+One pipeline computes every transform. It takes one point per core cycle in
+natural order and delivers one point per cycle in bit-reversed order: output
+``t`` of a transform is bin ``bitrev(t)``. It is a radix-2^2 single-delay
+feedback pipeline, and its arithmetic is defined here as the equivalent
+in-place computation on an array ``x`` of ``N`` complex values with 16-bit
+signed components.
+
+Stages ``s = 0`` to ``n - 1`` each act on blocks of ``B = N / 2^s`` elements,
+element ``i`` of a block being at local position ``i``. Stages are grouped in
+pairs ``(s, s + 1)`` for even ``s``. When ``n`` is odd (both builds), the last
+stage ``n - 1`` stands alone with ``B = 2``.
+
+* Even stage ``s`` (BF I): for ``i < B / 2``, with ``a = x[i]`` and
+  ``b = x[i + B/2]`` of the block, ``x[i] = a + b`` and
+  ``x[i + B/2] = a - b``.
+* Odd stage ``s`` (BF II), inside each half of the block of the stage before:
+  for local position ``i < B / 2`` of a block of size ``B``, with
+  ``a = x[i]`` and ``b = x[i + B/2]``, ``b`` is first replaced by ``-j b``
+  (``(br, bi)`` becomes ``(bi, -br)``) when the block is the second half
+  (positions ``B`` to ``2B - 1``) of its stage ``s - 1`` block. Then
+  ``x[i] = a + b`` and ``x[i + B/2] = a - b``.
+* Rounding of every butterfly output component ``v`` (17 bits): when bit
+  ``s`` of the transform's scale mask is set, ``v = sat_16((v + 1) >>> 1)``,
+  otherwise ``v = sat_16(v)``.
+* Twiddles after each odd stage ``s`` whose pair has ``B0 = N / 2^(s-1) >= 8``:
+  the element at local position ``p = b1 B0/2 + b2 B0/4 + r`` of its stage
+  ``s - 1`` block (``b1``, ``b2`` bits, ``r < B0 / 4``) is multiplied by
+  ``w^e`` with ``e = (r (b1 + 2 b2) N / B0) mod N``.
+* The standalone last stage is a BF I without twiddle.
+
+A twiddle ``w^e = exp(-2 pi j e / N)`` is the table pair
+``TC[e] = rnda(2^14 cos(2 pi e / N))`` and ``TS[e] = rnda(2^14 sin(2 pi e / N))``,
+with ``rnda`` rounding half away from zero. For ``(a, b)`` the product is
+``(sat_16(rnd_14(a TC + b TS)), sat_16(rnd_14(b TC - a TS)))``. The value
+``w^0 = (16384, 0)`` leaves a value unchanged. ``rtl/acq/gen_twiddle.py``
+writes the table.
+
+This is a decimation-in-frequency FFT: without rounding, output ``t`` equals
+``X[bitrev(t)] = sum over i of x[i] exp(-2 pi j i bitrev(t) / N)`` times
+``2^-(number of scale bits set)``. Each transform type has its own scale mask,
+bit ``s`` for stage ``s``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transform
+     - Register
+     - Reset value, large build
+     - Reset value, small build
+   * - Data (capture to data spectrum)
+     - ``ACQ_SCALE_DATA``
+     - 0x00AA (4 shifts)
+     - 0x002A (3 shifts)
+   * - Code (segment to code spectrum)
+     - ``ACQ_SCALE_CODE``
+     - 0x02AA (5 shifts)
+     - 0x00AA (4 shifts)
+   * - Inverse (coherent sum to lags)
+     - ``ACQ_SCALE_INV``
+     - 0x0AAA (6 shifts)
+     - 0x02AA (5 shifts)
+
+The error against a double-precision FFT of the same input, scaled by
+2^-(number of scale bits set), is a property of this definition. For inputs of
+complex Gaussian noise with 600 LSB rms per component, clipped to 4,095, and
+the data masks above, the error per output component is at most 10 LSB rms
+and at most 250 LSB in any output (a NumPy run of the definition gives 6.2
+and 76 in the small build, 7.4 and 160 in the large one, against outputs of
+about 3,400 rms).
+
+Code spectra and cache
+~~~~~~~~~~~~~~~~~~~~~~
+
+The code spectrum of segment ``m`` is the code transform of ``g_m``, each
+component saturated to 12 bits, ``K_m[bitrev(t)] = sat_12(output t)``. A
+cache holds the spectra of segments 0 to 3 with a tag of ``CODE_SLOT``,
+``LEN``, ``SPC_LOG2``, ``BOC_RATIO``, ``BOC_COS``, ``COH`` and
+``ACQ_SCALE_CODE``. When a request's tag equals the cache's and the cache is
+valid, segments 0 to ``min(M, 4) - 1`` are reused. Otherwise they are computed
+while the capture runs and the cache takes the new tag. Core reset and
+``FLUSH`` invalidate the cache. The cache does not see host writes to the code
+RAM, so software writes ``FLUSH`` after it rewrites a slot that was searched.
+Segments 4 and above are recomputed in a fifth slot on each use, just before
+the data transform that needs them.
+
+Doppler search
+~~~~~~~~~~~~~~
+
+Doppler hypothesis ``d`` (0 to ``ND - 1``) is the whole-bin shift
+``k = DOP_MIN + floor(d / F)`` plus the fine step ``r = d mod F``, a Doppler
+of ``(k + r / F)`` bins, with one bin of ``4.092 MHz / N`` (499.5 Hz in the
+large build, 1,998 Hz in the small one). It is reported as
+``dop = 256 k + 256 r / F`` in units of 2^-8 bin.
+
+The fine step is removed from the capture before the data transform. Capture
+sample ``c`` with levels ``(I, Q)`` enters the transform as
+``(I CR[q] + Q SR[q], Q CR[q] - I SR[q])`` with
+``q = floor(c r / 2^(n + FINE_LOG2 - 6)) mod 64``,
+``CR[q] = round(127 cos(2 pi q / 64))`` and ``SR[q] = round(127 sin(2 pi q / 64))``.
+The whole bins are applied by shifting the code spectrum against the data
+spectrum.
+
+The search runs over lag windows ``w`` (outer loop, 0 to ``W - 1``), then
+Doppler hypotheses ``d``, then periods ``p`` (0 to ``P - 1``). For each
+``(w, d, p)`` and each segment ``m`` the data transform takes capture samples
+``c = w L + p C S + m L + i`` for ``i = 0`` to ``N - 1``, rotated as above,
+and gives ``D_m``. The segment product, its rounding and the coherent sum are,
+for each output position ``t`` with ``b = bitrev(t)``:
+
+* ``K = K_m[(b - k) mod N]``;
+* ``Pr = rnd_Q(Dr Kr + Di Ki)`` and ``Pi = rnd_Q(Di Kr - Dr Ki)`` with
+  ``Q = PROD_SHIFT``;
+* ``(Pr, Pi)`` negated when ``k m`` is odd, the factor ``(-1)^(k m)`` that
+  puts segment ``m``, which starts ``m L = m N / 2`` samples later, in phase
+  at an odd bin shift;
+* ``Y[t] = sat_20(P)`` for ``m = 0`` and ``Y[t] = sat_20(Y[t] + P)`` after,
+  per component.
+
+The inverse transform then takes, for ``i = 0`` to ``N - 1`` in this order,
+``(sat_16(Yr[bitrev(i)]), sat_16(-Yi[bitrev(i)]))``, the conjugate of the
+coherent sum in natural bin order. This is the forward transform of the
+conjugate, whose output is the conjugate of ``N`` times the inverse
+transform, so its magnitude is that of the correlation. Output ``t`` with
+``u = bitrev(t) < L`` is lag ``u`` of window ``w``, code phase
+``tau = w L + u``, and its power ``re^2 + im^2`` (32 bits unsigned) is added
+into the accumulator of lag ``u``: ``A[u] = power`` for ``p = 0`` and
+``A[u] = A[u] + power`` after (37 bits, never saturates). Outputs with
+``u >= L`` hold wrapped lags and are dropped. A peak at code phase ``tau``
+means that a code period starts at decimated sample ``tau`` of the capture.
+
+After the last period of a window and hypothesis, its cells
+``(tau, dop, A[u])`` are final. They are scanned in the order in which the last
+inverse transform delivers them (``t`` ascending), and only cells with
+``tau < S`` are scanned. The accumulators are then reused by the next
+hypothesis, so a lag window is finished before the next begins.
+
+Peaks, noise floor and side-peak test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine keeps a list of at most four peaks sorted by power, largest first.
+Two code phases belong to one peak when their circular distance modulo ``S``
+is at most ``SPC`` samples (one chip), whatever their Doppler. Each scanned
+cell ``v`` is treated as follows:
+
+#. If an entry of the list lies within one chip of ``v`` (the first such entry
+   in list order), ``v`` replaces it when ``v``'s power is strictly larger,
+   and is dropped otherwise.
+#. Otherwise ``v`` is inserted when the list has fewer than four entries or
+   ``v``'s power is strictly larger than the last entry's, and the last entry
+   falls out of a full list.
+
+An entry that is replaced or inserted takes its place after every entry whose
+power is at least its own, so on equal powers the earlier cell stays ahead.
+Empty entries are reported as zero.
+
+The noise floor is ``NF = floor(SUM / (ND S))``, with ``SUM`` the sum of the
+final powers of every scanned cell (``ND S`` cells), computed by a sequential
+divider.
+
+The side-peak test checks the best peak of a BOC search. With
+``D = SPC / BOC_RATIO``, it is made when ``BOC_RATIO`` is 1, 2 or 4 and
+divides ``SPC``, and when both side lags ``u0 - D`` and ``u0 + D`` of the
+best peak (lag ``u0`` in window ``w0``, at Doppler hypothesis ``d0``) lie in
+0 to ``L - 1``. ``P-`` and ``P+`` are the final powers of those two cells of
+the same window and hypothesis (they may lie beyond ``S``). The test passes
+(``SIDE_OK``) when ``256 max(P-, P+) <= SIDE_THR P0``, with ``P0`` the best
+peak's power. For a clean BOC(1,1) main peak the side cells hold about a
+quarter of its power, and for a peak on a side lobe one of them holds about
+four times as much.
+
+The search detects a signal (``DETECT``) when the list is not empty and
+``16 P0 >= THRESH NF``.
+
+Hand-off
+~~~~~~~~
+
+When ``HANDOFF_EN`` is set and the search detects a signal, the engine issues
+a START through the command checks, on the acquisition source (see Command
+sources). The command is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - channel
+     - ``HANDOFF_CH`` (a reacquisition search: the request's channel)
+   * - target
+     - ``T = (W[p] + MARGIN + 3)`` with the two low bits cleared, ``W[p]``
+       taken when the command is formed
+   * - carrier rate
+     - ``dop 2^(37 - n)``, sign-extended to 48 bits (``dop`` of the best
+       peak)
+   * - code rate
+     - ``R = (CODE_RATE + ((carrier rate * AID_CODE) >>> (16 + AID_SHIFT)))
+       mod 2^48``
+   * - subcarrier rate
+     - ``(BOC_RATIO R) mod 2^48``
+   * - carrier phase
+     - 0
+   * - code phase
+     - ``Phi = ((T - E) R) mod (LEN 2^48)`` with ``E = START + 8 tau + 7``
+       the port index of the code period found (``tau`` of the best peak)
+   * - subcarrier phase
+     - ``(BOC_RATIO Phi) mod 2^64``
+   * - step and rate enables
+     - 0
+
+``CODE_RATE`` is the nominal code rate in chips per port sample times 2^48
+(2^43 for 1.023 Mchip/s at 32.736 Msps), and ``AID_CODE`` and ``AID_SHIFT``
+are the code-to-carrier ratio as in the loop engine's carrier aiding. The
+product ``(T - E) R`` is formed only when ``T - E < 2^32``, otherwise no START
+is issued and ``HANDOFF`` stays clear.
+
+START applies the channel's shadow configuration, so the host prepares it
+before the search: ``PORT``, ``CODE_SLOT``, ``LEN``, ``BOC_RATIO`` and
+``BOC_COS`` as in the request, ``FLL_PULLIN`` set in ``CFG_LOOP0`` so that the
+first dump starts the carrier loop in FLL mode, and a wide tap table (for
+example early and late at plus and minus half a chip) with the spacing to use
+while the loop pulls in. The loop engine resets the spacing filter to the
+wide spacing at the first dump. Because ``FLL_PULLIN`` is read only at the
+first dump after a START, a shadow kept in this form also serves the
+reacquisition of a tracked channel. The command is checked like any other
+(it can be refused, for example as ``LATE`` when ``MARGIN`` is too short).
+Its verdict is written into the record.
+
+Reacquisition
+~~~~~~~~~~~~~
+
+A reacquisition request (``i_reacq`` of ``grd_acq``, from the lock supervisor)
+names a channel with its port, code slot, length and BOC parameters. Requests
+go into a queue of four in arrival order, each sets ``IRQ_REACQ``, and a
+request that finds the queue full is dropped and counted in
+``ACQ_REACQ_DROPS``. While ``REACQ_EN`` is set and no search runs, the oldest
+entry is served as a request that takes these fields from the entry and the
+others from the registers, with ``START = W[p] + 16`` at the check and the
+hand-off to the entry's channel under the same ``HANDOFF_EN`` rule. A
+``GO`` in the same cycle goes first. The lock supervisor's requests carry only
+a channel, so this input is idle in ``grd_gnss`` (see Lock supervisor).
+
+Record and interrupt
+~~~~~~~~~~~~~~~~~~~~
+
+Every accepted request and every refused reacquisition request ends with one
+acquisition result record to the acquisition ring (ring 2), under the same
+rules as the other records: a record that meets a full or disabled ring is
+dropped and counted. ``IRQ_ACQ_DONE`` is set when the record is handed to the
+ring writer, whether or not it is dropped. When a START is issued, the record
+waits for its verdict.
+
+``ABORT`` stops the capture and the search at once. The record with status
+``ABORT`` and no peaks follows once the FFT pipeline has drained, which takes
+``2 N + 64`` cycles. An ``ABORT`` while idle, or after the search has ended
+and the record or the hand-off is being formed, has no effect. ``FLUSH`` while
+busy is refused with SLVERR and ``REFUSE = BUSY``. A port that goes down while
+the engine waits for ``START`` or captures ends the request in the same way,
+with status ``PORT``. A core reset stops the engine, empties the reacquisition queue and
+invalidates the cache, and no record is written for a search that it cuts
+short.
+
+Search time
+~~~~~~~~~~~
+
+The search, from the cycle after the capture completes to the record, runs in
+groups ``(w, d, p)``. Each group streams ``M`` data transforms, ``Rc =
+max(0, M - 4)`` recomputed code transforms and one inverse transform through
+the pipeline at one point per cycle, and waits once for the pipeline to
+drain before the inverse transform, because the coherent sum must be complete.
+With ``G = W ND P`` groups the search takes
+
+``T = G ((M + Rc + 2) N + K_G) + N + K_E`` core cycles,
+
+with ``0 <= K_G <= 80`` and ``0 <= K_E <= 1,024``, plus the time the command
+checks take to answer a hand-off START. ``K_G`` is the pipeline latency beyond
+``N`` plus a few cycles, about 61 in the small build and 71 in the large one,
+and ``K_E`` about 600. ``ACQ_CYCLES`` reports ``T`` of the
+last search (without the verdict wait). Cache fills run during the capture,
+which takes ``8 NEED + 7`` port samples (``NEED`` times 8 / 32.736 us). For
+example GPS C/A with ``COH = 1``, ``NONCOH = 8``, 21 bins and ``F = 2`` in the
+large build (``W = M = 1``) is ``G = 336`` groups of 3 ``N``, about 8.3 M
+cycles or 21 ms, after a capture of 9 ms. Galileo E1 in the small build
+(``W = M = 16``, ``Rc = 12``) with 5 bins and ``F = 4`` is ``G = 320``
+groups of 30 ``N``, about 19.7 M cycles or 49 ms.
+
+Memories
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Large build
+     - Small build
+   * - Capture (8 bits a sample)
+     - 65,536 x 8
+     - 32,768 x 8
+   * - Code spectra, four cached and one recomputed segment (12-bit I and Q)
+     - 5 x 8,192 x 24
+     - 5 x 2,048 x 24
+   * - Coherent sum (20-bit I and Q)
+     - 8,192 x 40
+     - 2,048 x 40
+   * - Accumulators
+     - 4,096 x 37
+     - 1,024 x 37
+   * - FFT delay lines (16-bit I and Q)
+     - 8,191 x 32
+     - 2,047 x 32
+   * - Code copy
+     - 16,384 x 1
+     - 16,384 x 1
+   * - Total
+     - about 2.27 Mbit
+     - about 0.71 Mbit
+
 Registers
 ---------
 
 All registers are 32 bits wide at word-aligned addresses, and address bits
 [1:0] are ignored. Writes must have all four strobes set. Any other strobe
-pattern is refused with SLVERR at every address and writes nothing. Reads of unmapped addresses return 0 with OKAY, and writes to
-unmapped or read-only addresses are ignored with OKAY. Only the cases named
-here answer SLVERR. Access types are RO (read only), RW, W1C (write one to
+pattern is refused with SLVERR at every address and writes nothing. Reads of
+unmapped addresses return 0 with OKAY, and writes to unmapped or read-only
+addresses are ignored with OKAY. A read or write of the channel status or
+configuration words of a channel number at or above ``NUM_CHANNELS`` (96 to
+127 in the large build, 24 to 127 in the small one) answers SLVERR and changes
+nothing. Only the cases named here answer SLVERR. Access types are RO (read only), RW, W1C (write one to
 clear), W1S (write one to set) and WO (write only, reads 0).
 
 Global (0x0000)
@@ -781,7 +1684,9 @@ Global (0x0000)
      - ``ENGINE_STALLS``
      - RO
      - 0
-     - Core cycles engine ``e`` stalled on its full dump FIFO, wraps
+     - Core cycles engine ``e`` stalled on its full dump FIFO (four dumps):
+       cycles in which the engine holds a dump that the full FIFO cannot
+       take, wraps
 
 .. list-table::
    :header-rows: 1
@@ -835,7 +1740,8 @@ Ports (0x0100 + 0x40 p)
      - ``PORT_CTRL``
      - RW
      - 0
-     - [0] ``DC_EN``, [7:4] ``DC_SHIFT``, [8] ``BLANK_EN``, [9] ``NOTCH_EN``
+     - [0] ``DC_EN``, [7:4] ``DC_SHIFT``, [8] ``BLANK_EN``. Bit 9 is
+       reserved and reads 0; the notch enables are in ``NOTCH_CFG``.
    * - 0x04
      - ``BLANK_THR``
      - RW
@@ -876,6 +1782,18 @@ Ports (0x0100 + 0x40 p)
      - RO
      - 0
      - [15:0] times the port went down
+   * - 0x24 + 8k
+     - ``NOTCH_CFG`` (notch ``k``)
+     - RW
+     - 0x1260
+     - [0] ``EN``, [7:4] ``RADIUS`` (a write above 12 stores 12),
+       [12:8] ``STEP``
+   * - 0x28 + 8k
+     - ``NOTCH_FREQ`` (notch ``k``)
+     - RW
+     - 0
+     - Write: start frequency, signed 32-bit, clamped to ``+-W_MAX``.
+       Read: live frequency ``W``, sign-extended
 
 Histogram bin ``k`` of port ``p`` is read at ``0x0200 + 0x40 p + 4 k`` (RO).
 
@@ -1150,9 +2068,149 @@ free, so change a profile only while no running channel selects it.
    * - 0x34
      - ``LOOP_BJ``
      - [7:0] ``BJ_THR``
-   * - 0x38, 0x3C
+   * - 0x38
+     - ``LOCK0``
+     - [3:0] ``CN0_LOG2``, [7:4] ``PL_LOG2``, [15:8] ``PL_ON``,
+       [23:16] ``PL_OFF``, [31:24] ``CONFIRM`` (see Lock supervisor)
+   * - 0x3C
+     - ``LOCK1``
+     - [7:0] ``CL_ON``, [15:8] ``CL_OFF``, [23:16] ``FL_THR``,
+       [27:24] ``RJ_LIMIT``
+
+Lock status (0x0C00 + 4 c)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``LOCK_STATUS`` of channel ``c`` is read-only, 0 after core reset, and holds
+the lock supervisor's results of the channel's last dump (see Lock
+supervisor). Addresses of channels at or above ``NUM_CHANNELS`` read 0.
+
+Acquisition (0x0A00)
+~~~~~~~~~~~~~~~~~~~~
+
+The request fields are read when a request is accepted. ``ACQ_SCALE_DATA``,
+``ACQ_SCALE_CODE`` and ``ACQ_SCALE_INV`` reset to the build's values in the
+FFT table under Acquisition.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0xA00
+     - ``ACQ_CTRL``
+     - RW
+     - 0
+     - [0] ``HANDOFF_EN``, [1] ``REACQ_EN``
+   * - 0xA04
+     - ``ACQ_CMD``
+     - WO
      - 
-     - Reserved for the lock supervisor, RW
+     - [0] ``GO``, [1] ``ABORT``, [2] ``FLUSH``. A refused ``GO`` or
+       ``FLUSH`` answers SLVERR. A write with more than one bit set does
+       nothing and answers SLVERR.
+   * - 0xA08
+     - ``ACQ_STATUS``
+     - RO
+     - 0
+     - [0] ``BUSY``, [7:4] status of the last record, [11:8] ``REFUSE``
+       (status code of the last refused ``GO`` or ``FLUSH``), [12] cache
+       valid, [18:16] reacquisition requests queued
+   * - 0xA0C
+     - ``ACQ_CODE``
+     - RW
+     - 0x2000
+     - [5:0] ``CODE_SLOT``, [9:8] ``PORT``, [13:12] ``SPC_LOG2``,
+       [20:16] ``BOC_RATIO``, [21] ``BOC_COS``, [31:24] ``TAG`` (copied into
+       the record)
+   * - 0xA10
+     - ``ACQ_LEN``
+     - RW
+     - 0
+     - [14:0] ``LEN``, chips
+   * - 0xA14
+     - ``ACQ_DOPPLER``
+     - RW
+     - 0
+     - [7:0] ``DOP_MIN`` (signed bins), [15:8] ``DOP_BINS``,
+       [17:16] ``FINE_LOG2``
+   * - 0xA18
+     - ``ACQ_COUNT``
+     - RW
+     - 0x0101
+     - [3:0] ``COH``, [13:8] ``NONCOH``
+   * - 0xA1C, 0xA20
+     - ``ACQ_START_LO``, ``ACQ_START_HI``
+     - RW
+     - 0
+     - ``START``, low and high words
+   * - 0xA24
+     - ``ACQ_HANDOFF``
+     - RW
+     - 0
+     - [6:0] ``HANDOFF_CH``, [31:16] ``THRESH`` (units of 1/16 of the noise
+       floor)
+   * - 0xA28
+     - ``ACQ_MARGIN``
+     - RW
+     - 4,096
+     - [23:0] ``MARGIN``, port samples from the write index to the hand-off
+       target
+   * - 0xA2C, 0xA30
+     - ``ACQ_CODE_RATE_LO``, ``ACQ_CODE_RATE_HI``
+     - RW
+     - 0, 0x0800
+     - ``CODE_RATE`` [31:0] and [47:32] (reset 2^43)
+   * - 0xA34
+     - ``ACQ_AID``
+     - RW
+     - 0
+     - [15:0] ``AID_CODE``, [19:16] ``AID_SHIFT``
+   * - 0xA38
+     - ``ACQ_SCALE``
+     - RW
+     - 0x800905
+     - [3:0] ``QSHIFT``, [12:8] ``PROD_SHIFT``, [23:16] ``SIDE_THR``
+       (units of 1/256)
+   * - 0xA3C
+     - ``ACQ_SCALE_DATA``
+     - RW
+     - build
+     - [12:0] scale mask of data transforms
+   * - 0xA40
+     - ``ACQ_SCALE_CODE``
+     - RW
+     - build
+     - [12:0] scale mask of code transforms
+   * - 0xA44
+     - ``ACQ_SCALE_INV``
+     - RW
+     - build
+     - [12:0] scale mask of inverse transforms
+   * - 0xA48
+     - ``ACQ_REFUSED``
+     - RO
+     - 0
+     - Refused ``GO`` and ``FLUSH`` writes, wraps
+   * - 0xA4C
+     - ``ACQ_REACQ_DROPS``
+     - RO
+     - 0
+     - Reacquisition requests dropped at a full queue, wraps
+   * - 0xA50
+     - ``ACQ_CYCLES``
+     - RO
+     - 0
+     - Core cycles ``T`` of the last search
+   * - 0xA54
+     - ``ACQ_RECORDS``
+     - RO
+     - 0
+     - Records handed to the ring writer, wraps
+
+Scale mask bits at or above ``n`` are stored and ignored.
 
 Channel status (0x1000 + 0x10 c)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1231,7 +2289,9 @@ All fields are RW with reset value 0.
      - [15:0] ``AID_CODE``, [19:16] ``AID_SHIFT``
    * - 0x38, 0x3C
      - ``CFG_LOOP2``, ``CFG_LOOP3``
-     - Stored and carried with the dumps, reserved for the lock supervisor
+     - ``CFG_LOOP2``: [11:0] ``CN0_OFS``, [16:12] ``BIT_LEN``,
+       [22:17] ``BIT_COUNT``, [31:24] ``LOSS_LIMIT``. ``CFG_LOOP3``:
+       [7:0] ``FL_RATIO``, the rest stored and ignored (see Lock supervisor)
 
 Command format
 --------------
@@ -1341,7 +2401,7 @@ Dump record (16 beats, 256 bytes)
        discriminator ``e_p``
    * - 8
      - [63:0]
-     - Combined range ``rho``
+     - Range residual ``rho`` (signed)
    * - 8
      - [79:64], [95:80], [111:96], [127:112]
      - ``D_code``, ``D_sc``, ``e_p``, ``e_f``
@@ -1356,7 +2416,8 @@ Dump record (16 beats, 256 bytes)
      - Prompt magnitude ``M_0``, prescale ``ns``
    * - 11
      - [63:0], [127:64]
-     - Code step and subcarrier step of the update
+     - Code step and subcarrier step as decided in steps 10 and 12 (in
+       ``CTRL_VECTOR`` they are decided and reported but not sent)
    * - 12
      - [27:0], [59:32], [91:64], [123:96]
      - ``M_1`` to ``M_4``
@@ -1375,8 +2436,9 @@ Dump record (16 beats, 256 bytes)
      - Spacing of the update, spacing filter ``SF`` after the dump
 
 The loop engine writes loop word 0 bit 12 (frequency lock, the inverse of
-``FLL`` after the dump), loop word 1 and beats 8 to 14. The other loop word 0
-fields and beat 15 belong to the lock supervisor and are 0 until it is built.
+``FLL`` after the dump), loop word 1 and beats 8 to 14. The lock supervisor
+writes the other loop word 0 fields and beat 15, and its forced re-jump
+appears in beat 11 with the steps of the loop engine.
 The quantities are those of the steps under Loop engine.
 
 Measurement record (4 beats, 64 bytes)
@@ -1409,9 +2471,9 @@ One record per channel running at a tic, then one closing record with channel
      - Carrier rate bits [31:0]
    * - 3
      - [47:0], [111:48]
-     - Subcarrier fraction; combined range (chips times 2^48, ``TRACK_DE``:
-       subcarrier phase with the sub-chip ambiguity resolved by the code
-       phase; other modes: the code phase)
+     - Subcarrier fraction; range residual ``rho`` of the loop engine
+       (signed, 2^-48 sub-chip; the combined range in chips is the code phase
+       plus ``rho / BOC_RATIO``)
 
 ``ambiguity valid`` is cleared at START, at each jump and on false-lock
 suspicion, and set only after the false-lock monitor's confirmation period.
@@ -1420,12 +2482,49 @@ Software must not use the combined range of a record without it.
 Acquisition result record (4 beats, 64 bytes)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Not built yet. Beat 0 holds the request tag, port, code slot, status and the
-noise floor; beats 1 to 3 hold the top four peaks (code phase in decimated
-samples, Doppler in units of 2^-8 bin, magnitude) and the BOC side-peak test
-result. With segmented codes the coherent sum of segment products multiplies
-segment ``m``, starting at decimated sample ``n0 = m N / 2``, by
-``exp(-j 2 pi k n0 / N)`` for a bin shift of ``k``, which is ``(-1)^(k m)``.
+One record per accepted request and per refused reacquisition request. The
+quantities are those of the Acquisition section. Powers are reported as the
+37-bit accumulator value shifted right by 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - [63:0]
+     - Capture start index ``START``
+   * - 0
+     - [127:64]
+     - Hand-off target ``T`` (0 when no START was issued)
+   * - 1
+     - [7:0], [9:8], [15:10], [19:16]
+     - ``TAG``, ``PORT``, ``CODE_SLOT``, status
+   * - 1
+     - [25:20]
+     - Flags: [0] reacquisition request, [1] ``DETECT``, [2] START issued,
+       [3] side-peak test made, [4] ``SIDE_OK``, [5] cache hit
+   * - 1
+     - [34:28], [38:36]
+     - Hand-off channel, verdict of the START (0 accepted, otherwise the
+       reason code of Command checks)
+   * - 1
+     - [95:64]
+     - Noise floor ``NF >>> 5``
+   * - 1
+     - [127:96]
+     - ``max(P-, P+) >>> 5`` (0 when the test was not made)
+   * - 2
+     - [63:0], [127:64]
+     - Peaks 0 and 1
+   * - 3
+     - [63:0], [127:64]
+     - Peaks 2 and 3
+
+Each peak is 64 bits: [15:0] code phase ``tau`` in decimated samples,
+[31:16] Doppler ``dop`` (signed, 2^-8 bin) and [63:32] power. A record with a
+status other than ``DONE`` has no peaks, no noise floor and no hand-off.
 
 Rings
 -----
@@ -1460,41 +2559,66 @@ Errors
 Command ring
   Software writes 64-byte commands (the command format below) into the ring
   and then advances ``WPTR``, whose bits below 6 are ignored. While
-  ``ENABLE`` is set and ``RPTR`` differs from ``WPTR``, the reader fetches the
-  commands from ``RING_BASE + RPTR`` on the read channel, one command per
-  burst (``arlen`` 3, ``arsize`` 4, INCR, ``arcache`` 0011, ``arprot`` 000,
-  ``arid`` 3), with up to four bursts outstanding. Since the ring size is a
-  power of two of at least 4,096 bytes, a burst never crosses the ring end.
-  The read channel belongs to the reader alone, and the record writers share
-  the write channels, so reads and writes never wait for each other. Each
-  command whose four beats arrive with OKAY is checked exactly like a
-  register command, and ``RPTR`` advances by 64 (modulo the ring size) when
-  its verdict is given. A rejected ring command is counted in its reason's
-  ``REJ_COUNT``, in ``RING_DROPS`` of ring 3, and sets ``IRQ_CMD_REJECT``.
-  ``CMD_LAST`` reports register commands only. Nothing is ever held back by a
-  channel, because the checks never wait.
+  ``ENABLE`` is set and the reader's fetch position differs from ``WPTR``, the
+  reader fetches the commands from ``RING_BASE`` plus that position on the
+  read channel, one command per burst (``arlen`` 3, ``arsize`` 4, INCR,
+  ``arcache`` 0011, ``arprot`` 000, ``arid`` 3), with up to four bursts
+  outstanding. The fetch position starts at ``RPTR`` and runs ahead of it by
+  the commands in flight and waiting for their checks. The reader never reads
+  at or past ``WPTR``, and software may rewrite a slot once ``RPTR`` has passed
+  it. Since the ring size is a power of two of at least 4,096 bytes, a burst
+  never crosses the ring end. The read channel belongs to the reader alone,
+  and the record writers share the write channels, so reads and writes never
+  wait for each other. The reader holds four commands. It issues a burst only
+  while the commands already buffered and the bursts in flight leave a slot
+  for it, so ``rready`` is always high and the read data channel is never
+  held back by the checks. Each command whose four beats arrive with OKAY is
+  checked exactly like a register command, and ``RPTR`` advances by 64 (modulo
+  the ring size) when its verdict is given. A rejected ring command is counted
+  in its reason's ``REJ_COUNT``, in ``RING_DROPS`` of ring 3, and sets
+  ``IRQ_CMD_REJECT``. ``CMD_LAST`` reports register commands only. Nothing is
+  ever held back by a channel, because the checks never wait. ``FULL`` and
+  ``RING_THRESH`` have no meaning for ring 3, and ``FULL`` reads 0.
 
 Command sources
   Commands reach the checks from three sources: the register path
   (``CMD_ISSUE``), the acquisition hand-off and the command ring. One command
   is checked every two core cycles at most. When several are waiting, the
-  register path goes first, then the acquisition hand-off, then the ring. Each
-  command is checked against the state left by the ones before it, so for
-  two commands to one channel the order of the check decides (for example
-  ``ORDER`` or ``FULL``). A command is checked only against the write index
-  of its port and the channel's queue, never against the progress of the
-  channel's passes, so the cycle on which it arrives relative to a dump or a
-  loop update of its channel does not matter. A RATE whose target lies in the
-  vector holding an epoch follows the rule under Order of meeting requests.
+  register path goes first, then the acquisition hand-off, then the ring. The
+  hand-off and the ring share one input register in front of the checks,
+  which holds one command at a time. Each command is checked against the
+  state left by the ones before it, so for two commands to one channel the
+  order of the check decides (for example ``ORDER`` or ``FULL``). Software
+  does not see when a ring command starts to wait, so the order between a
+  register command and a ring command for the same channel is free. To fix
+  it, software waits for the verdict of the first (the ``CMD_ISSUE`` response,
+  or ``RPTR`` passing the ring command) before it issues the second. Commands
+  within the ring are checked in ring order. A command is checked only
+  against the write index of its port and the channel's queue, never against
+  the progress of the channel's passes, so the cycle on which it arrives
+  relative to a dump or a loop update of its channel does not matter. A RATE
+  whose target lies in the vector holding an epoch follows the rule under
+  Order of meeting requests.
 
 Command ring errors
   A SLVERR or DECERR on any beat of a command stops the ring: ``ENABLE`` is
   cleared, ``ERROR`` and the response are recorded, ``IRQ_AXI_ERROR`` is set,
   and neither that command nor any command behind it is checked, so ``RPTR``
-  stays at the failing command. Clearing ``ENABLE`` stops the fetch in the
-  same way without an error: bursts already issued complete on the bus and
-  their data is discarded. Setting ``ENABLE`` again clears ``ERROR`` and
-  fetches from ``RPTR`` again. ``CLEAR`` zeroes ``RPTR`` and ``WPTR``.
+  stops at the failing command. Commands ahead of it that had already arrived
+  are still checked, so ``RPTR`` can reach the failing command a few cycles
+  after ``ERROR`` is set. Clearing ``ENABLE`` stops the fetch in the same way
+  without an error. Commands that had arrived whole are still checked, so
+  ``RPTR`` can advance by up to six commands after ``ENABLE`` is cleared (four
+  buffered in the reader, one in the input register and one being checked).
+  Bursts already issued complete on the bus and their data is discarded, and
+  an error response in discarded data is ignored. Setting ``ENABLE`` again
+  clears ``ERROR`` and fetches again from the first command that had not
+  arrived whole, which is ``RPTR`` once the commands already received have
+  been checked. ``CLEAR`` zeroes ``RPTR`` and ``WPTR`` and
+  discards the buffered commands. A command already handed to the checks at
+  that moment is still checked and counted, but it does not move ``RPTR``. A
+  core reset leaves the ring disabled with both pointers at 0, whatever was
+  in flight.
 
 Resets
 ------
@@ -1565,8 +2689,22 @@ Order of meeting requests
    * - Port down while a pass of one of its channels is under way
      - The pass completes from buffered samples, and the channel stops at its
        end.
+   * - A command arriving in the cycle in which a stop of its channel is
+       decided (overrun, port, configuration)
+     - Accepted and then flushed with the queue, or rejected as ``STOPPED``;
+       the order is free. Either way the command has no effect.
    * - Two engines reading one port's buffer
      - Cannot meet: each engine reads only in its own slot of four.
+   * - ``GO`` while a search runs, or in the cycle a reacquisition request is
+       taken
+     - Refused with ``BUSY`` when the search was under way. A ``GO`` in the
+       cycle in which a queued reacquisition request would be taken goes
+       first, and the request waits.
+   * - Host write to a code slot while the acquisition engine copies it
+     - The order is free; rewrite a code only while no search uses it, then
+       write ``FLUSH``.
+   * - Acquisition hand-off START and a ring command in the same cycle
+     - The hand-off goes first (see Command sources).
 
 Errors
 ------
@@ -1600,5 +2738,13 @@ Errors
    * - AXI error response
      - Ring stopped, ``ERROR``, ``IRQ_AXI_ERROR``
    * - False lock, loss of lock
-     - Re-jump, or stop with ``LOCK`` and ``IRQ_REACQ`` (lock supervisor, not
-       built yet)
+     - Re-jump, or stop with ``LOCK`` and ``IRQ_REACQ`` (see Lock supervisor)
+   * - Acquisition request invalid, too long for the capture, late, on a down
+       port, or while busy
+     - ``GO`` refused with SLVERR and counted in ``ACQ_REFUSED``, no record; a
+       reacquisition request writes a record with the status
+   * - Port down while the acquisition engine waits for its start index or
+       captures
+     - Search ended, record with status ``PORT``, ``IRQ_ACQ_DONE``
+   * - Reacquisition queue full
+     - Request dropped, counted in ``ACQ_REACQ_DROPS``

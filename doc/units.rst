@@ -154,9 +154,9 @@ vector-tracking command port.
    * - ``i_wr_index``, ``i_port_up``, ``i_port_down``
      - 
      - From the front end
-   * - ``i_tic``, ``i_tic_index``
+   * - ``i_tic``, ``i_tic_index``, ``i_time``
      - 
-     - From the front end
+     - From the front end; ``i_time`` is the time base ``T``
    * - ``o_pass_valid``, ``i_pass_ready``, ``o_pass``
      - ``[E]``
      - Pass start to each engine

@@ -178,7 +178,7 @@ The figures are those of the requirements and are not changed by results.
      - At most 0.15 dB post-correlation SNR loss against a double-precision
        NumPy correlation of the same samples, over 200 random dumps
      - ``make snr``
-     - 0.064 dB (1 ms dumps, seed 1)
+     - 0.011 dB over the eight correlators, -0.004 dB on the prompt (seed 1)
    * - Loop accuracy
      - At 35, 40 and 45 dB-Hz with 1 ms updates over 20,000 updates, code
        jitter within 0.5 dB of double precision and double-estimator bias
@@ -196,6 +196,25 @@ The figures are those of the requirements and are not changed by results.
        overrun
      - ``make test T=perf_large_10ms``
      - passes, largest backlog one block per engine
+
+The SNR figure comes from 200 single dumps, each with its own satellite on an
+otherwise noisy port. Integration lengths are drawn log-uniformly from 512
+samples to 20 ms, and the code, code rate, code phase, Doppler (within 5 kHz),
+C/N0 (30 to 55 dB-Hz), noise level and shift are random too. For every
+correlator of a dump, ``dv/engine/snr.py`` computes three sums over the same
+4-bit samples: the double-precision correlation ``r`` with the exact carrier
+and the tap's replica, and the coherent signals that the reference (``m``) and
+the design (``c``, with the wipe-off table) give on the expected samples. The
+expected sample is the mean of the 4-bit level under the testbench's noise,
+computed exactly. The reference noise is ``r - m`` and the design noise is
+``(z - c) / G``, where ``z`` is the dumped tap scaled by its shift and ``G``
+the design's mean complex gain over the dump's carrier phases, so both are in
+the same signal units. Each noise energy is divided by the reference's
+expected noise energy, so that every dump counts the same, and the loss is the
+ratio of the two sums in dB. A gain or phase error of the table that is
+constant over a dump biases the coherent signal and is not counted as noise.
+The script also recomputes every tap in integers and fails when the reference
+noise strays more than 15% from its prediction.
 
 Not run yet
 -----------
