@@ -394,7 +394,7 @@ module grd_acq_accum
       .DEPTH(LAGS)
   ) u_acc (
       .i_clk  (i_clk),
-      .i_en   (acc_en),
+      .i_en   (i_rst_n && acc_en),
       .i_we   (acc_we),
       .i_addr (acc_addr),
       .i_wdata(f_acc_r),

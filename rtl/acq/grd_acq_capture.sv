@@ -227,7 +227,7 @@ module grd_acq_capture
       .DEPTH(CAP / 4)
   ) u_ram (
       .i_clk  (i_clk),
-      .i_en   (wr_valid_r || i_rd_en),
+      .i_en   (i_rst_n && (wr_valid_r || i_rd_en)),
       .i_we   (wr_valid_r),
       .i_addr (wr_valid_r ? wr_addr_r : i_rd_addr),
       .i_wdata(pack_r),

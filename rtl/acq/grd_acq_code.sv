@@ -166,7 +166,7 @@ module grd_acq_code
       .DEPTH(ACQ_CODE_WORDS)
   ) u_copy (
       .i_clk  (i_clk),
-      .i_en   (ram_en),
+      .i_en   (i_rst_n && ram_en),
       .i_we   (copying_r),
       .i_addr (ram_addr),
       .i_wdata(i_code_rsp.data),

@@ -202,7 +202,7 @@ module grd_acq_spectra
       .DEPTH(CACHE_DEPTH)
   ) u_cache (
       .i_clk  (i_clk),
-      .i_en   (cache_en),
+      .i_en   (i_rst_n && cache_en),
       .i_we   (cache_we),
       .i_addr (cache_addr),
       .i_wdata(cache_wdata),
@@ -306,7 +306,7 @@ module grd_acq_spectra
       .DEPTH(FFT_POINTS / 2)
   ) u_sum (
       .i_clk  (i_clk),
-      .i_en   (sum_en),
+      .i_en   (i_rst_n && sum_en),
       .i_we   (sum_wr),
       .i_addr (sum_addr),
       .i_wdata({y_hi_r, y_lo_r}),

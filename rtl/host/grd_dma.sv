@@ -22,10 +22,12 @@ module grd_dma
     input  dump_rec_t i_dump,
     input  logic      i_dump_drop,
 
-    // Measurement and acquisition records
+    // Measurement and acquisition records, and the measurement records that
+    // the assembler dropped
     input  logic                                  i_meas_valid,
     output logic                                  o_meas_ready,
     input  logic [MEAS_BEATS-1:0][AXI_DATA_W-1:0] i_meas,
+    input  logic                                  i_meas_drop,
     input  logic                                  i_acq_valid,
     output logic                                  o_acq_ready,
     input  logic [ ACQ_BEATS-1:0][AXI_DATA_W-1:0] i_acq,
@@ -172,6 +174,23 @@ module grd_dma
     o_ring_status[RING_DUMP].drops = dump_status.drops + loop_drops_r;
   end
 
+  // Likewise the measurement records that the assembler dropped
+  ring_status_t meas_status;
+  logic [31:0]  assembler_drops_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      assembler_drops_r <= '0;
+    end else if (i_meas_drop) begin
+      assembler_drops_r <= assembler_drops_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    o_ring_status[RING_MEAS]       = meas_status;
+    o_ring_status[RING_MEAS].drops = meas_status.drops + assembler_drops_r;
+  end
+
   // Record writers, one per ring
   logic [RINGS-1:0] req;
   logic [RINGS-1:0] aw_valid;
@@ -230,7 +249,7 @@ module grd_dma
       .o_w_last    (w_last[RING_MEAS]),
       .i_b_valid   (b_valid[RING_MEAS]),
       .i_b_resp    (i_m_bresp),
-      .o_status    (o_ring_status[RING_MEAS]),
+      .o_status    (meas_status),
       .o_full      (o_ring_full[RING_MEAS]),
       .o_resp      (o_ring_resp[RING_MEAS]),
       .o_evt_thresh(o_evt_thresh[RING_MEAS]),

@@ -32,8 +32,9 @@ module grd_loop
     output loop_upd_t o_upd,
 
     // Reacquisition request, with the update that stops the channel
-    output logic            o_reacq_valid,
-    output logic [CH_W-1:0] o_reacq_ch,
+    output logic                  o_reacq_valid,
+    output logic       [CH_W-1:0] o_reacq_ch,
+    output acq_reacq_t            o_reacq,
 
     // Completed record to the dump ring
     output logic      o_rec_valid,
@@ -206,9 +207,9 @@ module grd_loop
   // Loop profiles
   loop_profile_t [LOOP_PROFILES-1:0] profile;
 
-  logic                status_we;
-  logic [CH_IDX_W-1:0] status_ch;
-  logic [        31:0] status;
+  logic                              status_we;
+  logic          [     CH_IDX_W-1:0] status_ch;
+  logic          [             31:0] status;
 
   grd_loop_regs #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -401,17 +402,17 @@ module grd_loop
         state_in.lock.av  = 1'b0;
       end
     end
-    state_in.track        = context_track;
+    state_in.track = context_track;
 
-    ctx_in.profile        = profile[context_word0.profile];
-    ctx_in.word0          = context_word0;
-    ctx_in.word1          = slot_dump_r[context_tag].loop_cfg[1];
-    ctx_in.track          = context_track;
-    ctx_in.commit         = slot_dump_r[context_tag].flags[DFLAG_COMMIT];
-    ctx_in.boc_ratio      = slot_dump_r[context_tag].boc_ratio;
-    ctx_in.wide           = context_wide;
+    ctx_in.profile = profile[context_word0.profile];
+    ctx_in.word0 = context_word0;
+    ctx_in.word1 = slot_dump_r[context_tag].loop_cfg[1];
+    ctx_in.track = context_track;
+    ctx_in.commit = slot_dump_r[context_tag].flags[DFLAG_COMMIT];
+    ctx_in.boc_ratio = slot_dump_r[context_tag].boc_ratio;
+    ctx_in.wide = context_wide;
     ctx_in.ofs_very_early = slot_dump_r[context_tag].tap_code_ofs[3];
-    ctx_in.ofs_very_late  = slot_dump_r[context_tag].tap_code_ofs[4];
+    ctx_in.ofs_very_late = slot_dump_r[context_tag].tap_code_ofs[4];
     ctx_in.lock_clear     = slot_dump_r[context_tag].flags[DFLAG_FIRST]
         || context_track != state_rdata.track;
   end
@@ -528,8 +529,8 @@ module grd_loop
   // after its start, from the slot of the dump then at that stage.
   localparam int ST_LOCK_MAG = ST_LATE + 3;
 
-  lock_out_t                lock;
-  logic      [SLOT_W-1:0]   lock_mag_tag;
+  lock_out_t              lock;
+  logic      [SLOT_W-1:0] lock_mag_tag;
 
   assign lock_mag_tag = tag_r[ST_LOCK_MAG];
 
@@ -688,8 +689,16 @@ module grd_loop
 
   always_ff @(posedge i_clk) begin
     if (done) begin
-      o_upd      <= upd;
-      o_reacq_ch <= slot_dump_r[done_tag].ch;
+      o_upd             <= upd;
+      o_reacq_ch        <= slot_dump_r[done_tag].ch;
+
+      // The search parameters come from the configuration of the stopping dump
+      o_reacq.ch        <= slot_dump_r[done_tag].ch;
+      o_reacq.port      <= slot_dump_r[done_tag].port;
+      o_reacq.code_slot <= slot_dump_r[done_tag].code_slot;
+      o_reacq.code_len  <= slot_dump_r[done_tag].code_len;
+      o_reacq.boc_ratio <= slot_dump_r[done_tag].boc_ratio;
+      o_reacq.boc_cos   <= slot_dump_r[done_tag].boc_cos;
     end
   end
 

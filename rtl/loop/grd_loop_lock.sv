@@ -109,7 +109,6 @@ module grd_loop_lock
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      logic [30:0] folded;
       logic signed [DISC_W-1:0] e_p;
       state_r     <= i_state;
       profile_r   <= i_ctx.profile;
@@ -127,8 +126,9 @@ module grd_loop_lock
       ns_r        <= i_prescale;
       ofs_early_r <= i_ofs_side_early;
       ofs_late_r  <= i_ofs_side_late;
-      folded = i_angle[30:0] + 31'h4000_0000;
-      e_p = {~folded[30], folded[29:15]};
+
+      // fold() reads the low 31 bits of the angle as signed, so e_p is [30:15]
+      e_p = i_angle[30:15];
       phase_err_r <= e_p[DISC_W-1] ? 17'(-$signed({e_p[DISC_W-1], e_p})) : 17'(e_p);
     end
   end
@@ -170,6 +170,8 @@ module grd_loop_lock
   logic [POWER_W-1:0] drop_inv_n_r;
   logic [HALF+1:0] low_p_r;
   logic [HALF+1:0] low_n_r;
+  logic [HALF-1:0] high_p_r;
+  logic [HALF-1:0] high_n_r;
   logic [POWER_W-1:0] sp_r;
   logic [POWER_W-1:0] sn_r;
 
@@ -184,16 +186,18 @@ module grd_loop_lock
       drop_inv_n_r <= ~(state_r.sn >> k_avg);
     end
     if (step_r[3]) begin
-      low_p_r <= {2'b00, state_r.sp[HALF-1:0]} + {2'b00, drop_inv_p_r[HALF-1:0]}
+      low_p_r  <= {2'b00, state_r.sp[HALF-1:0]} + {2'b00, drop_inv_p_r[HALF-1:0]}
           + {2'b00, power_p_r[HALF-1:0]} + (HALF + 2)'(1);
-      low_n_r <= {2'b00, state_r.sn[HALF-1:0]} + {2'b00, drop_inv_n_r[HALF-1:0]}
+      low_n_r  <= {2'b00, state_r.sn[HALF-1:0]} + {2'b00, drop_inv_n_r[HALF-1:0]}
           + {2'b00, power_n_r[HALF-1:0]} + (HALF + 2)'(1);
+      high_p_r <= state_r.sp[POWER_W-1:HALF] + drop_inv_p_r[POWER_W-1:HALF]
+          + power_p_r[POWER_W-1:HALF];
+      high_n_r <= state_r.sn[POWER_W-1:HALF] + drop_inv_n_r[POWER_W-1:HALF]
+          + power_n_r[POWER_W-1:HALF];
     end
     if (step_r[4]) begin
-      sp_r <= {state_r.sp[POWER_W-1:HALF] + drop_inv_p_r[POWER_W-1:HALF] + power_p_r[POWER_W-1:HALF]
-                 + {{(HALF - 2) {1'b0}}, low_p_r[HALF+1:HALF]}, low_p_r[HALF-1:0]};
-      sn_r <= {state_r.sn[POWER_W-1:HALF] + drop_inv_n_r[POWER_W-1:HALF] + power_n_r[POWER_W-1:HALF]
-                 + {{(HALF - 2) {1'b0}}, low_n_r[HALF+1:HALF]}, low_n_r[HALF-1:0]};
+      sp_r <= {high_p_r + {{(HALF - 2) {1'b0}}, low_p_r[HALF+1:HALF]}, low_p_r[HALF-1:0]};
+      sn_r <= {high_n_r + {{(HALF - 2) {1'b0}}, low_n_r[HALF+1:HALF]}, low_n_r[HALF-1:0]};
     end
   end
 
@@ -529,6 +533,7 @@ module grd_loop_lock
     i_ctx.ofs_very_late,
     i_word3[31:8],
     i_angle[31],
+    i_angle[14:0],
     step_r[STEPS-1],
     norm_d[POWER_W-1],
     norm_d[54:0],
