@@ -633,8 +633,9 @@ It takes dumps from the engines' dump FIFOs in round robin, at most one every
 16 core cycles. A channel never has two dumps in the loop engine, because it is
 not scheduled again until its update has returned.
 
-A dump carries the loop words (``CFG_LOOP0`` to ``3``), ``BOC_RATIO``, ``LEN``
-and the configured tap code offsets of the configuration that its integration used, so
+A dump carries the loop words (``CFG_LOOP0`` to ``3``), ``BOC_RATIO``,
+``BOC_COS``, ``LEN``, ``PORT``, ``CODE_SLOT`` and the configured tap code
+offsets of the configuration that its integration used, so
 each dump is processed with the configuration of its own version. The gains
 come from one of eight global loop profiles, selected by ``PROFILE``.
 
@@ -1124,11 +1125,11 @@ left as it is.
 
 The loop engine raises the reacquisition request in the cycle in which it
 sends the update with the stop request. The request sets ``IRQ_REACQ`` and
-appears at the top level of ``grd_gnss`` as a valid and channel pair. It is
-not yet queued in the acquisition engine, because its queue entry needs the
-channel's port, code slot and BOC phasing, which the loop engine does not
-hold. The host serves the request: it reads ``LOCK_STATUS`` and ``CH_STATE``
-and starts a search with ``GO``.
+carries the channel with the port, code slot, ``LEN``, ``BOC_RATIO`` and
+``BOC_COS`` of the stopping dump's configuration, which the dump carries. It
+goes to the acquisition engine's reacquisition queue (see Acquisition,
+Reacquisition), which serves it while ``REACQ_EN`` is set. Otherwise the host
+serves it from ``LOCK_STATUS`` and ``CH_STATE`` with a ``GO``.
 
 ``LOCK_STATUS`` of each channel (read-only at ``0x0C00 + 4 c``, 0 after core
 reset) holds the results of the channel's last dump:
@@ -1188,6 +1189,139 @@ Beat 15 holds:
 
 Every field is the value after the dump. The update of step 14 returns within
 the loop engine's 200 cycles.
+
+Measurements
+------------
+
+At every measured tic each channel that runs at the tic's index ``K`` is
+sampled at ``K`` itself. Because ``K`` is a multiple of 4, the sample is the
+first of a vector, and the snapshot is taken in the channel's own pass over
+the block ``b_K = floor(K / 256)`` that holds it. Each such channel hands one
+token to the measurement assembler, either its snapshot or a note that says
+why it has none. When every member of the tic has delivered, the assembler
+closes the tic, and the tic's records go to the measurement ring (ring 1):
+one record per member, then a closing record with channel 127. All
+snapshots of one tic therefore share one sample index, whatever the order
+and time in which the engines reach it.
+
+Snapshot
+~~~~~~~~
+
+The snapshot is the channel's state at sample ``K`` as a dump closing at
+``K`` would report it: the state before sample ``K`` is accumulated and after
+everything that takes effect at ``K`` (a START with target ``K``, the steps
+and new rates of a RATE with target ``K``, a commit switch at ``K``, and a
+loop update applied at the pass start when ``K`` is the first sample of the
+block). The carrier rate is the rate in use from ``K`` on (command plus loop
+term). In the slaved modes the subcarrier phase is ``R C_ext(K)``. Each phase
+of the snapshot therefore equals the phase at the channel's START plus the sum
+of its increments and steps up to ``K``.
+
+The loop fields (``cn0``, the lock bits, ``AV`` and ``rho``) come from the
+channel's last dump that closed in a block before ``b_K``, which the loop
+engine has always finished before the pass over ``b_K`` starts. A dump that
+closes inside ``b_K`` counts for the next tic. When the current run has no
+such dump (the channel was started in ``b_K`` or in a block with no dump
+since), ``LOOP`` is clear and the loop fields are 0.
+
+Membership
+~~~~~~~~~~
+
+Membership is decided in sample time. The membership point of tic ``K`` is the
+first core cycle, at or after the tic is signalled, in which every port that
+is up has ``W[p] > K``. From that cycle on a START with a target at or below
+``K`` is always rejected as ``LATE``, so the set of members cannot change. A
+channel is a member when, at the membership point, it is running or it has a
+START queued or under way whose target lies in block ``b_K`` or earlier. No
+pass over block ``b_K`` or later starts before the membership point, so every
+member still has its pass over ``b_K`` ahead of it. A port whose sample clock
+stops stays up for at most 2,048 core cycles, so it delays the membership
+point by no more than that.
+
+Every member delivers exactly one token, at the first of these events:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Token
+   * - The member's pass over ``b_K`` ends, the pass read no overwritten
+       word, and the channel runs at ``K`` in that pass
+     - Snapshot
+   * - The member's pass over ``b_K`` ends with an overrun
+     - Note ``OVERRUN``
+   * - The pass over ``b_K`` applies a START whose target is above ``K``
+     - Note ``START``
+   * - The pass over ``b_K`` stops the channel on the code rate check at or
+       before the vector of ``K``
+     - Note ``CONFIG``
+   * - The member stops before its pass over ``b_K`` (STOP, port down, lock,
+       configuration error, or overrun in an earlier pass)
+     - Note with the stop reason
+   * - The port of a member's queued START goes down before the START is
+       applied
+     - Note ``PORT``
+
+A channel that is restarted by a START in a block after ``b_K`` runs its old
+run through ``K`` and delivers the snapshot of the old run. A START in
+``b_K`` with a target at or below ``K``, or in an earlier block, gives the
+snapshot of the new run. A STOP decided before the pass over ``b_K`` ends the
+channel at its next pass boundary. When that boundary comes before ``b_K``,
+the token is a ``HOST`` note. When the pass over ``b_K`` is already under way,
+the token is its snapshot and the channel stops after it. A stop that follows
+the member's token changes nothing for that tic.
+
+A tic is never left open by a stopped sample clock. The port goes down
+within 2,048 core cycles, which releases the membership point, stops its
+running channels at their next pass boundary with ``PORT`` notes (or after
+their snapshot when they are in the pass over ``b_K``), and turns every queued
+START on it into a ``PORT`` note. A core reset ends every open tic without a
+closing record.
+
+Measured and skipped tics
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A tic is measured when, at the cycle it is signalled, ``ENABLE`` of ring 1 is
+set, block ``b_K`` is not yet complete (``T < 256 (b_K + 1)``) and fewer than
+two tics are open. Every other tic is skipped: it has no members and writes no
+record, and the closing record of the next measured tic counts it. A tic
+fired late because ``TIC_NEXT`` was written below ``T`` is skipped, because
+channels may already have passed its sample. With measurements off (``TIC_EN``
+clear or ring 1 disabled) no tic is measured, no record is offered to ring 1
+and nothing else in the block changes.
+
+Two tics can be open at once. The second one opens only when a tic fires
+while the first still waits for a token, which needs a tic period shorter
+than the time a member can lag (about four block periods) and does not happen
+at the specified tic periods. A third tic fired while two are open is
+skipped.
+
+Records and order
+~~~~~~~~~~~~~~~~~
+
+Each token becomes one member record, formed when the token is taken and
+offered to the measurement ring's writer in token order. A tic's closing
+record follows every record of its members, and closing records follow tic
+order: when the later of two open tics has all its tokens first, it closes
+only after the earlier one. Member records of a later tic may come before
+the closing record of an earlier one. The order of the member records within
+a tic is free; software sorts them by channel.
+
+The assembler holds eight member records. A token that finds them all taken
+is still counted for its tic, and its record is dropped and counted in
+``RING_DROPS`` of ring 1, like a record that meets a full or disabled ring.
+The closing record is never dropped there; it waits for room. Records are
+written by the measurement ring's writer under the rules of Rings. The closing
+record counts the members, their snapshots and notes and the skipped tics, so
+software can tell a complete tic from one that lost records to a full ring.
+The closing record of a tic is offered to the writer within 64 core cycles of
+its last token, when the ring takes records without waiting.
+
+The order of a token and a stop of the same channel is decided by the rules
+above in sample time, never by the cycle in which the events meet. A STOP
+written in the cycle in which the membership point is reached is part of the
+channel's history either way, because a STOP only takes effect at a pass
+boundary.
 
 Acquisition
 -----------
@@ -1552,8 +1686,8 @@ request that finds the queue full is dropped and counted in
 entry is served as a request that takes these fields from the entry and the
 others from the registers, with ``START = W[p] + 16`` at the check and the
 hand-off to the entry's channel under the same ``HANDOFF_EN`` rule. A
-``GO`` in the same cycle goes first. The lock supervisor's requests carry only
-a channel, so this input is idle in ``grd_gnss`` (see Lock supervisor).
+``GO`` in the same cycle goes first. In ``grd_gnss`` the requests come from
+the lock supervisor (see Lock supervisor).
 
 Record and interrupt
 ~~~~~~~~~~~~~~~~~~~~
@@ -2444,8 +2578,9 @@ The quantities are those of the steps under Loop engine.
 Measurement record (4 beats, 64 bytes)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-One record per channel running at a tic, then one closing record with channel
-127. Not built yet.
+One member record per member of a measured tic, then one closing record with
+channel 127 (see Measurements). Beat 0 has the same layout in both. Quantities
+are at the tic's index ``K``.
 
 .. list-table::
    :header-rows: 1
@@ -2454,30 +2589,71 @@ One record per channel running at a tic, then one closing record with channel
      - Bits
      - Field
    * - 0
-     - [63:0], [95:64], [102:96]
-     - Tic index, tic count, channel
+     - [63:0]
+     - Tic index ``K``
+   * - 0
+     - [95:64]
+     - Tic count: ``TIC_COUNT`` after this tic fired (wraps)
+   * - 0
+     - [102:96]
+     - Channel (127 in the closing record)
    * - 0
      - [111:104]
-     - Flags: [0] snapshot valid, [1] stopped before the tic,
-       [2] ambiguity valid, [3] code lock, [4] phase lock
+     - Flags: [0] ``SNAP`` snapshot, [1] ``NOTE`` no snapshot, [2] ``CLOSE``
+       closing record, [3] ``LOOP`` loop fields valid, [4] ambiguity valid
+       ``AV``, [5] code lock ``CL``, [6] phase lock ``PL``
+   * - 0
+     - [114:112]
+     - Note reason: 1 ``HOST``, 2 ``OVERRUN``, 3 ``PORT``, 4 ``CONFIG``,
+       5 ``LOCK``, 6 ``START`` (0 in a snapshot)
+   * - 0
+     - [117:116], [119:118]
+     - Configuration version, tracking mode in use at ``K`` (snapshot only)
    * - 1
-     - [61:0], [95:64], [109:96]
-     - Code phase, epoch count, overlay index at the tic
+     - [61:0]
+     - Code phase ``k(K) 2^48 + f(K)``
+   * - 1
+     - [95:64]
+     - Epoch count ``E(K)``
+   * - 1
+     - [109:96]
+     - Overlay index ``o(K)``
+   * - 1
+     - [127:112]
+     - Subcarrier sub-chip count
    * - 2
-     - [47:0], [79:48], [95:80]
-     - Carrier fraction, carrier cycles, sub-chip count
+     - [47:0]
+     - Carrier phase fraction
    * - 2
-     - [127:96]
-     - Carrier rate bits [31:0]
+     - [79:48]
+     - Carrier cycle count
+   * - 2
+     - [127:80]
+     - Carrier rate in use from ``K`` (Doppler, signed)
    * - 3
-     - [47:0], [111:48]
-     - Subcarrier fraction; range residual ``rho`` of the loop engine
-       (signed, 2^-48 sub-chip; the combined range in chips is the code phase
-       plus ``rho / BOC_RATIO``)
+     - [47:0]
+     - Subcarrier phase fraction
+   * - 3
+     - [63:48]
+     - Loop word 0 of the loop dump: [9:0] ``cn0``, [10] ``PL``, [11] ``CL``,
+       [12] frequency lock, [13] ``AV``, [14] false-lock suspect, [15] ``BS``
+   * - 3
+     - [127:64]
+     - Range residual ``rho`` of the loop dump (signed, 2^-48 sub-chip)
 
-``ambiguity valid`` is cleared at START, at each jump and on false-lock
-suspicion, and set only after the false-lock monitor's confirmation period.
-Software must not use the combined range of a record without it.
+A note record carries only beat 0 with ``NOTE`` and its reason. The closing
+record carries ``CLOSE`` in beat 0 and in beat 1 [7:0] the number of members,
+[15:8] the snapshots, [23:16] the notes and [31:24] the tics skipped since
+the previous closing record (saturating at 255). The flags ``AV``, ``CL`` and
+``PL`` repeat bits of loop word 0 and are 0 when ``LOOP`` is clear.
+
+The combined range in chips is ``C_ext 2^-48 + rho 2^-48 / R`` with the code
+phase of beat 1 extended by the epoch count, as in step 9 of the loop engine.
+The code phase is that of ``K`` and ``rho`` that of the loop dump, which is
+at most one tic period older. ``AV`` is cleared at START, at each jump and on
+false-lock suspicion, and set only after the false-lock monitor's
+confirmation period. Software must not use the combined range of a record
+without ``AV``.
 
 Acquisition result record (4 beats, 64 bytes)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2536,7 +2712,11 @@ one more record would make them equal, so one record slot always stays free.
 ``SIZE_LOG2`` reads back as written. A value outside 12 to 24 acts as the
 nearer limit. ``FULL`` is live: it is set while the next record would be
 dropped for lack of room, counting records in flight. ``CLEAR`` also makes
-the ring ignore the responses of records still in flight.
+the ring ignore the responses of records still in flight. ``CLEAR`` acts when
+``ENABLE`` was clear before the write, so one write that sets both clears the
+pointers and enables the ring. A software pointer is taken modulo the ring
+size (bits at and above ``SIZE_LOG2`` are ignored), and so is its
+64-byte-aligned part for the command ring.
 
 Record rings
   A record is written at ``RING_BASE + WPTR`` as one INCR burst of its beats

@@ -197,15 +197,67 @@ Parameters ``NUM_ENGINES`` and ``NUM_CHANNELS``.
    * - ``o_rec_valid``, ``i_rec_ready``, ``o_rec``
      - 1, 1, ``dump_rec_t``
      - Completed dump record to the dump ring's writer
+   * - ``o_rec_drop``
+     - 1
+     - A record dropped at the full record FIFO, counted in ring 0's
+       ``RING_DROPS``
+   * - ``o_reacq_valid``, ``o_reacq_ch``, ``o_reacq``
+     - 1, ``CH_W``, ``acq_reacq_t``
+     - Reacquisition request, in the cycle of the stopping update
    * - ``i_reg_req``, ``o_reg_rsp``
      - ``reg_req_t``, ``reg_rsp_t``
-     - Loop profile window 0x0800 to 0x09FF, as for ``grd_chan``
+     - Loop profile window 0x0800 to 0x09FF and ``LOCK_STATUS`` window
+       0x0C00 to 0x0DFF, as for ``grd_chan``
+
+Acquisition engine (``grd_acq``)
+--------------------------------
+
+Parameters ``NUM_PORTS`` and ``FFT_POINTS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``i_reg_req``, ``o_reg_rsp``
+     - ``reg_req_t``, ``reg_rsp_t``
+     - Acquisition window 0x0A00 to 0x0AFF
+   * - ``i_smp_valid``, ``i_smp_port``, ``i_smp``, ``i_smp_index``
+     - 1, ``PORT_W``, ``smp_t``, 64
+     - Every sample the front end writes into the sample buffer, with its
+       port and index
+   * - ``i_wr_index``, ``i_port_up``, ``i_port_down``
+     - 
+     - From the front end
+   * - ``o_code_req``, ``i_code_gnt``, ``i_code_rsp``
+     - 
+     - The code RAM's acquisition client
+   * - ``i_reacq_valid``, ``i_reacq``
+     - 1, ``acq_reacq_t``
+     - Reacquisition requests from the loop engine
+   * - ``o_handoff_valid``, ``i_handoff_ready``, ``o_handoff_cmd``,
+       ``i_handoff_rsp``
+     - ``cmd_t``, ``cmd_rsp_t``
+     - START commands of the hand-off, to the command sources
+   * - ``o_rec_valid``, ``i_rec_ready``, ``o_rec``
+     - 1, 1, 4 beats
+     - Result records to the acquisition ring's writer
+   * - ``o_evt_done``, ``o_evt_reacq``
+     - 1
+     - Interrupt events
 
 Host (``grd_host``) and DMA (``grd_dma``)
 -----------------------------------------
 
 ``grd_host`` is the AXI4-Lite slave, the register file for everything not
-behind ``grd_chan`` or the code RAM, the sticky status bits and the interrupt
-output. ``grd_dma`` takes the completed dump records from the loop engine (and, later,
-measurement and acquisition records), writes them to their rings and reads
-the command ring.
+behind ``grd_chan``, the loop engine, the acquisition engine or the code RAM,
+the sticky status bits and the interrupt output. ``grd_dma`` takes the
+completed dump records from the loop engine and the acquisition records,
+writes them to their rings and counts the records dropped before it
+(``i_dump_drop``, ``i_meas_drop``). Its command ring reader,
+``grd_cmd_reader``, owns the AXI4 master's read channels and passes each
+command it has fetched to ``grd_cmd_src``. That arbiter sits in front of
+``grd_chan``'s external command port, gives the acquisition hand-off priority
+over the ring, and routes each verdict back to its source. The measurement
+record input is tied off until the measurement path is built.
