@@ -48,6 +48,8 @@ module grd_notch
   localparam int WARM_W = 2;
   localparam int WARMUP_SAMPLES = 3;
   localparam int RADIUS_MAX = 12;
+  localparam int VA_W = V_W + RADIUS_MAX;
+  localparam int VA_SHIFT = COEF_SHIFT + RADIUS_MAX;
   localparam logic signed [X_W:0] E_MAX = (X_W + 1)'(32767);
   localparam logic signed [FREQ_SUM_W-1:0] FREQ_MAX = FREQ_SUM_W'(7 << 20);
 
@@ -87,7 +89,7 @@ module grd_notch
   logic                                                 s1_proc_r;
   logic                                                 s1_filter_r;
   logic                                                 s1_reset_r;
-  logic        [NOTCH_RADIUS_W-1:0]                     s1_radius_r;
+  logic        [NOTCH_RADIUS_W-1:0]                     s1_align_r;
   logic        [  NOTCH_STEP_W-1:0]                     s1_step_r;
   logic signed [           X_W-1:0]                     s1_x_i_r;
   logic signed [           X_W-1:0]                     s1_x_q_r;
@@ -100,25 +102,25 @@ module grd_notch
   logic                                                 s2_proc_r;
   logic                                                 s2_filter_r;
   logic                                                 s2_reset_r;
-  logic        [NOTCH_RADIUS_W-1:0]                     s2_radius_r;
   logic        [  NOTCH_STEP_W-1:0]                     s2_step_r;
   logic signed [           X_W-1:0]                     s2_x_i_r;
   logic signed [           X_W-1:0]                     s2_x_q_r;
   logic signed [          PF_W-1:0]                     s2_pf_i_r;
   logic signed [          PF_W-1:0]                     s2_pf_q_r;
-  logic signed [           V_W-1:0]                     s2_pf_scaled_i_r;
-  logic signed [           V_W-1:0]                     s2_pf_scaled_q_r;
+  logic signed [          VA_W-1:0]                     s2_pf_scaled_i_r;
+  logic signed [          VA_W-1:0]                     s2_pf_scaled_q_r;
+  logic signed [          VA_W-1:0]                     s2_x_scaled_i_r;
+  logic signed [          VA_W-1:0]                     s2_x_scaled_q_r;
 
   logic        [        PORT_W-1:0]                     s3_port_r;
   logic                                                 s3_proc_r;
   logic                                                 s3_filter_r;
   logic                                                 s3_reset_r;
-  logic        [NOTCH_RADIUS_W-1:0]                     s3_radius_r;
   logic        [  NOTCH_STEP_W-1:0]                     s3_step_r;
   logic signed [           X_W-1:0]                     s3_e_i_r;
   logic signed [           X_W-1:0]                     s3_e_q_r;
-  logic signed [           V_W-1:0]                     s3_v_i_r;
-  logic signed [           V_W-1:0]                     s3_v_q_r;
+  logic signed [          VA_W-1:0]                     s3_v_i_r;
+  logic signed [          VA_W-1:0]                     s3_v_q_r;
   logic signed [   GRAD_PROD_W-1:0]                     s3_grad_q_r;
   logic signed [   GRAD_PROD_W-1:0]                     s3_grad_i_r;
 
@@ -143,14 +145,16 @@ module grd_notch
   // Datapath
   logic signed [          PF_W-1:0]                     s1_pf_i;
   logic signed [          PF_W-1:0]                     s1_pf_q;
-  logic signed [           V_W-1:0]                     s1_pf_scaled_i;
-  logic signed [           V_W-1:0]                     s1_pf_scaled_q;
+  logic signed [          VA_W-1:0]                     s1_pf_scaled_i;
+  logic signed [          VA_W-1:0]                     s1_pf_scaled_q;
+  logic signed [          VA_W-1:0]                     s1_x_scaled_i;
+  logic signed [          VA_W-1:0]                     s1_x_scaled_q;
   logic signed [           P_W-1:0]                     s2_p_i;
   logic signed [           P_W-1:0]                     s2_p_q;
   logic signed [             X_W:0]                     s2_diff_i;
   logic signed [             X_W:0]                     s2_diff_q;
-  logic signed [           V_W-1:0]                     s2_v_i;
-  logic signed [           V_W-1:0]                     s2_v_q;
+  logic signed [          VA_W-1:0]                     s2_v_i;
+  logic signed [          VA_W-1:0]                     s2_v_q;
   logic signed [           T_W-1:0]                     s3_tone_i;
   logic signed [           T_W-1:0]                     s3_tone_q;
   logic signed [        GRAD_W-1:0]                     s3_grad;
@@ -170,24 +174,21 @@ module grd_notch
     end
   endfunction
 
-  // Rounds value / 2^(15 + r) toward zero
-  function automatic logic signed [T_W-1:0] shift_to_zero(logic signed [V_W-1:0] value,
-                                                          logic [NOTCH_RADIUS_W-1:0] r);
-    logic [V_W-1:0] below;
-    logic           inexact;
-    below   = value & ~({V_W{1'b1}} << (COEF_SHIFT + int'(r)));
-    inexact = value[V_W-1] && below != '0;
-    return T_W'(value >>> (COEF_SHIFT + int'(r))) + T_W'(inexact);
+  // Rounds value / 2^(15 + 12) toward zero
+  function automatic logic signed [T_W-1:0] shift_to_zero(logic signed [VA_W-1:0] value);
+    logic inexact;
+    inexact = value[VA_W-1] && value[VA_SHIFT-1:0] != '0;
+    return T_W'(value >>> VA_SHIFT) + T_W'(inexact);
   endfunction
 
   function automatic logic in_range(logic signed [X_W-1:0] value);
     return value <= X_W'(E_MAX) && value >= -X_W'(E_MAX);
   endfunction
 
-  function automatic logic tone_fits(logic signed [V_W-1:0] value, logic [NOTCH_RADIUS_W-1:0] r);
-    logic signed [V_W-1:0] floored;
-    floored = value >>> (COEF_SHIFT + int'(r));
-    return floored < V_W'((1 << (T_W - 1)) - 1) && floored >= -V_W'(1 << (T_W - 1));
+  function automatic logic tone_fits(logic signed [VA_W-1:0] value);
+    logic signed [VA_W-1:0] floored;
+    floored = value >>> VA_SHIFT;
+    return floored < VA_W'((1 << (T_W - 1)) - 1) && floored >= -VA_W'(1 << (T_W - 1));
   endfunction
 
   // Per-port state
@@ -342,7 +343,7 @@ module grd_notch
 
   always_ff @(posedge i_clk) begin
     s1_port_r   <= i_port;
-    s1_radius_r <= radius[i_port];
+    s1_align_r  <= NOTCH_RADIUS_W'(RADIUS_MAX) - radius[i_port];
     s1_step_r   <= step[i_port];
     s1_x_i_r    <= i_x_i;
     s1_x_q_r    <= i_x_q;
@@ -353,12 +354,15 @@ module grd_notch
   end
 
   // Stage 1: prediction. Stage 0 took the products in two halves of the tone
-  // estimate, because one 16 x 22 multiply does not fit a cycle. The radius
-  // shift of the estimate sum is taken here, where the cycle has room for it.
+  // estimate, because one 16 x 22 multiply does not fit a cycle. The estimate
+  // sum V is built scaled by 2^(12 - R), so the terms that depend on the
+  // radius are shifted here and the rounding in stage 3 takes a fixed shift.
   assign s1_pf_i = (PF_W'(s1_high_i_r) <<< TONE_LOW_W) + PF_W'(s1_low_i_r);
   assign s1_pf_q = (PF_W'(s1_high_q_r) <<< TONE_LOW_W) + PF_W'(s1_low_q_r);
-  assign s1_pf_scaled_i = V_W'(s1_pf_i) <<< s1_radius_r;
-  assign s1_pf_scaled_q = V_W'(s1_pf_q) <<< s1_radius_r;
+  assign s1_pf_scaled_i = VA_W'(s1_pf_i) <<< s1_align_r;
+  assign s1_pf_scaled_q = VA_W'(s1_pf_q) <<< s1_align_r;
+  assign s1_x_scaled_i = (VA_W'(s1_x_i_r) <<< P_SHIFT) <<< s1_align_r;
+  assign s1_x_scaled_q = (VA_W'(s1_x_q_r) <<< P_SHIFT) <<< s1_align_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -374,7 +378,6 @@ module grd_notch
 
   always_ff @(posedge i_clk) begin
     s2_port_r   <= s1_port_r;
-    s2_radius_r <= s1_radius_r;
     s2_step_r   <= s1_step_r;
     s2_x_i_r    <= s1_x_i_r;
     s2_x_q_r    <= s1_x_q_r;
@@ -382,6 +385,8 @@ module grd_notch
     s2_pf_q_r   <= s1_pf_q;
     s2_pf_scaled_i_r <= s1_pf_scaled_i;
     s2_pf_scaled_q_r <= s1_pf_scaled_q;
+    s2_x_scaled_i_r <= s1_x_scaled_i;
+    s2_x_scaled_q_r <= s1_x_scaled_q;
   end
 
   // Stage 2: output, tone estimate sum and gradient products
@@ -389,8 +394,8 @@ module grd_notch
   assign s2_p_q = P_W'(s2_pf_q_r >>> P_SHIFT);
   assign s2_diff_i = (X_W + 1)'(s2_x_i_r) - (X_W + 1)'(s2_p_i);
   assign s2_diff_q = (X_W + 1)'(s2_x_q_r) - (X_W + 1)'(s2_p_q);
-  assign s2_v_i = s2_pf_scaled_i_r - V_W'(s2_pf_i_r) + (V_W'(s2_x_i_r) <<< P_SHIFT);
-  assign s2_v_q = s2_pf_scaled_q_r - V_W'(s2_pf_q_r) + (V_W'(s2_x_q_r) <<< P_SHIFT);
+  assign s2_v_i = (VA_W'(s2_pf_i_r) <<< RADIUS_MAX) - s2_pf_scaled_i_r + s2_x_scaled_i_r;
+  assign s2_v_q = (VA_W'(s2_pf_q_r) <<< RADIUS_MAX) - s2_pf_scaled_q_r + s2_x_scaled_q_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -406,7 +411,6 @@ module grd_notch
 
   always_ff @(posedge i_clk) begin
     s3_port_r   <= s2_port_r;
-    s3_radius_r <= s2_radius_r;
     s3_step_r   <= s2_step_r;
     s3_e_i_r    <= s2_filter_r ? clamp_output(s2_diff_i) : s2_x_i_r;
     s3_e_q_r    <= s2_filter_r ? clamp_output(s2_diff_q) : s2_x_q_r;
@@ -420,8 +424,8 @@ module grd_notch
   assign o_e_q = s3_e_q_r;
 
   // Stage 3: new tone estimate and frequency step
-  assign s3_tone_i = shift_to_zero(s3_v_i_r, s3_radius_r);
-  assign s3_tone_q = shift_to_zero(s3_v_q_r, s3_radius_r);
+  assign s3_tone_i = shift_to_zero(s3_v_i_r);
+  assign s3_tone_q = shift_to_zero(s3_v_q_r);
   assign s3_grad = GRAD_W'(s3_grad_q_r) - GRAD_W'(s3_grad_i_r);
 
   // The bit below the shift rounds the step to nearest. It enters the next
@@ -505,7 +509,7 @@ module grd_notch
           && (s2_pf_q_r >>> P_SHIFT) == PF_W'(s2_p_q))
     else $error("%m: prediction left its %0d bits", P_W);
   a_tone_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s3_filter_r |-> tone_fits(s3_v_i_r, s3_radius_r) && tone_fits(s3_v_q_r, s3_radius_r))
+      s3_filter_r |-> tone_fits(s3_v_i_r) && tone_fits(s3_v_q_r))
     else $error("%m: tone estimate left its %0d bits", T_W);
   a_freq_read_apart: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_filter_r && (s4_filter_r || s4_reset_r) |-> s3_port_r != s4_port_r)
