@@ -47,8 +47,10 @@ read_rtl {*}$rtl_options {*}$flow(VERILOG_FILES)
 set_design_rules -same_polarity
 
 # Buffer trees on wide data nets are built here rather than left to layout,
-# so that report_checks times the netlist much as layout will see it
-set_layout_estimate -figures {pin_trees 4}
+# so that report_checks times the netlist much as layout will see it. The aim
+# of 90% of the period keeps a margin, because gatesyn gives all slack of its
+# estimate to area and report_checks then missed by up to 300 ps on the tops.
+set_layout_estimate -figures {pin_trees 4 aim 0.9}
 set_tie_cells -high $flow(TIEHI_CELL_AND_PORT) -low $flow(TIELO_CELL_AND_PORT)
 read_sdc $flow(SDC_FILE)
 
