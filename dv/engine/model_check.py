@@ -39,7 +39,9 @@ def check_channel(ch, setup, mode, tap_table, codes, dump_list, words, cos_table
     if mode["track"] == 1:
         subcarrier = np.uint64(mode["sc_phase"]) + k * np.uint64(mode["sc_rate"])
     else:
-        subcarrier = np.uint64(mode["boc"]) * code
+        # Slaved to the epoch-extended code phase, modulo 2^64
+        extended = epoch.astype(np.uint64) * np.uint64(span) + code
+        subcarrier = np.uint64(mode["boc"]) * extended
     bits = code_bits(codes, setup["slot"], setup["len"])
     overlay = np.zeros(count, dtype=np.int64)
     if mode["ovl_en"]:

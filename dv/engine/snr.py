@@ -10,6 +10,7 @@ LOSS_LIMIT_DB = 0.15
 DUMPS_NEEDED = 200
 PHASE_ONE = 1 << 48
 TAPS = 8
+IRWIN_HALL_TERMS = 12
 
 
 def fail(message):
@@ -19,6 +20,7 @@ def fail(message):
 
 def read_records(path):
     chans, taps, codes, dumps, words, groups = {}, {}, {}, {}, {}, {}
+    owners = {}
     try:
         lines = open(path).read().splitlines()
     except OSError as err:
@@ -38,6 +40,11 @@ def read_records(path):
                                  code_phase=code_phase, code_rate=code_rate, int_epochs=int_epochs)
             elif kind == "group":
                 groups[int(values[0])] = values[1]
+            elif kind == "owner":
+                key, ch, first, end = map(int, values)
+                owners.setdefault(ch, []).append((first, end, key))
+            elif kind == "signal":
+                chans[int(values[0])]["signal"] = (float(values[1]), float(values[2]))
             elif kind == "tap":
                 ch, tap, code_ofs, sc_ofs = map(int, values)
                 taps.setdefault(ch, {})[tap] = (code_ofs, sc_ofs)
@@ -54,10 +61,17 @@ def read_records(path):
                 words[(int(values[0]), int(values[1]))] = int(values[2], 16)
             else:
                 raise ValueError(f"unknown record {kind}")
-        except ValueError as err:
+        except (ValueError, KeyError) as err:
             fail(f"{path}:{number}: cannot parse ({err}): {line}")
     for ch, setup in chans.items():
         setup["group"] = groups.get(ch, "")
+    # Jobs that share a channel own the dumps inside their sample spans
+    for ch, spans in owners.items():
+        for record in dumps.pop(ch, []):
+            keys = [key for first, end, key in spans if first < record["index"] < end]
+            if len(keys) != 1:
+                fail(f"dump of channel {ch} at {record['index']} belongs to {len(keys)} jobs")
+            dumps.setdefault(keys[0], []).append(record)
     for name, table in (("chan", chans), ("tap", taps), ("code", codes), ("dump", dumps),
                         ("word", words)):
         if not table:
@@ -119,60 +133,97 @@ def code_track(phase, rate, span, count, chunk=32768):
     return epoch, code
 
 
-def channel(ch, setup, tap_table, codes, dump_list, words, cos_table, sin_table):
-    last = dump_list[-1]["index"]
-    count = last - setup["target"] + 1
+def irwin_hall_cdf(x):
+    # Sum of twelve uniforms, the testbench's Gaussian; the upper half by symmetry
+    x = np.asarray(x, dtype=np.float64)
+    low = np.minimum(x, IRWIN_HALL_TERMS - x)
+    low = np.clip(low, 0.0, IRWIN_HALL_TERMS / 2)
+    total = np.zeros_like(low)
+    for k in range(IRWIN_HALL_TERMS // 2 + 1):
+        term = (-1) ** k * math.comb(IRWIN_HALL_TERMS, k) * np.clip(low - k, 0.0, None) ** IRWIN_HALL_TERMS
+        total += term
+    total /= math.factorial(IRWIN_HALL_TERMS)
+    return np.where(x <= IRWIN_HALL_TERMS / 2, total, 1.0 - total)
+
+
+def adc_moments(sigma, amplitude, points=4001):
+    # Mean and mean square of the 4-bit level for a noise-free input s, over
+    # the testbench's noise: level 2c - 15 with c = clamp(floor((s + n) / 2 + 8))
+    grid = np.linspace(-amplitude, amplitude, points) if amplitude > 0 else np.zeros(1)
+    at_least = np.ones((17, grid.size))
+    at_least[16] = 0.0
+    for code in range(1, 16):
+        at_least[code] = 1.0 - irwin_hall_cdf((2 * code - 16 - grid) / sigma + IRWIN_HALL_TERMS / 2)
+    levels = 2 * np.arange(16) - 15
+    chance = at_least[:16] - at_least[1:]
+    mean = levels @ chance
+    square = (levels ** 2) @ chance
+    if grid.size == 1:
+        return lambda s: np.full_like(s, mean[0]), lambda s: np.full_like(s, square[0])
+    return (lambda s: np.interp(s, grid, mean)), (lambda s: np.interp(s, grid, square))
+
+
+def dump_terms(key, setup, tap_table, codes, record, words, cos_table, sin_table):
+    """Noise energies of one dump, normalized by the reference's expected noise."""
+    count = record["index"] - setup["target"]
+    if count <= 0:
+        fail(f"job {key}: dump at {record['index']} before its START")
+    if record["epoch"] != setup["int_epochs"]:
+        fail(f"job {key}: dump at epoch {record['epoch']}, expected {setup['int_epochs']}")
+    amplitude, sigma = setup["signal"]
     k = np.arange(count, dtype=np.uint64)
-    mask = np.uint64(PHASE_ONE - 1)
-    carr = (np.uint64(setup["carr_phase"]) + k * np.uint64(setup["carr_rate"] % PHASE_ONE)) & mask
+    carr = (np.uint64(setup["carr_phase"]) + k * np.uint64(setup["carr_rate"] % PHASE_ONE)) \
+        & np.uint64(PHASE_ONE - 1)
     span = setup["len"] * PHASE_ONE
-    epoch, code = code_track(setup["code_phase"], setup["code_rate"], span, count)
-    chip = (code >> np.uint64(48)).astype(np.int64)
-    frac = (code & np.uint64(PHASE_ONE - 1)).astype(np.int64)
+    epoch, code = code_track(setup["code_phase"], setup["code_rate"], span, count + 1)
+    # The integration closes exactly at the dump's sample, not a sample earlier
+    if epoch[count] != setup["int_epochs"] or epoch[count - 1] != setup["int_epochs"] - 1:
+        fail(f"job {key}: the epoch count does not reach {setup['int_epochs']} at the dump")
+    chip = (code[:count] >> np.uint64(48)).astype(np.int64)
+    frac = (code[:count] & np.uint64(PHASE_ONE - 1)).astype(np.int64)
     bits = code_bits(codes, setup["slot"], setup["len"])
     level_i, level_q = samples_of(words, setup["port"], setup["target"], count)
+    samples = level_i + 1j * level_q
 
+    theta = 2 * np.pi * carr.astype(np.float64) / PHASE_ONE
+    rotation = np.exp(-1j * theta)
     trig = (carr >> np.uint64(43)).astype(np.int64)
+    table = cos_table[trig] - 1j * sin_table[trig]
+
+    # Expected samples and their variance under the testbench's noise
+    mean_of, square_of = adc_moments(sigma, amplitude)
+    signal = amplitude * (1 - 2 * bits[chip])
+    expected = mean_of(signal * np.cos(theta)) + 1j * mean_of(signal * np.sin(theta))
+    variance = (square_of(signal * np.cos(theta)) + square_of(signal * np.sin(theta))
+                - np.abs(expected) ** 2)
+    reference_noise_scale = float(np.sum(variance))
+    gain = np.mean(table / rotation)
+
     wipe_i = level_i * cos_table[trig] + level_q * sin_table[trig]
     wipe_q = level_q * cos_table[trig] - level_i * sin_table[trig]
-    theta = 2 * np.pi * carr.astype(np.float64) / PHASE_ONE
-    ideal = (level_i + 1j * level_q) * np.exp(-1j * theta)
-
-    # Dump boundaries from the epoch count, independently of the model
-    closes = [setup["target"]]
-    for number in range(1, len(dump_list) + 1):
-        hits = np.nonzero(epoch >= number * setup["int_epochs"])[0]
-        closes.append(setup["target"] + (int(hits[0]) if hits.size else count))
+    scale = 1 << setup["shift"]
+    reference_energy = np.zeros(TAPS)
+    design_energy = np.zeros(TAPS)
     mismatches = 0
-    design = []
-    reference = []
-    for number, record in enumerate(dump_list):
-        if record["index"] != closes[number + 1] or record["epoch"] != (number + 1) * setup["int_epochs"]:
-            fail(f"ch {ch} dump {number} at {record['index']} epoch {record['epoch']}, "
-                 f"expected {closes[number + 1]} epoch {(number + 1) * setup['int_epochs']}")
-        start = closes[number] - setup["target"]
-        stop = closes[number + 1] - setup["target"]
-        row_design = []
-        row_reference = []
-        for tap in range(TAPS):
-            code_ofs, _ = tap_table[tap]
-            shift_chips = (frac[start:stop] + (code_ofs << 40)) >> 48
-            replica = 1 - 2 * bits[(chip[start:stop] + shift_chips) % setup["len"]]
-            sums = (int(np.sum(wipe_i[start:stop] * replica)), int(np.sum(wipe_q[start:stop] * replica)))
-            scale = 1 << (7 - setup["shift"])
-            for part in (np.cumsum(wipe_i[start:stop] * replica), np.cumsum(wipe_q[start:stop] * replica)):
-                if np.max(np.abs(part)) * scale >= (1 << 30) - 4 * 450 * scale:
-                    fail(f"ch {ch} dump {number} comes near saturation; the figure needs unclamped dumps")
-            expected = [value >> setup["shift"] for value in sums]
-            seen = record["taps"][2 * tap:2 * tap + 2]
-            if expected != seen:
-                mismatches += 1
-                print(f"ch {ch} dump {number} tap {tap}: design {seen}, integer recomputation {expected}")
-            row_design.append(complex(seen[0], seen[1]) * (1 << setup["shift"]))
-            row_reference.append(np.sum(ideal[start:stop] * replica))
-        design.append(row_design)
-        reference.append(row_reference)
-    return mismatches, np.array(design), np.array(reference), [d["first"] for d in dump_list]
+    for tap in range(TAPS):
+        code_ofs, _ = tap_table[tap]
+        replica = 1 - 2 * bits[(chip + ((frac + (code_ofs << 40)) >> 48)) % setup["len"]]
+        sums = (int(np.sum(wipe_i * replica)), int(np.sum(wipe_q * replica)))
+        for part in (np.cumsum(wipe_i * replica), np.cumsum(wipe_q * replica)):
+            if np.max(np.abs(part)) * (1 << (7 - setup["shift"])) >= (1 << 30) - 4 * 450 * 128:
+                fail(f"job {key} comes near saturation; the figure needs unclamped dumps")
+        seen = record["taps"][2 * tap:2 * tap + 2]
+        if [value >> setup["shift"] for value in sums] != seen:
+            mismatches += 1
+            print(f"job {key} tap {tap}: design {seen}, integer recomputation "
+                  f"{[value >> setup['shift'] for value in sums]}")
+        design = complex(seen[0], seen[1]) * scale
+        reference = np.sum(samples * rotation * replica)
+        reference_signal = np.sum(expected * rotation * replica)
+        design_signal = np.sum(expected * table * replica)
+        reference_energy[tap] = abs(reference - reference_signal) ** 2 / reference_noise_scale
+        design_energy[tap] = abs(design - design_signal) ** 2 / (abs(gain) ** 2 * reference_noise_scale)
+    return mismatches, reference_energy, design_energy, gain, count
 
 
 def table_loss_db(cos_table, sin_table):
@@ -184,68 +235,58 @@ def table_loss_db(cos_table, sin_table):
     return 10 * math.log10(np.mean(np.abs(weight) ** 2) / abs(gain) ** 2)
 
 
-def snr(values):
-    mean = np.mean(values)
-    noise = np.mean(np.abs(values - mean) ** 2)
-    return abs(mean) ** 2 / noise
-
-
-def group_loss(name, members, chans, taps, codes, dumps, words, cos_table, sin_table):
-    total_design = 0.0
-    total_reference = 0.0
-    used = 0
-    mismatches = 0
-    for ch in members:
-        if ch not in dumps or ch not in taps or len(taps[ch]) != TAPS:
-            fail(f"channel {ch} has no dumps or an incomplete tap table")
-        bad, design, reference, first = channel(ch, chans[ch], taps[ch], codes, dumps[ch], words,
-                                                cos_table, sin_table)
-        mismatches += bad
-        # The first integration starts inside a code period, so it is left out
-        keep = [i for i, flag in enumerate(first) if not flag][:DUMPS_NEEDED // len(members)]
-        prompt_design = design[keep, 0]
-        prompt_reference = reference[keep, 0]
-        snr_design = snr(prompt_design)
-        snr_reference = snr(prompt_reference)
-        print(f"{name} ch {ch}: {len(keep)} dumps, SNR {10 * math.log10(snr_reference):.2f} dB double, "
-              f"{10 * math.log10(snr_design):.2f} dB design, loss "
-              f"{10 * math.log10(snr_reference / snr_design):.4f} dB")
-        total_design += snr_design * len(keep)
-        total_reference += snr_reference * len(keep)
-        used += len(keep)
-    if mismatches:
-        fail(f"{mismatches} {name} dump taps differ from the integer recomputation")
-    if used < DUMPS_NEEDED:
-        fail(f"only {used} {name} dumps, {DUMPS_NEEDED} needed")
-    return 10 * math.log10(total_reference / total_design), used
-
-
 def main():
     if len(sys.argv) != 2:
         fail("usage: snr.py RECORDS")
     path = sys.argv[1]
     chans, taps, codes, dumps, words = read_records(path)
     cos_table, sin_table = wipe_tables()
-    groups = {}
-    for ch in sorted(chans):
-        groups.setdefault(chans[ch]["group"], []).append(ch)
-    if "1ms" not in groups:
-        fail("no channels with 1 ms integrations")
-    loss, used = group_loss("1ms", groups["1ms"], chans, taps, codes, dumps, words, cos_table,
-                            sin_table)
-    print(f"make snr: post-correlation SNR loss over {used} dumps of 1 ms: {loss:.4f} dB "
-          f"(limit {LOSS_LIMIT_DB} dB); the wipe-off table alone costs "
-          f"{table_loss_db(cos_table, sin_table):.4f} dB")
+    jobs = sorted(key for key in chans if "signal" in chans[key])
+    if len(jobs) != DUMPS_NEEDED:
+        fail(f"{len(jobs)} jobs with a signal, {DUMPS_NEEDED} needed")
+    reference = []
+    design = []
+    lengths = []
+    phases = []
+    mismatches = 0
+    for key in jobs:
+        if len(dumps.get(key, [])) != 1 or key not in taps or len(taps[key]) != TAPS:
+            fail(f"job {key} has {len(dumps.get(key, []))} dumps or an incomplete tap table")
+        bad, ref_energy, des_energy, gain, count = dump_terms(
+            key, chans[key], taps[key], codes, dumps[key][0], words, cos_table, sin_table)
+        mismatches += bad
+        reference.append(ref_energy)
+        design.append(des_energy)
+        lengths.append(count)
+        phases.append(math.degrees(np.angle(gain)))
+    if mismatches:
+        fail(f"{mismatches} dump taps differ from the integer recomputation")
+    reference = np.array(reference)
+    design = np.array(design)
+    lengths = np.array(lengths)
 
-    # Reported beside the figure and listed as a known issue, not checked
-    # against the limit, which is set for the 1 ms dumps.
-    if "64us" in groups:
-        short, short_used = group_loss("64us", groups["64us"], chans, taps, codes, dumps, words,
-                                       cos_table, sin_table)
-        print(f"make snr: post-correlation SNR loss over {short_used} dumps of 64 us at "
-              f"Doppler within 100 Hz: {short:.4f} dB (known issue, no limit applied)")
-    if loss > LOSS_LIMIT_DB:
-        fail(f"loss {loss:.4f} dB above {LOSS_LIMIT_DB} dB")
+    # The reference noise must match its prediction, or the signal model is wrong
+    mean_reference = float(np.mean(reference))
+    print(f"reference noise over its prediction: {mean_reference:.3f} (all taps), "
+          f"{float(np.mean(reference[:, 0])):.3f} (prompt)")
+    if not 0.85 <= mean_reference <= 1.15:
+        fail(f"reference noise is {mean_reference:.3f} of its prediction")
+
+    loss_all = 10 * math.log10(np.sum(design) / np.sum(reference))
+    loss_prompt = 10 * math.log10(np.sum(design[:, 0]) / np.sum(reference[:, 0]))
+    short = lengths < 32736
+    for name, rows in (("under 1 ms", short), ("1 ms and longer", ~short)):
+        if np.any(rows):
+            print(f"{name}: {int(np.sum(rows))} dumps, loss "
+                  f"{10 * math.log10(np.sum(design[rows]) / np.sum(reference[rows])):.4f} dB")
+    print(f"integration lengths {lengths.min()} to {lengths.max()} samples, "
+          f"median {int(np.median(lengths))}; coherent phase error of the design "
+          f"{np.max(np.abs(phases)):.2f} degrees at most")
+    print(f"make snr: post-correlation SNR loss over {len(jobs)} random dumps: {loss_all:.4f} dB "
+          f"(all eight correlators), {loss_prompt:.4f} dB (prompt), limit {LOSS_LIMIT_DB} dB; "
+          f"the wipe-off table alone costs {table_loss_db(cos_table, sin_table):.4f} dB")
+    if loss_all > LOSS_LIMIT_DB or loss_prompt > LOSS_LIMIT_DB:
+        fail(f"loss above {LOSS_LIMIT_DB} dB")
     print("SNR PASSED")
 
 

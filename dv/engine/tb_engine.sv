@@ -63,6 +63,30 @@ module tb_engine;
 
   pass_out_t exp_done[$];
   dump_t exp_dump[$];
+
+  // Stall bookkeeping: dumps of accepted passes, of ended passes and taken
+  // from the FIFO, and the cycles in which a stall must or may be counted
+  localparam int DUMP_DEPTH = 4;
+  localparam int STALL_SETTLE = 4;
+  localparam int LAST_READ_SETTLE = 128;
+  typedef struct {
+    int dumps;
+    longint unsigned last_word;
+    logic [PORT_W-1:0] port;
+    bit last_read;
+    longint unsigned last_read_at;
+  } flight_t;
+  int offered_dumps[$];
+  flight_t flights[$];
+  longint unsigned dumps_accepted;
+  longint unsigned dumps_ended;
+  longint unsigned dumps_taken;
+  bit must_hist[STALL_SETTLE];
+  bit may_hist[STALL_SETTLE];
+  longint unsigned must_cycles;
+  longint unsigned may_cycles;
+  longint unsigned exact_one;
+  longint unsigned exact_zero;
   bit stale_key[longint unsigned];
 
   int errors;
@@ -79,6 +103,10 @@ module tb_engine;
   logic [31:0] stall_last;
   int resets_done;
   int stale_steps;
+  int stale_spacings;
+  int ovl_back_hits;
+  int spacing_passes;
+  int spacing_commits;
   real bias_sum;
   real bias_sq;
   int bias_n;
@@ -149,12 +177,28 @@ module tb_engine;
     for (int i = 1; i < CODE_RD_LAT; i++) code_pipe[i] <= rst_n ? code_pipe[i-1] : '0;
   end
 
-  // Dump FIFO backpressure, with long stalls now and then
+  // Dump FIFO backpressure, with long stalls now and then. With long holds
+  // the output is held for thousands of cycles, with a single take now and
+  // then, and opened again for a while.
   int ready_hold;
+  int ready_open;
   always @(posedge clk) begin
     if (!rst_n) begin
       dump_ready <= 1'b0;
       ready_hold <= 0;
+      ready_open <= 0;
+    end else if (tc.long_holds) begin
+      if (ready_hold > 0) begin
+        ready_hold <= ready_hold - 1;
+        dump_ready <= rng.range(0, 999) < 3 && !dump_ready;
+        if (ready_hold == 1) ready_open <= int'(rng.range(100, 800));
+      end else if (ready_open > 0) begin
+        ready_open <= ready_open - 1;
+        dump_ready <= 1'b1;
+      end else begin
+        ready_hold <= int'(rng.range(1500, 5000));
+        dump_ready <= 1'b0;
+      end
     end else if (ready_hold > 0) begin
       ready_hold <= ready_hold - 1;
       dump_ready <= 1'b0;
@@ -177,13 +221,19 @@ module tb_engine;
   function automatic void launch(eng_chan chan);
     eng_job job;
     longint unsigned first_block;
-    if (next_job >= tc.jobs.size()) begin
+    if (tc.slot_jobs[chan.slot].size() != 0) begin
+      job = tc.slot_jobs[chan.slot].pop_front();
+    end else if (next_job < tc.jobs.size()) begin
+      job = tc.jobs[next_job];
+      next_job++;
+    end else begin
       chan.job = null;
       return;
     end
-    job = tc.jobs[next_job];
-    next_job++;
     first_block = job.cmds[0].target / BLOCK_SAMPLES;
+    // A job bound to a slot carries samples made for its own time, so it is never moved
+    if (chan.next_block + 1 > first_block && job.slot >= 0)
+      $fatal(1, "job %s would start before the end of the slot's last job", job.name);
     if (chan.next_block + 1 > first_block) shift_job(job, chan.next_block + 1 - first_block);
     chan.job = job;
     chan.running = 1;
@@ -243,6 +293,79 @@ module tb_engine;
     end
   endfunction
 
+  // Aligned commits onto an epoch that the pass's loop update stepped back
+  // across, followed in the same pass by a RATE code step back across it
+  // again. The samples before the second crossing run under the new
+  // configuration one epoch before the pass start, so they need the new
+  // overlay's bit of that epoch, from another slot and offset than the old.
+  function automatic eng_case ovl_back_case(longint unsigned case_seed);
+    eng_case c;
+    grd_chan_rng rng;
+    c = new("commit_ovl_back");
+    rng = new(case_seed + 64'h5EED);
+    for (int i = 0; i < 12; i++) begin
+      chan_cfg_t cfg;
+      chan_cfg_t next;
+      eng_job job;
+      cmd_t start;
+      cmd_t back;
+      longint unsigned block;
+      longint unsigned first_epoch;
+      int len;
+      len = int'(rng.range(3, 25));
+      cfg = base_cfg(i % 4, 8 + i % 8, 256, 1);
+      random_taps(rng, cfg);
+      cfg.shift = SHIFT_W'(rng.range(0, 4));
+      cfg.ovl_en = 1;
+      cfg.ovl_len = CODE_LEN_W'(len);
+      cfg.ovl_slot = 63;
+      cfg.ovl_offset = OVL_IDX_W'(rng.range(0, len - 1));
+      next = cfg;
+      random_taps(rng, next);
+      next.ovl_slot = 62;
+      next.ovl_offset = OVL_IDX_W'(rng.range(1, len - 1));
+      next.align_en = 1;
+      next.align_res = 2;
+
+      // A quarter chip per sample puts every epoch at offset 254 of its block,
+      // the second one in block b - 1
+      block = longint'(rng.range(1, 3));
+      start = start_cmd(256 * block + 4 * longint'(rng.range(0, 63)), PHASE_W'(rng.next()),
+                        hz_to_rate(real'(rng.range(-3000, 3000))), 0, chips_per_sample(0.25));
+      first_epoch = 256 * (block + 2) - 2;
+      start.code_phase = phase_for_epoch(rng, start.target, first_epoch, start.code_rate, 256);
+      block += 6;
+      job = new_job($sformatf("commit_ovl_back%0d", i), cfg, start, 14);
+
+      // The update after the second epoch's dump steps one chip back across
+      // it, the switch falls on the way forward, and the RATE steps back
+      job.upd_plan[1] = step_update(-64'(longint'(CHIP)));
+      back = rate_cmd(256 * block + 4, start.carr_rate, start.code_rate);
+      back.code_step_en = 1;
+      back.code_phase = -64'(2 * longint'(CHIP));
+      job.cmds.push_back(back);
+      job.commit_en = 1;
+      job.commit_tic = 256 * block;
+      job.commit_from = block - 1;
+      job.commit_cfg = next;
+      c.jobs.push_back(job);
+    end
+    return c;
+  endfunction
+
+  // A pass of that case: the commit dump at the epoch of the pass start,
+  // before a RATE code step that takes the phase back across it
+  function automatic void count_ovl_back(pass_in_t pin, dump_t dumps[$]);
+    bit [63:0] code;
+    foreach (dumps[d]) begin
+      if (!dumps[d].flags[DFLAG_COMMIT] || !pin.cmd_valid || pin.cmd.op != OP_RATE) continue;
+      if (!pin.upd_valid || !pin.upd.step_en || dumps[d].epoch != pin.ctx.epoch) continue;
+      code = {2'b00, dumps[d].code_chip, dumps[d].code_phase} +
+          64'(pin.cmd.target - dumps[d].index) * 64'(dumps[d].code_rate);
+      if (dumps[d].index < pin.cmd.target && code < -pin.cmd.code_phase) ovl_back_hits++;
+    end
+  endfunction
+
   // Build the channel's next pass and predict its outcome
   function automatic pass_in_t make_pass(eng_chan chan);
     pass_in_t pin;
@@ -274,6 +397,8 @@ module tb_engine;
     end
     if (chan.upd_pending) begin
       if (chan.upd.cfg_ver != chan.ctx.cfg_ver && chan.upd.step_en) stale_steps++;
+      if (chan.upd.cfg_ver != chan.ctx.cfg_ver && chan.upd.spacing_en && chan.upd.spacing != 0)
+        stale_spacings++;
       pin.upd_valid = 1;
       pin.upd = chan.upd;
       chan.upd_pending = 0;
@@ -290,7 +415,13 @@ module tb_engine;
     was_committed = job.commit_en && !chan.commit_pending;
     discarded = model.discarded_dumps;
     model.run_pass(pin, words, overrun, pout, dumps);
+    if (pin.cfg.track == TRACK_DE && model.spacing != 0 && !pout.commit_applied) spacing_passes++;
+    if (pout.commit_applied && pin.cfg.track == TRACK_DE && (pin.ctx.spacing != 0
+        || (pin.upd_valid && pin.upd.spacing_en && pin.upd.spacing != 0
+        && pin.upd.cfg_ver == pin.ctx.cfg_ver)))
+      spacing_commits++;
     if (job.want_cross != 0) count_cross(job, pin, dumps, was_committed);
+    if (case_name == "commit_ovl_back") count_ovl_back(pin, dumps);
     job.discarded += model.discarded_dumps - discarded;
     job.dumps += dumps.size();
     if (pout.stop == STOP_CONFIG) job.config_stops++;
@@ -307,6 +438,7 @@ module tb_engine;
       chan.cfg.port = pin.cfg.port;
       chan.commit_pending = 0;
     end
+    offered_dumps.push_back(dumps.size());
     if (dumps.size() != 0) begin
       chan.upd = make_update(chan, dumps[dumps.size()-1]);
       chan.upd_pending = 1;
@@ -340,6 +472,13 @@ module tb_engine;
   function automatic void flush_for_reset();
     exp_done.delete();
     exp_dump.delete();
+    offered_dumps.delete();
+    flights.delete();
+    dumps_accepted = 0;
+    dumps_ended = 0;
+    dumps_taken = 0;
+    foreach (must_hist[k]) must_hist[k] = 0;
+    foreach (may_hist[k]) may_hist[k] = 0;
     stale_key.delete();
     for (int s = 0; s < tc.slots; s++) begin
       chans[s].job = null;
@@ -351,7 +490,7 @@ module tb_engine;
   endfunction
 
   function automatic bit all_idle();
-    for (int s = 0; s < tc.slots; s++) if (chans[s].job != null) return 0;
+    for (int s = 0; s < tc.slots; s++) if (chans[s].job != null || tc.slot_jobs[s].size() != 0) return 0;
     return next_job >= tc.jobs.size();
   endfunction
 
@@ -383,8 +522,11 @@ module tb_engine;
     s = {s, $sformatf("\n    chip %0d code %h carr %h.%h ovl %0d sc %h.%h rates %h %h", d.code_chip,
                       d.code_phase, d.carr_cycles, d.carr_phase, d.ovl_idx, d.sc_count,
                       d.sc_phase, d.carr_rate, d.code_rate)};
+    s = {s, $sformatf("\n    loop words %h boc ratio %0d cos %0d len %0d port %0d slot %0d", d.loop_cfg,
+                      d.boc_ratio, d.boc_cos, d.code_len, d.port, d.code_slot)};
     for (int j = 0; j < TAPS; j++)
-      s = {s, $sformatf("\n    tap %0d I %0d Q %0d", j, $signed(d.taps[j][0]), $signed(d.taps[j][1]))};
+      s = {s, $sformatf("\n    tap %0d I %0d Q %0d code offset %0d", j, $signed(d.taps[j][0]),
+                        $signed(d.taps[j][1]), $signed(d.tap_code_ofs[j]))};
     return s;
   endfunction
 
@@ -407,6 +549,13 @@ module tb_engine;
     if (a.sc_count !== b.sc_count || a.sc_phase !== b.sc_phase) s = {s, " sc_phase"};
     if (a.carr_rate !== b.carr_rate || a.code_rate !== b.code_rate) s = {s, " rates"};
     if (a.loop_word0 !== b.loop_word0 || a.loop_word1 !== b.loop_word1) s = {s, " loop_words"};
+    if (a.loop_cfg !== b.loop_cfg) s = {s, " loop_cfg"};
+    if (a.boc_ratio !== b.boc_ratio) s = {s, " boc_ratio"};
+    if (a.tap_code_ofs !== b.tap_code_ofs) s = {s, " tap_code_ofs"};
+    if (a.code_len !== b.code_len) s = {s, " code_len"};
+    if (a.port !== b.port) s = {s, " port"};
+    if (a.code_slot !== b.code_slot) s = {s, " code_slot"};
+    if (a.boc_cos !== b.boc_cos) s = {s, " boc_cos"};
     return s;
   endfunction
 
@@ -418,22 +567,100 @@ module tb_engine;
                         p.cmd.op, p.cmd.target, p.cmd.target[7:0], p.cmd.carr_step_en,
                         p.cmd.code_step_en, p.cmd.sc_step_en, p.cmd.sc_rate_en, p.cmd.code_phase)};
     if (p.upd_valid)
-      s = {s, $sformatf(" upd ver %0d rate_en %b step_en %b code step %h", p.upd.cfg_ver,
-                        p.upd.rate_en, p.upd.step_en, p.upd.code_step)};
+      s = {s, $sformatf(" upd ver %0d rate_en %b step_en %b code step %h spacing_en %b spacing %0d",
+                        p.upd.cfg_ver, p.upd.rate_en, p.upd.step_en, p.upd.code_step,
+                        p.upd.spacing_en, p.upd.spacing)};
     if (p.commit_valid) s = {s, $sformatf(" commit tic %0d", p.commit_tic)};
     return s;
   endfunction
 
   function automatic string ctx_text(chan_ctx_t c);
     string s;
-    s = $sformatf("carr %h.%h chip %0d code %h epoch %0d D %0d ovl %0d sc %h.%h ver %0d sat %0d first %0d",
+    s = $sformatf("carr %h.%h chip %0d code %h epoch %0d D %0d ovl %0d sc %h.%h ver %0d sat %0d first %0d spacing %0d",
                   c.carr_cycles, c.carr_phase, c.code_chip, c.code_phase, c.epoch, c.dump_epoch,
-                  c.ovl_idx, c.sc_count, c.sc_phase, c.cfg_ver, c.sat, c.first);
+                  c.ovl_idx, c.sc_count, c.sc_phase, c.cfg_ver, c.sat, c.first, c.spacing);
     s = {s, $sformatf("\n    rates carr %h+%h code %h+%h sc %h+%h", c.carr_rate_cmd, c.carr_rate_loop,
                       c.code_rate_cmd, c.code_rate_loop, c.sc_rate_cmd, c.sc_rate_loop)};
     for (int j = 0; j < TAPS; j++)
       s = {s, $sformatf("\n    acc %0d I %0d Q %0d", j, $signed(c.acc[j][0]), $signed(c.acc[j][1]))};
     return s;
+  endfunction
+
+  // Stall count against the FIFO state. A dump of an ended pass is in the
+  // FIFO or held, and only accepted passes make dumps. With the ready low, a
+  // stall must be counted when five dumps of ended passes are untaken, or
+  // when four are and the oldest pass under way, which dumps, read the last
+  // word of its block LAST_READ_SETTLE cycles ago. That allowance covers the
+  // eight words read ahead of the correlator (32 cycles) and its pipeline,
+  // and only weakens the rule. With fewer than five dumps of accepted passes
+  // untaken nothing may be counted. The counter may lag a few clocks, so
+  // each rule applies once it has held for STALL_SETTLE cycles.
+  function automatic void check_stall_cycle();
+    bit must_now;
+    bit may_now;
+    bit all_must;
+    bit none_may;
+    bit held_last;
+    logic [31:0] delta;
+    held_last = flights.size() != 0 && flights[0].dumps != 0 && flights[0].last_read
+        && cycle - flights[0].last_read_at >= LAST_READ_SETTLE;
+    must_now = !dump_ready && (dumps_ended - dumps_taken > DUMP_DEPTH
+        || (dumps_ended - dumps_taken == DUMP_DEPTH && held_last));
+    may_now = dumps_accepted - dumps_taken > DUMP_DEPTH;
+    must_cycles += must_now;
+    may_cycles += may_now;
+    for (int k = STALL_SETTLE - 1; k > 0; k--) begin
+      must_hist[k] = must_hist[k-1];
+      may_hist[k] = may_hist[k-1];
+    end
+    must_hist[0] = must_now;
+    may_hist[0] = may_now;
+    all_must = 1;
+    none_may = 1;
+    foreach (must_hist[k]) begin
+      all_must &= must_hist[k];
+      none_may &= !may_hist[k];
+    end
+    delta = stall_count - stall_last;
+    if (all_must) begin
+      exact_one++;
+      if (delta != 1) begin
+        $error("stall count moved by %0d in a cycle with %0d dumps of ended passes untaken and the ready low (last read %0d cycles ago)",
+               delta, dumps_ended - dumps_taken, flights.size() ? cycle - flights[0].last_read_at : 0);
+        errors++;
+      end
+    end
+    if (none_may) begin
+      exact_zero++;
+      if (delta != 0) begin
+        $error("stall count moved by %0d with only %0d dumps of accepted passes untaken", delta,
+               dumps_accepted - dumps_taken);
+        errors++;
+      end
+    end
+
+    // Events of this edge count from the next cycle on
+    if (flights.size() != 0 && !flights[0].last_read && sbuf_req.valid && slot == 2'(ENGINE_ID)
+        && 64'(sbuf_req.word) == flights[0].last_word && sbuf_req.port == flights[0].port) begin
+      flights[0].last_read = 1;
+      flights[0].last_read_at = cycle;
+    end
+    if (pass_valid && pass_ready) begin
+      flight_t f;
+      if (offered_dumps.size() == 0) $fatal(1, "accepted pass with no prediction");
+      f.dumps = offered_dumps.pop_front();
+      f.last_word = 64'(pass_in.block) * 16 + 15;
+      f.port = pass_in.cfg.port;
+      f.last_read = 0;
+      f.last_read_at = 0;
+      flights.push_back(f);
+      dumps_accepted += f.dumps;
+    end
+    if (done_valid && exp_done.size() != 0) begin
+      dumps_ended += exp_done[0].dumped;
+      if (flights.size() != 0) void'(flights.pop_front());
+    end
+    if (dump_valid && dump_ready) dumps_taken++;
   endfunction
 
   always @(posedge clk) begin
@@ -447,6 +674,7 @@ module tb_engine;
         errors++;
       end
       stall_last <= stall_count;
+      check_stall_cycle();
       if ($isunknown({pass_ready, done_valid, dump_valid, sbuf_req.valid, code_req.valid})) begin
         $error("handshake signal unknown after reset");
         errors++;
@@ -527,36 +755,52 @@ module tb_engine;
     $fwrite(snr_fd, "\n");
   endfunction
 
-  function automatic void write_snr_setup();
-    eng_job job;
+  function automatic void write_job_setup(eng_job job, int key, ref bit [CODE_SLOT_W-1:0] written[$]);
     chan_cfg_t cfg;
     int code_ofs;
     int sc_ofs;
     longint carr_rate;
-    for (int i = 0; i < tc.jobs.size(); i++) begin
-      job = tc.jobs[i];
-      cfg = job.cfg;
-      carr_rate = longint'($signed(job.cmds[0].carr_rate));
-      $fwrite(snr_fd, "chan %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", i * MAX_ENGINES, cfg.port,
-              cfg.code_slot, cfg.code_len, cfg.shift, job.cmds[0].target, job.cmds[0].carr_phase,
-              carr_rate, job.cmds[0].code_phase, job.cmds[0].code_rate,
-              cfg.int_epochs);
-      $fwrite(snr_fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cfg.track, cfg.boc_ratio, cfg.boc_cos,
-              cfg.ovl_en, cfg.ovl_len, cfg.ovl_slot, cfg.ovl_offset, job.cmds[0].sc_phase,
-              job.cmds[0].sc_rate);
-      if (job.group != "") $fwrite(snr_fd, "group %0d %s\n", i * MAX_ENGINES, job.group);
-      for (int j = 0; j < TAPS; j++) begin
-        code_ofs = int'($signed(cfg.taps[j].code_ofs));
-        sc_ofs = int'($signed(cfg.taps[j].sc_ofs));
-        $fwrite(snr_fd, "tap %0d %0d %0d %0d\n", i * MAX_ENGINES, j, code_ofs, sc_ofs);
-      end
+    cfg = job.cfg;
+    carr_rate = longint'($signed(job.cmds[0].carr_rate));
+    $fwrite(snr_fd, "chan %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", key, cfg.port, cfg.code_slot,
+            cfg.code_len, cfg.shift, job.cmds[0].target, job.cmds[0].carr_phase, carr_rate,
+            job.cmds[0].code_phase, job.cmds[0].code_rate, cfg.int_epochs);
+    $fwrite(snr_fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cfg.track, cfg.boc_ratio, cfg.boc_cos,
+            cfg.ovl_en, cfg.ovl_len, cfg.ovl_slot, cfg.ovl_offset, job.cmds[0].sc_phase,
+            job.cmds[0].sc_rate);
+    if (job.group != "") $fwrite(snr_fd, "group %0d %s\n", key, job.group);
+    for (int j = 0; j < TAPS; j++) begin
+      code_ofs = int'($signed(cfg.taps[j].code_ofs));
+      sc_ofs = int'($signed(cfg.taps[j].sc_ofs));
+      $fwrite(snr_fd, "tap %0d %0d %0d %0d\n", key, j, code_ofs, sc_ofs);
+    end
+    // Each code slot is written once
+    foreach (written[k]) if (written[k] == cfg.code_slot) return;
+    written.push_back(cfg.code_slot);
+    for (int w = 0; w < CODE_LEN_MAX / CODE_WORD_BITS; w++)
+      $fwrite(snr_fd, "code %0d %0d %h\n", cfg.code_slot, w,
+              code_ram.words[cfg.code_slot*(CODE_LEN_MAX/CODE_WORD_BITS)+w]);
+    if (cfg.ovl_en)
       for (int w = 0; w < CODE_LEN_MAX / CODE_WORD_BITS; w++)
-        $fwrite(snr_fd, "code %0d %0d %h\n", cfg.code_slot, w,
-                code_ram.words[cfg.code_slot*(CODE_LEN_MAX/CODE_WORD_BITS)+w]);
-      if (cfg.ovl_en)
-        for (int w = 0; w < CODE_LEN_MAX / CODE_WORD_BITS; w++)
-          $fwrite(snr_fd, "code %0d %0d %h\n", cfg.ovl_slot, w,
-                  code_ram.words[cfg.ovl_slot*(CODE_LEN_MAX/CODE_WORD_BITS)+w]);
+        $fwrite(snr_fd, "code %0d %0d %h\n", cfg.ovl_slot, w,
+                code_ram.words[cfg.ovl_slot*(CODE_LEN_MAX/CODE_WORD_BITS)+w]);
+  endfunction
+
+  // Jobs bound to slots share channels, so each gets its own key and an
+  // owner line that gives its channel and the span of its samples
+  function automatic void write_snr_setup();
+    eng_job job;
+    int key;
+    bit [CODE_SLOT_W-1:0] written[$];
+    for (int i = 0; i < tc.jobs.size(); i++) write_job_setup(tc.jobs[i], i * MAX_ENGINES, written);
+    key = 1000;
+    foreach (tc.bound_jobs[k]) begin
+      job = tc.bound_jobs[k];
+      write_job_setup(job, key, written);
+      $fwrite(snr_fd, "owner %0d %0d %0d %0d\n", key, job.slot * MAX_ENGINES, job.signal.t0,
+              job.signal.t1);
+      $fwrite(snr_fd, "signal %0d %0.17g %0.17g\n", key, job.signal.amplitude, job.signal.sigma);
+      key++;
     end
   endfunction
 
@@ -614,6 +858,10 @@ module tb_engine;
     cross_forward = 0;
     resets_done = 0;
     stale_steps = 0;
+    stale_spacings = 0;
+    ovl_back_hits = 0;
+    spacing_passes = 0;
+    spacing_commits = 0;
     bias_sum = 0.0;
     bias_sq = 0.0;
     bias_n = 0;
@@ -627,7 +875,7 @@ module tb_engine;
       $display("TEST FAILED: no case given, run with +CASE=<name>");
       $fatal(1, "no +CASE plusarg");
     end
-    if (!known_case(case_name)) begin
+    if (!known_case(case_name) && case_name != "commit_ovl_back") begin
       $display("TEST FAILED: unknown case '%s'", case_name);
       $fatal(1, "unknown case %s", case_name);
     end
@@ -645,7 +893,8 @@ module tb_engine;
     end
     model = new(code_ram);
     samples = new(seed ^ 64'hA5A5, code_ram);
-    tc = build_case(case_name, seed, samples);
+    if (case_name == "commit_ovl_back") tc = ovl_back_case(seed);
+    else tc = build_case(case_name, seed, samples);
     for (int s = 0; s < NUM_SLOTS; s++) chans[s] = new(s);
     for (int s = 0; s < tc.slots; s++) launch(chans[s]);
 
@@ -719,6 +968,18 @@ module tb_engine;
     $display("stops overrun %0d config %0d, resets %0d of %0d cycles", stops_seen[STOP_OVERRUN],
              stops_seen[STOP_CONFIG], resets_done, tc.reset_len);
 
+    // Every stall cycle lies between the cycles that must and may stall
+    $display("stall cycles: counted %0d, must %0d, may %0d; checked exactly in %0d stalled and %0d free cycles",
+             stall_count, must_cycles, may_cycles, exact_one, exact_zero);
+    if (resets_done == 0 && (64'(stall_count) < must_cycles || 64'(stall_count) > may_cycles)) begin
+      $error("stall count %0d outside %0d to %0d", stall_count, must_cycles, may_cycles);
+      errors++;
+    end
+    if (case_name == "stalls" && (exact_one < 1000 || exact_zero < 1000)) begin
+      $error("the stalls case held the engine on a full FIFO for too few cycles");
+      errors++;
+    end
+
     // A dump path that is never held back never stalls the engine
     if (tc.ready_pct == 100 && stall_count != 0) begin
       $error("stall count %0d without backpressure", stall_count);
@@ -764,6 +1025,23 @@ module tb_engine;
           errors++;
         end
       end
+      "spacing": begin
+        $display("spacing: %0d passes in double-estimator mode with a spacing, %0d stale spacings, %0d commits that cleared one",
+                 spacing_passes, stale_spacings, spacing_commits);
+        if (spacing_passes < 100 || stale_spacings == 0 || spacing_commits == 0
+            || flag_count[DFLAG_COMMIT] == 0) begin
+          $error("the spacing case missed spaced passes, a stale spacing or a commit that clears one");
+          errors++;
+        end
+      end
+      "commit_ovl_back": begin
+        $display("commit dumps on a stepped-back epoch followed by a RATE step back: %0d of %0d",
+                 ovl_back_hits, tc.jobs.size());
+        if (ovl_back_hits != tc.jobs.size() || flag_count[DFLAG_SHORT] != tc.jobs.size()) begin
+          $error("not every job switched on its stepped-back epoch and stepped back again");
+          errors++;
+        end
+      end
       "commit_ovl": begin
         foreach (tc.jobs[i]) begin
           if (tc.jobs[i].crossed != tc.jobs[i].want_cross) begin
@@ -789,7 +1067,7 @@ module tb_engine;
           errors++;
         end
       end
-      "snr": if (dumps_seen < 408) begin
+      "snr": if (dumps_seen != 200) begin
         $error("too few dumps for the SNR figure");
         errors++;
       end

@@ -12,9 +12,11 @@ package tb_engine_pkg;
     SRC_SIGNAL
   } src_kind_e;
 
-  // Signal of one satellite on a port, locked to one channel's START
+  // Signal of one satellite on a port from t0 up to t1, locked to one
+  // channel's START, with its own noise level
   typedef struct {
     longint unsigned t0;
+    longint unsigned t1;
     bit [PHASE_W-1:0] carr_phase;
     bit [PHASE_W-1:0] carr_rate;
     bit [63:0] code_phase;
@@ -31,9 +33,9 @@ package tb_engine_pkg;
     int erase_pct[MAX_PORTS];
     int const_i[MAX_PORTS];
     int const_q[MAX_PORTS];
-    signal_t signal[MAX_PORTS];
-    // A second satellite that replaces the first from its own t0 on (0: none)
-    signal_t later[MAX_PORTS];
+    // Signal windows of each port in time order; outside them the port
+    // carries noise of noise_sigma
+    signal_t windows[MAX_PORTS][$];
     real noise_sigma[MAX_PORTS];
     grd_chan_rng rng;
     grd_code_image code_ram;
@@ -46,7 +48,6 @@ package tb_engine_pkg;
       rng = new(seed);
       code_ram = image;
       for (int p = 0; p < MAX_PORTS; p++) begin
-        later[p].t0 = 0;
         kind[p] = SRC_NOISE;
         erase_pct[p] = 0;
         const_i[p] = 15;
@@ -63,16 +64,34 @@ package tb_engine_pkg;
       return code;
     endfunction
 
+    // Window holding a sample index, or -1
+    function int window_of(int port, longint unsigned index);
+      int lo;
+      int hi;
+      int mid;
+      lo = 0;
+      hi = windows[port].size() - 1;
+      while (lo <= hi) begin
+        mid = (lo + hi) / 2;
+        if (index < windows[port][mid].t0) hi = mid - 1;
+        else if (index >= windows[port][mid].t1) lo = mid + 1;
+        else return mid;
+      end
+      return -1;
+    endfunction
+
     function smp_t make_sample(int port, longint unsigned index);
       smp_t smp;
       real vi;
       real vq;
       real theta;
       real chip;
+      real sigma;
       longint unsigned k;
       bit [PHASE_W-1:0] carr;
       bit [63:0] code;
       signal_t sig;
+      int window;
       smp = '0;
       case (kind[port])
         SRC_CONST: begin
@@ -80,13 +99,17 @@ package tb_engine_pkg;
           smp.q = RAW_W'(const_q[port]);
         end
         SRC_SIGNAL: begin
-          vi = noise_sigma[port] * rng.gauss();
-          vq = noise_sigma[port] * rng.gauss();
-          sig = (later[port].t0 != 0 && index >= later[port].t0) ? later[port] : signal[port];
-          if (index >= sig.t0) begin
+          window = window_of(port, index);
+          sigma = (window < 0) ? noise_sigma[port] : windows[port][window].sigma;
+          vi = sigma * rng.gauss();
+          vq = sigma * rng.gauss();
+          if (window >= 0) begin
+            sig = windows[port][window];
             k = index - sig.t0;
             carr = sig.carr_phase + PHASE_W'(k * 64'(sig.carr_rate));
-            code = (sig.code_phase + k * 64'(sig.code_rate)) % (64'(sig.code_len) << PHASE_W);
+            // Long windows pass 2^64 of code travel, so the phase is formed in 128 bits
+            code = 64'((128'(sig.code_phase) + 128'(k) * 128'(sig.code_rate))
+                       % (128'(sig.code_len) << PHASE_W));
             chip = code_ram.chip(sig.code_slot, int'(code >> PHASE_W)) ? -1.0 : 1.0;
             theta = 6.283185307179586 * real'(carr) / 281474976710656.0;
             vi += sig.amplitude * chip * $cos(theta);
@@ -136,6 +159,9 @@ package tb_engine_pkg;
     chan_cfg_t commit_cfg;
     int stale_pass;
     string group;
+    // Slot that must run the job (-1: the next free one), and its signal
+    int slot;
+    signal_t signal;
 
     // What the job is meant to reach, and what the model made of it
     int want_config_stops;
@@ -157,6 +183,7 @@ package tb_engine_pkg;
       commit_en = 0;
       stale_pass = -1;
       group = "";
+      slot = -1;
       want_config_stops = -1;
       want_dumps = 0;
       want_discarded = 0;
@@ -205,6 +232,9 @@ package tb_engine_pkg;
   class eng_case;
     string name;
     eng_job jobs[$];
+    // Jobs bound to a slot, run in order after the slot's current job
+    eng_job slot_jobs[NUM_SLOTS][$];
+    eng_job bound_jobs[$];
     int grant_pct;
     int ready_pct;
     int idle_pct;
@@ -215,6 +245,8 @@ package tb_engine_pkg;
     string script;
     longint unsigned reset_at[$];
     int reset_len;
+    // Dump ready held low for long spans with single takes inside
+    bit long_holds;
 
     function new(string case_name);
       name = case_name;
@@ -226,6 +258,7 @@ package tb_engine_pkg;
       check_bias = 0;
       out_dir = "";
       reset_len = 1;
+      long_holds = 0;
     endfunction
   endclass
 
@@ -802,6 +835,75 @@ package tb_engine_pkg;
     end
   endfunction
 
+  // Tap spacing from loop updates in double-estimator mode: taps 1 to 4 on
+  // either side of the prompt, some at zero, updates in every pass after a
+  // dump (so inside the next integration), stale updates after commits, and
+  // channels outside double-estimator mode that must ignore the spacing
+  function automatic void case_spacing(eng_case c, grd_chan_rng rng);
+    for (int i = 0; i < 24; i++) begin
+      chan_cfg_t cfg;
+      chan_cfg_t next;
+      eng_job job;
+      cmd_t start;
+      loop_upd_t upd;
+      bit [PHASE_W-1:0] rate;
+      int len;
+      len = (i % 3 == 0) ? 2046 : ((i % 3 == 1) ? 1023 : 511);
+      cfg = base_cfg(i % 4, 8 + i % 16, len, 1 + i % 2);
+      cfg.track = (i % 6 == 5) ? track_mode_e'((i / 6) % 2 ? TRACK_BJ : TRACK_CONV) : TRACK_DE;
+      cfg.boc_ratio = (i % 4 == 1) ? 5'd0 : 5'd2;
+      cfg.boc_cos = i % 2;
+      cfg.shift = SHIFT_W'(rng.range(0, 3));
+      random_taps(rng, cfg);
+      cfg.loop[0] = 32'(rng.next());
+      cfg.loop[1] = 32'(rng.next());
+      cfg.loop[2] = 32'(rng.next());
+      cfg.loop[3] = 32'(rng.next());
+      // Early taps positive, late taps negative, one of them at zero on some jobs
+      cfg.taps[1].code_ofs = TAP_OFS_W'(rng.range(1, 2047));
+      cfg.taps[2].code_ofs = TAP_OFS_W'(-rng.range(1, 2048));
+      cfg.taps[3].code_ofs = TAP_OFS_W'(rng.chance(50) ? rng.range(1, 2047) : -rng.range(1, 2048));
+      cfg.taps[4].code_ofs = TAP_OFS_W'(rng.chance(50) ? rng.range(1, 2047) : -rng.range(1, 2048));
+      if (i % 4 == 2) cfg.taps[1 + i / 4 % 4].code_ofs = 0;
+      rate = chips_per_sample(0.3 + 0.19 * real'(rng.range(0, 1000)) / 1000.0);
+      start = start_cmd(256 + 4 * longint'(rng.range(0, 63)), PHASE_W'(rng.next()),
+                        hz_to_rate(real'(rng.range(-4000, 4000))),
+                        64'(rng.range(0, len - 1)) << PHASE_W | 64'(rng.range(0, longint'(CHIP) - 1)),
+                        rate);
+      start.sc_phase = rng.next();
+      start.sc_rate = PHASE_W'(2 * 64'(rate) + 64'(rng.range(-5000, 5000)));
+      job = new_job($sformatf("spacing%0d", i), cfg, start, 60);
+      for (int d = 0; d < 40; d++) begin
+        upd = '0;
+        upd.spacing_en = !rng.chance(15);
+        upd.spacing = SPACING_W'(rng.chance(10) ? 0 : rng.range(1, 2047));
+        upd.rate_en = rng.chance(50);
+        upd.carr_rate_loop = PHASE_W'(rng.range(-100000, 100000));
+        upd.code_rate_loop = PHASE_W'(rng.range(-10000, 10000));
+        upd.sc_rate_loop = PHASE_W'(rng.range(-10000, 10000));
+        upd.step_en = rng.chance(30);
+        upd.code_step = 64'(rng.range(-longint'(CHIP) / 4, longint'(CHIP) / 4));
+        upd.sc_step = 64'(rng.range(-longint'(CHIP), longint'(CHIP)));
+        job.upd_plan[d] = upd;
+      end
+      // Commits into and out of double-estimator mode and within it
+      if (i % 3 != 2) begin
+        next = cfg;
+        random_taps(rng, next);
+        next.taps[1].code_ofs = TAP_OFS_W'(rng.range(1, 2047));
+        next.taps[2].code_ofs = TAP_OFS_W'(-rng.range(1, 2048));
+        next.loop[0] = 32'(rng.next());
+        next.track = (i % 3 == 1 && cfg.track == TRACK_DE) ? TRACK_BJ : TRACK_DE;
+        job.commit_en = 1;
+        job.commit_tic = (start.target & ~64'hff) + 256 * longint'(rng.range(8, 20))
+            + 4 * longint'(rng.range(0, 63));
+        job.commit_from = job.commit_tic / 256 - longint'(rng.range(0, 2));
+        job.commit_cfg = next;
+      end
+      c.jobs.push_back(job);
+    end
+  endfunction
+
   // RATE with steps on the first sample of a pass, with and without a loop
   // update in the same pass
   function automatic void case_rate_start(eng_case c, grd_chan_rng rng);
@@ -962,6 +1064,34 @@ package tb_engine_pkg;
     c.grant_pct = int'(rng.range(20, 100));
     c.ready_pct = int'(rng.range(20, 100));
     c.idle_pct = int'(rng.range(0, 30));
+  endfunction
+
+  // Short integrations on every slot behind a dump output held for long spans
+  function automatic void case_stalls(eng_case c, grd_chan_rng rng);
+    for (int i = 0; i < 2 * NUM_SLOTS; i++) begin
+      chan_cfg_t cfg;
+      eng_job job;
+      cmd_t start;
+      bit [PHASE_W-1:0] rate;
+      cfg = base_cfg(i % 4, i % 8, 256, 1);
+      random_taps(rng, cfg);
+      cfg.track = track_mode_e'(rng.range(0, 2));
+      cfg.boc_ratio = BOC_W'(rng.range(0, 12));
+      cfg.boc_cos = rng.chance(50);
+      cfg.shift = SHIFT_W'(rng.range(0, 4));
+      rate = chips_per_sample(0.4 + 0.09 * real'(rng.range(0, 1000)) / 1000.0);
+      start = start_cmd(256 * longint'(rng.range(1, 3)) + 4 * longint'(rng.range(0, 63)),
+                        PHASE_W'(rng.next()), hz_to_rate(real'(rng.range(-4000, 4000))),
+                        64'(rng.range(0, 255)) << PHASE_W, rate);
+      start.sc_phase = rng.next();
+      start.sc_rate = PHASE_W'(64'(cfg.boc_ratio) * 64'(rate));
+      job = new_job($sformatf("stalls%0d", i), cfg, start, 40);
+      job.rand_upd_pct = 50;
+      c.jobs.push_back(job);
+    end
+    c.long_holds = 1;
+    c.idle_pct = 0;
+    c.grant_pct = 80;
   endfunction
 
   // Core reset in mid-traffic, twice, then new channels
@@ -1148,82 +1278,102 @@ package tb_engine_pkg;
     c.max_cycles = 20_000_000;
   endfunction
 
-  // Satellite on a port for the SNR figure, locked to a channel's START
-  function automatic signal_t snr_signal(cmd_t start, chan_cfg_t cfg, real amplitude);
-    signal_t sig;
-    sig.t0 = start.target;
-    sig.carr_phase = start.carr_phase;
-    sig.carr_rate = start.carr_rate;
-    sig.code_phase = start.code_phase;
-    sig.code_rate = start.code_rate;
-    sig.code_slot = cfg.code_slot;
-    sig.code_len = cfg.code_len;
-    sig.amplitude = amplitude;
-    sig.sigma = 4.0;
-    return sig;
-  endfunction
-
-  // Signal and noise for the post-correlation SNR figure: one satellite per
-  // port, 1 ms integrations of a 1,023-chip code at 1.023 Mcps. Afterwards
-  // each port carries a 256-chip code at 4 Mcps with a Doppler within
-  // 100 Hz, for a second figure of 64 us dumps. Their loss is printed but not
-  // held to the limit: it is larger, and varies more between seeds, because
-  // the carrier phase hardly moves within such a dump and the wipe-off
-  // table's error does not average out. At 2 to 3 kHz it falls back to the
-  // level of the 1 ms dumps.
+  // Two hundred single dumps for the post-correlation SNR figure. Each job
+  // has its own satellite window on its port, its own integration length
+  // (log-uniform from 512 samples to 20 ms), code, code rate and phase,
+  // Doppler, C/N0 (30 to 55 dB-Hz), noise level and shift. The windows of a
+  // port follow one another, and each port's jobs go round robin to its six
+  // slots, so that no two signals ever share a sample.
   function automatic void case_snr(eng_case c, grd_chan_rng rng, eng_samples src);
-    longint unsigned last_block;
-    last_block = 0;
-    for (int p = 0; p < 4; p++) begin
-      chan_cfg_t cfg;
-      eng_job job;
-      cmd_t start;
-      real doppler;
-      int len;
-      len = 1023;
-      doppler = real'(rng.range(-5000, 5000));
-      cfg = base_cfg(p, 56 + p, len, 1);
-      cfg.shift = SHIFT_W'(rng.range(0, 3));
-      random_taps(rng, cfg);
-      cfg.taps[0] = '{sc_ofs: 0, code_ofs: 0};
-      start = start_cmd(256 + 4 * p, PHASE_W'(rng.next()), hz_to_rate(doppler),
-                        64'(rng.range(0, len - 1)) << PHASE_W,
-                        hz_to_rate(1.023e6 * (1.0 + doppler / 1575.42e6)));
-      job = new_job($sformatf("snr%0d", p), cfg, start, 0);
-      // Fifty dumps after the first, then one pass more
-      job.passes = int'((51 * 64'(len) * CHIP / 64'(start.code_rate)) / 256) + 2;
-      job.group = "1ms";
-      if (start.target / 256 + job.passes > last_block) last_block = start.target / 256 + job.passes;
+    localparam int DUMPS = 200;
+    localparam real FS = 32.736e6;
+    longint unsigned next_t[MAX_PORTS];
+    int per_port[MAX_PORTS];
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      next_t[p] = 1024;
+      per_port[p] = 0;
       src.kind[p] = SRC_SIGNAL;
       src.noise_sigma[p] = 4.0;
-      src.signal[p] = snr_signal(start, cfg, 0.07 + 0.02 * p);
-      c.jobs.push_back(job);
     end
-    for (int p = 0; p < 4; p++) begin
+    for (int i = 0; i < DUMPS; i++) begin
       chan_cfg_t cfg;
       eng_job job;
       cmd_t start;
-      real doppler;
+      signal_t sig;
+      int port;
       int len;
-      len = 256;
-      doppler = real'(rng.range(-100, 100));
-      cfg = base_cfg(p, 52 + p, len, 1);
-      cfg.shift = SHIFT_W'(rng.range(0, 3));
+      int epochs;
+      int shift_min;
+      longint unsigned samples;
+      longint unsigned t;
+      bit [PHASE_W-1:0] rate;
+      bit [127:0] span;
+      bit [127:0] travel;
+      bit [127:0] phase;
+      real cn0_db;
+      real peak;
+      port = i % MAX_PORTS;
+
+      // Length, code rate and a code long enough for at most 1,000 epochs
+      samples = longint'($exp($ln(512.0) + ($ln(654720.0) - $ln(512.0))
+                              * real'(rng.range(0, 1000000)) / 1000000.0));
+      rate = chips_per_sample(0.03 + 0.46 * real'(rng.range(0, 1000000)) / 1000000.0);
+      len = int'(rng.range(256, 16384));
+      if (real'(samples) * real'(rate) / 281474976710656.0 > 1000.0 * real'(len))
+        len = int'(real'(samples) * real'(rate) / 281474976710656.0 / 1000.0) + 1;
+
+      // Code phase at START that closes the first integration exactly after
+      // the chosen number of samples
+      // The travel of a 20 ms dump needs more than 64 bits
+      span = 128'(len) << PHASE_W;
+      travel = 128'(samples) * 128'(rate) - 128'(rng.range(0, longint'(rate) - 1));
+      epochs = int'(travel / span) + 1;
+      phase = 128'(epochs) * span - travel;
+      if (phase == span) begin
+        epochs--;
+        phase = 0;
+      end
+
+      cfg = base_cfg(port, 8 + i % 48, len, epochs);
       random_taps(rng, cfg);
       cfg.taps[0] = '{sc_ofs: 0, code_ofs: 0};
-      start = start_cmd(256 * (last_block + 4) + 4 * p, PHASE_W'(rng.next()), hz_to_rate(doppler),
-                        64'(rng.range(0, len - 1)) << PHASE_W,
-                        hz_to_rate(4.0e6 * (1.0 + doppler / 1575.42e6)));
-      job = new_job($sformatf("snr_short%0d", p), cfg, start, 0);
-      job.passes = int'((51 * 64'(len) * CHIP / 64'(start.code_rate)) / 256) + 2;
-      job.group = "64us";
-      // The same coherent SNR per dump as the 1 ms channels
-      src.later[p] = snr_signal(start, cfg, (0.07 + 0.02 * p) * $sqrt(1023.0 / 1.023e6 / 64.0e-6));
-      c.jobs.push_back(job);
+      t = (next_t[port] + 3) & ~64'h3;
+      start = start_cmd(t, PHASE_W'(rng.next()), hz_to_rate(real'(rng.range(-5000, 5000))),
+                        64'(phase), rate);
+
+      // Signal level from C/N0 against the noise of this window
+      sig.t0 = t;
+      sig.t1 = t + samples + 1;
+      sig.carr_phase = start.carr_phase;
+      sig.carr_rate = start.carr_rate;
+      sig.code_phase = start.code_phase;
+      sig.code_rate = start.code_rate;
+      sig.code_slot = cfg.code_slot;
+      sig.code_len = cfg.code_len;
+      sig.sigma = 2.5 + 3.5 * real'(rng.range(0, 1000)) / 1000.0;
+      cn0_db = 30.0 + 25.0 * real'(rng.range(0, 1000)) / 1000.0;
+      sig.amplitude = sig.sigma * $sqrt(2.0 * $pow(10.0, cn0_db / 10.0) / FS);
+
+      // Smallest shift that keeps the taps well inside 24 bits, then up to
+      // three more
+      peak = 15.0 * (sig.amplitude * real'(samples) + 8.0 * sig.sigma * $sqrt(real'(samples))) * 1.5;
+      shift_min = 0;
+      while (shift_min < 7 && peak / real'(64'h1 << shift_min) > 4.0e6) shift_min++;
+      cfg.shift = SHIFT_W'(rng.range(shift_min, (shift_min + 3 > 7) ? 7 : shift_min + 3));
+
+      job = new_job($sformatf("snr%0d", i), cfg, start,
+                    int'((t % 256 + samples) / 256) + 1);
+      job.slot = port + MAX_PORTS * (per_port[port] % (NUM_SLOTS / MAX_PORTS));
+      job.signal = sig;
+      src.windows[port].push_back(sig);
+      c.slot_jobs[job.slot].push_back(job);
+      c.bound_jobs.push_back(job);
+      per_port[port]++;
+      next_t[port] = sig.t1 + 64 + 4 * longint'(rng.range(0, 63));
     end
     c.idle_pct = 0;
     c.ready_pct = 90;
-    c.max_cycles = 20_000_000;
+    c.max_cycles = 40_000_000;
     c.out_dir = "snr";
     c.script = "dv/engine/snr.py";
   endfunction
@@ -1263,7 +1413,7 @@ package tb_engine_pkg;
     case (name)
       "epoch", "steps", "sat", "boc", "overlay", "lengths", "commit", "commit_vector", "doppler",
           "rate_start", "commit_edge", "commit_ovl", "random", "overrun", "reset", "config", "bias", "snr",
-          "xcheck":
+          "xcheck", "spacing", "stalls":
       return 1;
       default: return 0;
     endcase
@@ -1295,12 +1445,14 @@ package tb_engine_pkg;
       "rate_start": case_rate_start(c, rng);
       "commit_edge": case_commit_edge(c, rng);
       "commit_ovl": case_commit_ovl(c, rng);
+      "spacing": case_spacing(c, rng);
       "random": begin
         case_random(c, rng);
         src.erase_pct[1] = 10;
       end
       "overrun": case_overrun(c, rng);
       "reset": case_reset(c, rng);
+      "stalls": case_stalls(c, rng);
       "config": case_config(c, rng);
       "bias": case_bias(c, rng);
       "snr": case_snr(c, rng, src);

@@ -99,6 +99,7 @@ class grd_chan_model;
   bit [PHASE_W-1:0] sc_rate_cmd;
   bit [PHASE_W-1:0] sc_rate_loop;
   bit [1:0] cfg_ver;
+  bit [SPACING_W-1:0] spacing;
   bit sat;
   bit first;
   int acc[TAPS][2];
@@ -154,8 +155,15 @@ class grd_chan_model;
     return 64'(cfg.code_len) << PHASE_W;
   endfunction
 
+  // Slaved subcarrier on the epoch-extended code phase, modulo 2^64
+  function bit [63:0] code_ext();
+    bit [63:0] chips;
+    chips = 64'(epoch) * 64'(cfg.code_len) + 64'(code[63:PHASE_W]);
+    return (chips << PHASE_W) | 64'(code[PHASE_W-1:0]);
+  endfunction
+
   function void sync_sc();
-    if (slaved()) sc = 64'(cfg.boc_ratio) * code;
+    if (slaved()) sc = 64'(cfg.boc_ratio) * code_ext();
   endfunction
 
   // Overlay index moves with the epoch count
@@ -200,6 +208,16 @@ class grd_chan_model;
     else sc += 64'(sc_rate());
   endfunction
 
+  // Code offset of a tap. In double-estimator mode a non-zero spacing from
+  // the loop replaces the offsets of taps 1 to 4, keeping their signs.
+  function int tap_code_ofs(int tap);
+    int configured;
+    configured = int'($signed(cfg.taps[tap].code_ofs));
+    if (cfg.track != TRACK_DE || spacing == 0 || tap < 1 || tap > 4 || configured == 0)
+      return configured;
+    return (configured > 0) ? int'(spacing) : -int'(spacing);
+  endfunction
+
   // Replica of one tap at the current state
   function int replica(int tap);
     bit a;
@@ -212,7 +230,7 @@ class grd_chan_model;
     tap_t entry;
     entry = cfg.taps[tap];
 
-    frac = longint'(code[PHASE_W-1:0]) + (longint'($signed(entry.code_ofs)) <<< (PHASE_W - TAP_OFS_FRAC));
+    frac = longint'(code[PHASE_W-1:0]) + (longint'(tap_code_ofs(tap)) <<< (PHASE_W - TAP_OFS_FRAC));
     shift_chips = int'(frac >>> PHASE_W);
     index = int'(code[63:PHASE_W]) + shift_chips;
     index = index % int'(cfg.code_len);
@@ -287,6 +305,7 @@ class grd_chan_model;
     sc_rate_cmd = ctx.sc_rate_cmd;
     sc_rate_loop = ctx.sc_rate_loop;
     cfg_ver = ctx.cfg_ver;
+    spacing = ctx.spacing;
     sat = ctx.sat;
     first = ctx.first;
     for (int j = 0; j < TAPS; j++)
@@ -295,6 +314,7 @@ class grd_chan_model;
 
   function chan_ctx_t save_ctx();
     chan_ctx_t ctx;
+    ctx = '0;
     ctx.carr_cycles = carr[79:48];
     ctx.carr_phase = carr[47:0];
     ctx.carr_rate_cmd = carr_rate_cmd;
@@ -311,6 +331,7 @@ class grd_chan_model;
     ctx.sc_rate_cmd = sc_rate_cmd;
     ctx.sc_rate_loop = sc_rate_loop;
     ctx.cfg_ver = cfg_ver;
+    ctx.spacing = spacing;
     ctx.sat = sat;
     ctx.first = first;
     for (int j = 0; j < TAPS; j++)
@@ -335,6 +356,7 @@ class grd_chan_model;
     sc = cmd.sc_phase;
     sync_sc();
     cfg_ver = old_ver + 2'd1;
+    spacing = 0;
     sat = 0;
     first = 1;
     foreach (acc[j, c]) acc[j][c] = 0;
@@ -354,6 +376,7 @@ class grd_chan_model;
       code_step(upd.code_step);
       if (!slaved()) sc += upd.sc_step;
     end
+    if (upd.spacing_en && current) spacing = upd.spacing;
   endfunction
 
   function void hold_vector_loop();
@@ -389,6 +412,13 @@ class grd_chan_model;
     dump.cfg_ver = cfg_ver;
     dump.track = cfg.track;
     dump.ctrl = cfg.ctrl;
+    dump.loop_cfg = cfg.loop;
+    dump.boc_ratio = cfg.boc_ratio;
+    dump.code_len = cfg.code_len;
+    dump.port = cfg.port;
+    dump.code_slot = cfg.code_slot;
+    dump.boc_cos = cfg.boc_cos;
+    for (int j = 0; j < TAPS; j++) dump.tap_code_ofs[j] = cfg.taps[j].code_ofs;
     for (int j = 0; j < TAPS; j++)
       for (int c = 0; c < 2; c++) begin
         dump.taps[j][c] = ACC_W'(acc[j][c] >>> ACC_FRAC);
@@ -413,14 +443,18 @@ class grd_chan_model;
     dump.code_rate = code_rate();
   endfunction
 
-  // The port of a committed configuration is ignored. Its control mode, like
-  // any change of the loop terms, waits for the next pass start, so the rest
-  // of this pass keeps the old mode and rates.
+  // The port, code slot and both lengths of a committed configuration wait
+  // for the next pass start, and so does its control mode, like any change
+  // of the loop terms. The rest of this pass keeps the old values.
   function void switch_cfg(chan_cfg_t next);
     next.port = cfg.port;
+    next.code_slot = cfg.code_slot;
+    next.code_len = cfg.code_len;
+    next.ovl_len = cfg.ovl_len;
     next.ctrl = cfg.ctrl;
     cfg = next;
     cfg_ver += 2'd1;
+    spacing = 0;
     sync_sc();
   endfunction
 

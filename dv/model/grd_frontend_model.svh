@@ -6,6 +6,173 @@ typedef struct {
   smp_t            sample;
 } grd_buf_write_t;
 
+// One adaptive notch filter of a port
+class grd_notch_model;
+  localparam longint W_MAX = 7 * (64'sd1 << 20);
+  localparam int RADIUS_MAX = 12;
+  localparam int COEF_DELAY = 3;
+
+  static int table_q[256];
+  static bit table_ready = 0;
+
+  // Settings
+  bit          en;
+  int unsigned radius;
+  int unsigned step;
+  longint      start;
+
+  // State
+  longint      t_i;
+  longint      t_q;
+  longint      w;
+  longint      w_history[COEF_DELAY];
+  int          warm_up;
+
+  // Values outside the widths the specification proves, counted for the tests
+  int unsigned range_errors;
+
+  function new();
+    if (!table_ready) begin
+      for (int j = 0; j < 256; j++)
+        table_q[j] = int'($floor(131072.0 * $sin(6.283185307179586 * (real'(j) + 0.5) / 1024.0) + 0.5));
+      table_ready = 1;
+    end
+    reset();
+  endfunction
+
+  function void reset();
+    en = 0;
+    radius = 6;
+    step = 18;
+    start = 0;
+    range_errors = 0;
+    clear();
+  endfunction
+
+  function void clear();
+    t_i = 0;
+    t_q = 0;
+    w = start;
+    foreach (w_history[k]) w_history[k] = start;
+    warm_up = COEF_DELAY;
+  endfunction
+
+  static function longint clamp(longint value, longint limit);
+    if (value > limit) return limit;
+    if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  // Register images
+  function void write_cfg(bit [31:0] value);
+    en = value[0];
+    radius = (value[7:4] > RADIUS_MAX) ? RADIUS_MAX : value[7:4];
+    step = value[12:8];
+    if (!en) clear();
+  endfunction
+
+  function void write_freq(bit [31:0] value);
+    start = clamp(longint'($signed(value)), W_MAX);
+    if (!en) clear();
+  endfunction
+
+  function bit [31:0] cfg_word();
+    return 32'(en) | (32'(radius) << 4) | (32'(step) << 8);
+  endfunction
+
+  function bit [31:0] freq_word();
+    return 32'(w);
+  endfunction
+
+  static function longint tab(int index);
+    int j;
+    j = index % 256;
+    case (index / 256)
+      0: return table_q[j];
+      1: return table_q[255-j];
+      2: return -table_q[j];
+      default: return -table_q[255-j];
+    endcase
+  endfunction
+
+  static function longint sat16(longint value);
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return value;
+  endfunction
+
+  // Interpolated coefficient u = (c + j s) / 2^15 of a frequency
+  static function void coef(longint freq, output longint c, output longint s);
+    longint theta;
+    longint f;
+    longint b;
+    longint s0;
+    longint c0;
+    int index;
+    theta = (freq >>> 6) & ((64'sd1 << 18) - 1);
+    index = int'(theta >> 8);
+    f = (theta & 255) - 128;
+    b = (f * 51472) >>> 9;
+    s0 = tab(index);
+    c0 = tab((index + 256) % 1024);
+    c = sat16((c0 * (64'sd1 << 22) - b * s0 + (64'sd1 << 23)) >>> 24);
+    s = sat16((s0 * (64'sd1 << 22) + b * c0 + (64'sd1 << 23)) >>> 24);
+  endfunction
+
+  static function longint trunc_shift(longint value, int shift);
+    if (value >= 0) return value >>> shift;
+    return -((-value) >>> shift);
+  endfunction
+
+  static function bit fits(longint value, int width);
+    return value >= -(64'sd1 <<< (width - 1)) && value < (64'sd1 <<< (width - 1));
+  endfunction
+
+  // One non-erased sample (units of 2^-10 level) through the notch
+  function void process(inout int x_i, inout int x_q);
+    longint c;
+    longint s;
+    longint pf_i;
+    longint pf_q;
+    longint p_i;
+    longint p_q;
+    longint e_i;
+    longint e_q;
+    longint g;
+    if (!en) begin
+      clear();
+      return;
+    end
+    if (warm_up > 0) begin
+      warm_up--;
+      return;
+    end
+
+    coef(w_history[COEF_DELAY-1], c, s);
+    pf_i = c * t_i - s * t_q;
+    pf_q = c * t_q + s * t_i;
+    p_i = pf_i >>> 20;
+    p_q = pf_q >>> 20;
+    e_i = clamp(longint'(x_i) - p_i, 32767);
+    e_q = clamp(longint'(x_q) - p_q, 32767);
+    if (!fits(p_i, 17) || !fits(p_q, 17)) range_errors++;
+
+    t_i = trunc_shift(pf_i * (64'sd1 << radius) - pf_i + longint'(x_i) * (64'sd1 << 20), 15 + radius);
+    t_q = trunc_shift(pf_q * (64'sd1 << radius) - pf_q + longint'(x_q) * (64'sd1 << 20), 15 + radius);
+    if (!fits(t_i, 22) || !fits(t_q, 22)) range_errors++;
+
+    // Frequency step rounded to nearest
+    g = longint'(x_q) * p_i - longint'(x_i) * p_q;
+    if (step > 0) g += 64'sd1 <<< (step - 1);
+    w = clamp(w + (g >>> step), W_MAX);
+    for (int k = COEF_DELAY - 1; k > 0; k--) w_history[k] = w_history[k-1];
+    w_history[0] = w;
+
+    x_i = int'(e_i);
+    x_q = int'(e_q);
+  endfunction
+endclass
+
 class grd_port_model;
   int unsigned port;
 
@@ -15,6 +182,7 @@ class grd_port_model;
   bit          blank_en;
   int unsigned blank_thr;
   int unsigned hist_window;
+  grd_notch_model notch[NOTCHES];
 
   // Ingest state
   int          dc_i;
@@ -40,6 +208,7 @@ class grd_port_model;
 
   function new(int unsigned port);
     this.port = port;
+    foreach (notch[k]) notch[k] = new();
     reset();
   endfunction
 
@@ -65,6 +234,7 @@ class grd_port_model;
     hist_fill = 0;
     hist_seq = 0;
     written.delete();
+    foreach (notch[k]) notch[k].reset();
   endfunction
 
   // Register images
@@ -107,6 +277,7 @@ class grd_port_model;
 
   // Port going down and coming up at time-base value t
   function void go_down();
+    foreach (notch[k]) notch[k].clear();
     if (up) begin
       up = 0;
       discontinuity = 1;
@@ -115,6 +286,7 @@ class grd_port_model;
   endfunction
 
   function void come_up(longint unsigned t);
+    foreach (notch[k]) notch[k].clear();
     up = 1;
     w = t;
   endfunction
@@ -182,6 +354,7 @@ class grd_port_model;
       out.erased = 1'b1;
       blank_count++;
     end else begin
+      foreach (notch[k]) notch[k].process(y_i, y_q);
       out.i = requant(y_i);
       out.q = requant(y_q);
     end

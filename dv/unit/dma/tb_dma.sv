@@ -1,10 +1,9 @@
-// Dump ring of grd_dma: record layout, pointer rules, full ring, error responses and CLEAR
+// Dump ring of grd_dma: record layout, pointer rules, full ring, drops, error responses and CLEAR
 module tb_dma;
   import grd_pkg::*;
   import grd_model_pkg::*;
   import grd_tb_pkg::*;
 
-  localparam int NE = LARGE_ENGINES;
   localparam int REC_BYTES = DUMP_BEATS * AXI_DATA_W / 8;
 
   // Clock, reset and watchdog
@@ -79,21 +78,23 @@ module tb_dma;
     ring_clear_v = {3'b000, ring_clear};
   end
 
-  // Engines
-  logic  [NE-1:0] dump_valid = '0;
-  logic  [NE-1:0] dump_ready;
-  dump_t [NE-1:0] dump_data;
+  // Completed dump records from the loop engine, and its dropped records
+  logic           dump_valid = 1'b0;
+  logic           dump_ready;
+  dump_rec_t      dump_data;
+  logic           dump_drop = 1'b0;
   logic           meas_ready;
   logic           acq_ready;
+  logic           cmd_valid;
+  cmd_t           cmd_data;
 
-  grd_dma #(
-      .NUM_ENGINES(NE)
-  ) dut (
+  grd_dma dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_dump_valid (dump_valid),
       .o_dump_ready (dump_ready),
       .i_dump       (dump_data),
+      .i_dump_drop  (dump_drop),
       .i_meas_valid (1'b0),
       .o_meas_ready (meas_ready),
       .i_meas       ('0),
@@ -107,6 +108,10 @@ module tb_dma;
       .o_ring_resp  (ring_resp),
       .o_evt_thresh (evt_thresh),
       .o_ring_stop  (ring_stop),
+      .o_cmd_valid  (cmd_valid),
+      .i_cmd_ready  (1'b0),
+      .o_cmd        (cmd_data),
+      .i_cmd_rsp    ('0),
       .o_m_awvalid  (m_awvalid),
       .i_m_awready  (m_awready),
       .o_m_awid     (m_awid),
@@ -142,62 +147,62 @@ module tb_dma;
       .i_m_rlast    (m_rlast)
   );
 
-  // Dump sources: random contents, every field and both loop words included; the low 24 bits of
-  // the index are a serial number, so a record in memory names its dump
+  // Record source: random contents in every field of the dump and the loop results, including
+  // the fields that the record leaves out; the low 24 bits of the index are a serial number, so
+  // a record in memory names its dump
   typedef struct {
-    dump_t           d;
+    dump_rec_t       r;
     int unsigned     seq;
-    int unsigned     engine;
     longint unsigned taken;
   } taken_t;
 
-  dump_t       src_q[NE][$];
+  dump_rec_t   src_q[$];
   int unsigned src_rate = 0;
+  int unsigned drop_rate = 0;
   int unsigned serial = 0;
   taken_t      by_index[bit [63:0]];
   int unsigned taken_count = 0;
+  int unsigned drop_pulses = 0;
 
-  function automatic dump_t random_dump();
-    bit [$bits(dump_t)-1:0] raw;
-    dump_t d;
-    for (int k = 0; k < $bits(dump_t); k += 32) raw[k+:32] = test_rng.next32();
-    d = raw;
+  function automatic dump_rec_t random_rec();
+    bit [$bits(dump_rec_t)-1:0] raw;
+    dump_rec_t r;
+    for (int k = 0; k < $bits(dump_rec_t); k += 32) raw[k+:32] = test_rng.next32();
+    r = raw;
     serial++;
-    d.index = {test_rng.next32(), 8'(test_rng.range(0, 255)), 24'(serial)};
-    return d;
+    r.dump.index = {test_rng.next32(), 8'(test_rng.range(0, 255)), 24'(serial)};
+    return r;
   endfunction
 
   always @(posedge clk) begin : sources
     if (!rst_n) begin
-      dump_valid <= '0;
-      for (int e = 0; e < NE; e++) src_q[e].delete();
+      dump_valid <= 1'b0;
+      dump_drop <= 1'b0;
+      src_q.delete();
     end else begin
-      for (int e = 0; e < NE; e++) begin
-        if (dump_valid[e] && dump_ready[e] === 1'b1) begin
-          taken_t t;
-          t.d = src_q[e].pop_front();
-          t.seq = taken_count++;
-          t.engine = e;
-          t.taken = cycle;
-          if (t.d != dump_data[e]) fail($sformatf("testbench: engine %0d payload moved", e));
-          by_index[t.d.index] = t;
-        end else if (dump_valid[e] && dump_ready[e] !== 1'b0) begin
-          fail($sformatf("o_dump_ready[%0d] unknown", e));
-        end
+      if (dump_valid && dump_ready === 1'b1) begin
+        taken_t t;
+        t.r = src_q.pop_front();
+        t.seq = taken_count++;
+        t.taken = cycle;
+        if (t.r != dump_data) fail("testbench: record payload moved");
+        by_index[t.r.dump.index] = t;
+      end else if (dump_valid && dump_ready !== 1'b0) begin
+        fail("o_dump_ready unknown");
       end
-      for (int e = 0; e < NE; e++) begin
-        bit held;
-        held = dump_valid[e] && dump_ready[e] !== 1'b1;
-        if (held) continue;
-        if (src_rate != 0 && test_rng.range(0, 999) < int'(src_rate)) src_q[e].push_back(random_dump());
-        if (src_q[e].size() != 0) begin
-          dump_valid[e] <= 1'b1;
-          dump_data[e] <= src_q[e][0];
+      if (!(dump_valid && dump_ready !== 1'b1)) begin
+        if (src_rate != 0 && test_rng.range(0, 999) < int'(src_rate)) src_q.push_back(random_rec());
+        if (src_q.size() != 0) begin
+          dump_valid <= 1'b1;
+          dump_data <= src_q[0];
         end else begin
-          dump_valid[e] <= 1'b0;
-          dump_data[e] <= dump_t'({8{test_rng.next64()}});
+          dump_valid <= 1'b0;
+          dump_data <= random_rec();
         end
       end
+
+      // Records dropped ahead of the writer, one a cycle at most
+      dump_drop <= drop_rate != 0 && test_rng.range(0, 999) < int'(drop_rate);
     end
   end
 
@@ -233,6 +238,9 @@ module tb_dma;
   int unsigned     okay_count = 0;
   int unsigned     error_count = 0;
   int unsigned     full_drops = 0;
+  int unsigned     pulses_owed = 0;
+  longint unsigned pulses_total = 0;
+  longint unsigned pulse_drops = 0;
 
   logic            enable_prev = 0;
   logic [23:0]     rptr_prev = 0;
@@ -267,6 +275,9 @@ module tb_dma;
       taken_base = taken_count;
       issued_base = issued_total;
       drops_total = 0;
+      pulses_owed = 0;
+      pulses_total = 0;
+      pulse_drops = 0;
     end else begin
       m_size = size_of(ring_size_log2);
       m_cap = int'(m_size / REC_BYTES) - 1;
@@ -368,14 +379,20 @@ module tb_dma;
       end
       wptr_prev = ring_status[RING_DUMP].wptr;
 
-      // Drops: the ring was disabled or stopped, or had no room counting records in flight. A
-      // record may wait in the writer's stage before its burst, so two records of slack are
-      // allowed, and the read pointer of up to eight cycles ago.
+      // Drops: records dropped ahead of the writer, which are counted first, then records that
+      // met a disabled or stopped ring or had no room counting records in flight. A record may
+      // wait in the writer's stage before its burst, so two records of slack are allowed, and
+      // the read pointer of up to eight cycles ago.
       if (ring_status[RING_DUMP].drops != drops_prev) begin
         int unsigned count;
+        int unsigned ahead;
         count = ring_status[RING_DUMP].drops - drops_prev;
         drops_total += count;
-        if (ring_enable && !m_error && cycle - enable_low_cycle > 8) begin
+        ahead = (count < pulses_owed) ? count : pulses_owed;
+        pulses_owed -= ahead;
+        pulse_drops += ahead;
+        count -= ahead;
+        if (count != 0 && ring_enable && !m_error && cycle - enable_low_cycle > 8) begin
           full_drops += count;
           check(issued_abs + 2 - consumed_hist[7] >= m_cap,
                 $sformatf("%0d records dropped with %0d of %0d slots taken", count,
@@ -383,6 +400,10 @@ module tb_dma;
         end
       end
       drops_prev = ring_status[RING_DUMP].drops;
+      if (dump_drop) begin
+        pulses_owed++;
+        pulses_total++;
+      end
 
       // Events
       if (ring_stop[RING_DUMP] === 1'b1) begin
@@ -410,9 +431,9 @@ module tb_dma;
     end
     t = by_index[got.index];
     want = new();
-    want.from_dump(t.d);
+    want.from_rec(t.r);
     why = got.diff(want);
-    if (why != "") why = {$sformatf("dump %0d from engine %0d (got/expected):", t.seq, t.engine), why};
+    if (why != "") why = {$sformatf("dump %0d (got/expected):", t.seq), why};
     return why == "";
   endfunction
 
@@ -486,22 +507,26 @@ module tb_dma;
   task automatic quiesce(string what);
     bit busy;
     src_rate = 0;
+    drop_rate = 0;
     do begin
       wait_cycles(20);
       busy = flights.size() != 0 || mem_aw_q.size() != 0 || mem_b_q.size() != 0 || mem_bursts.size() != 0;
-      for (int e = 0; e < NE; e++) if (src_q[e].size() != 0 || dump_valid[e]) busy = 1;
+      if (src_q.size() != 0 || dump_valid) busy = 1;
     end while (busy);
     wait_cycles(20);
+    check(pulses_owed == 0 && pulse_drops == pulses_total,
+          $sformatf("%s: %0d drops signalled ahead of the writer, %0d counted", what, pulses_total,
+                    pulse_drops));
     check(okays_pending == 0, $sformatf("%s: WPTR behind by %0d OKAY responses", what, okays_pending));
     check(ring_status[RING_DUMP].wptr == 24'(m_wptr),
           $sformatf("%s: WPTR 0x%0h, expected 0x%0h", what, ring_status[RING_DUMP].wptr, m_wptr));
-    check(taken_count - taken_base == issued_total - issued_base + drops_total,
-          $sformatf("%s: %0d dumps taken, %0d written and %0d dropped", what, taken_count - taken_base,
-                    issued_total - issued_base, drops_total));
+    check(taken_count - taken_base == issued_total - issued_base + drops_total - pulse_drops,
+          $sformatf("%s: %0d dumps taken, %0d written and %0d dropped by the writer", what,
+                    taken_count - taken_base, issued_total - issued_base, drops_total - pulse_drops));
     check(ring_status[RING_DUMP].error == m_error,
           $sformatf("%s: ERROR %0d, expected %0d", what, ring_status[RING_DUMP].error, m_error));
-    note($sformatf("%s: %0d taken, %0d written, %0d dropped (%0d for room), %0d read, WPTR 0x%0h", what, taken_count,
-                   issued_total, drops_total, full_drops, records_read, m_wptr));
+    note($sformatf("%s: %0d taken, %0d written, %0d dropped (%0d for room, %0d ahead of the writer), %0d read, WPTR 0x%0h",
+                   what, taken_count, issued_total, drops_total, full_drops, pulse_drops, records_read, m_wptr));
   endtask
 
   task automatic configure(logic [4:0] size_log2, int unsigned thresh);
@@ -562,6 +587,7 @@ module tb_dma;
     consume_on = 1;
     consume_gap_max = 40;
     src_rate = 40;
+    drop_rate = 20;
     wait_cycles(8000);
     quiesce("SIZE_LOG2 below the range");
     check(records_read > 64, "testbench: the ring did not wrap");
@@ -584,7 +610,7 @@ module tb_dma;
     int unsigned thresh_records;
     longint unsigned limit;
     watchdog_cycles = 400_000;
-    for (int e = 0; e < NE; e++) dump_data[e] = '0;
+    dump_data = '0;
     mem_ready_pct = 60;
     rst_n = 1'b0;
     wait_cycles(20);
@@ -602,8 +628,17 @@ module tb_dma;
     configure(5'd12, 0);
     consume_on = 1;
     src_rate = 25;
+    drop_rate = 20;
     wait_cycles(6000);
     quiesce("steady");
+
+    // Drops ahead of the writer count with the ring disabled too
+    ring_enable <= 1'b0;
+    drop_rate = 300;
+    wait_cycles(400);
+    quiesce("drops with the ring disabled");
+    check(pulse_drops > 50, "testbench: too few drops ahead of the writer");
+    ring_enable <= 1'b1;
     wait_cycles(300);
 
     // Full ring: nothing read, a threshold, a burst of dumps
@@ -614,6 +649,7 @@ module tb_dma;
     thresh_expected = 0;
     thresh_seen = 0;
     src_rate = 200;
+    drop_rate = 50;
     wait_cycles(3000);
     quiesce("full ring");
     check(issued_abs - consumed_abs == m_cap,
@@ -628,6 +664,7 @@ module tb_dma;
 
     // Errors on chosen bursts, with the ring reader running
     src_rate = 60;
+    drop_rate = 10;
     error_episode(AXI_RESP_SLVERR, 0, "SLVERR");
     wait_cycles(500);
     error_episode(AXI_RESP_DECERR, 0, "DECERR");
@@ -673,6 +710,7 @@ module tb_dma;
     // Core reset in mid-traffic: the settings return to their reset values with it
     consume_on = 1;
     src_rate = 80;
+    drop_rate = 30;
     limit = cycle + 5000;
     do @(posedge clk); while (flights.size() < 2 && cycle < limit);
     check(flights.size() >= 2, "testbench: no bursts in flight for the core reset");
