@@ -1,0 +1,128 @@
+#!/usr/bin/env python3
+"""False-lock recovery of the loop engine and lock supervisor on the correlation-level plant."""
+
+import os
+import sys
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+from loop_double import Cases
+
+TARGET_UPDATES = 200
+TARGET_SHARE = 0.95
+TARGET_TRIALS = 200
+TRACK_DE = 1
+TRACK_BJ = 2
+
+
+def fail(message):
+    print(f"CHECK FAILED: {message}")
+    sys.exit(1)
+
+
+def read_rows(path, columns, kinds):
+    """Rows of a testbench log as (case, step) -> values, every line parsed."""
+    rows = {}
+    try:
+        lines = open(path).read().splitlines()
+    except OSError as exc:
+        fail(f"cannot read {path}: {exc}")
+    for number, line in enumerate(lines, 1):
+        fields = line.split()
+        try:
+            if len(fields) != columns:
+                raise ValueError("field count")
+            key = (int(fields[0]), int(fields[1]))
+            if key in rows:
+                raise ValueError("repeated step")
+            rows[key] = [kind(v) for kind, v in zip(kinds, fields[2:])]
+        except ValueError:
+            fail(f"{path}:{number}: cannot parse '{line}'")
+    return rows
+
+
+def recovery(good, total):
+    """Updates until the trial is right and stays right to its end, or None."""
+    if len(good) < total or not good[-1]:
+        return None
+    bad = np.flatnonzero(~good)
+    return int(bad[-1]) + 2 if bad.size else 1
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: false_lock.py FOLDER")
+        return 2
+    folder = sys.argv[1]
+    try:
+        cases = Cases(os.path.join(folder, "cases.txt"))
+    except (OSError, ValueError) as exc:
+        fail(f"cannot read the cases in {folder}: {exc}")
+    errors = read_rows(os.path.join(folder, "fixed_errors.txt"), 6, [float] * 4)
+    events = read_rows(os.path.join(folder, "lock_events.txt"), 12, [int] * 10)
+
+    results = {TRACK_DE: [], TRACK_BJ: []}
+    for row, case in enumerate(cases.channels):
+        track = int(cases.track[row])
+        if track not in results:
+            fail(f"case {case} has tracking mode {track}")
+        total = int(cases.updates[row])
+        steps = sorted(step for c, step in errors if c == case)
+        if steps != list(range(len(steps))) or not steps or \
+                any((case, step) not in events for step in steps):
+            fail(f"case {case}: records missing or out of order")
+        quarter = 0.25 / max(int(cases.ratio[row]), 1)
+        err = np.array([errors[(case, s)][2] for s in steps])
+        ev = np.array([events[(case, s)] for s in steps])
+        good = (np.abs(err) < quarter) & (ev[:, 0] == 1)
+        took = recovery(good, total)
+        rejumps = np.flatnonzero(ev[:, 4])
+        results[track].append(dict(
+            case=case, name=cases.name[row], seed=cases.seed[row], start=cases.code_err0[row], took=took,
+            stopped=bool(ev[:, 6].any()), records=len(steps), final=err[-1], av=ev[-1, 0],
+            rejumps=rejumps.size, first=int(rejumps[0]) + 1 if rejumps.size else None,
+            corrections=int(np.sum(ev[:, 5]))))
+
+    print(f"A trial is corrected at the first update from which the combined range stays within a quarter "
+          f"sub-chip of the truth with the ambiguity valid, to the trial's end ({int(np.max(cases.updates))} "
+          f"updates). Target: within {TARGET_UPDATES} updates in {100 * TARGET_SHARE:.0f}% of the trials.")
+    for track, label in ((TRACK_DE, "double estimator"), (TRACK_BJ, "bump-jumping")):
+        trials = results[track]
+        if not trials:
+            continue
+        passed = [t for t in trials if t["took"] is not None and t["took"] <= TARGET_UPDATES]
+        took = np.array([t["took"] for t in passed] or [0])
+        share = len(passed) / len(trials)
+        print(f"{label}: {len(passed)} of {len(trials)} trials corrected within {TARGET_UPDATES} updates "
+              f"({100 * share:.1f}%), median {np.median(took):.0f} and largest {np.max(took)} updates; "
+              f"{sum(t['rejumps'] > 0 for t in trials)} trials re-jumped, "
+              f"{sum(t['corrections'] > 0 for t in trials)} made a DLL-to-SLL correction, "
+              f"{sum(t['stopped'] for t in trials)} stopped")
+        for delay in sorted({t["name"].split("_")[1] for t in trials}):
+            group = [t for t in trials if t["name"].split("_")[1] == delay]
+            good = sum(t in passed for t in group)
+            print(f"  {delay}: {good} of {len(group)}")
+        for t in trials:
+            if t in passed:
+                continue
+            when = "never" if t["took"] is None else f"after {t['took']} updates"
+            print(f"MISS {label}: case {t['name']}, seed {t['seed']}, start {t['start']:+.3f} chips, "
+                  f"corrected {when}, {t['records']} updates, final range error {t['final']:+.4f} chips, "
+                  f"ambiguity valid {t['av']}, {t['rejumps']} re-jumps"
+                  + (f" (first at update {t['first']})" if t["first"] else "")
+                  + (", stopped" if t["stopped"] else ""))
+    de = results[TRACK_DE]
+    if len(de) != TARGET_TRIALS:
+        fail(f"{len(de)} double-estimator trials, the target needs {TARGET_TRIALS}")
+    share = sum(t["took"] is not None and t["took"] <= TARGET_UPDATES for t in de) / len(de)
+    if share < TARGET_SHARE:
+        fail(f"double estimator: {100 * share:.1f}% of the trials corrected, the target is "
+             f"{100 * TARGET_SHARE:.0f}%")
+    print(f"false-lock recovery: {100 * share:.1f}% of the double-estimator trials corrected within "
+          f"{TARGET_UPDATES} updates")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

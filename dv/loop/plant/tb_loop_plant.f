@@ -1,0 +1,9 @@
++incdir+rtl
++incdir+dv/model
+rtl/grd_pkg.sv
+-f rtl/common/files.f
+-f rtl/loop/files.f
+-f rtl/sim_macros.f
+dv/model/grd_model_pkg.sv
+dv/loop/plant/grd_plant_pkg.sv
+dv/loop/plant/tb_loop_plant.sv

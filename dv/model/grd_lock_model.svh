@@ -1,0 +1,387 @@
+// Lock supervisor reference model: the last steps of the loop engine for one dump
+
+localparam int LOCK_PROFILE_BJ = 13;
+localparam int LOCK_PROFILE_LOCK0 = 14;
+localparam int LOCK_PROFILE_LOCK1 = 15;
+localparam int LOCK_BINS = 20;
+
+// Lock state of one channel, kept beside the loop state
+typedef struct {
+  bit [63:0]   sp;
+  bit [63:0]   sn;
+  int unsigned pf;
+  bit          pl;
+  bit          cl;
+  int unsigned lc;
+  int unsigned flc;
+  int unsigned rj;
+  int unsigned ac;
+  bit          av;
+  int unsigned hist[LOCK_BINS];
+  bit          bs;
+  int unsigned br;
+  bit          pv;
+  bit          ps;
+  int unsigned pe;
+  int unsigned po;
+  track_mode_e track;
+} grd_lock_state_t;
+
+// What the supervisor decided for one dump
+typedef struct {
+  bit [15:0]  word0;
+  bit [127:0] beat;
+  bit [31:0]  status;
+  int unsigned cn0;
+  bit         stop;
+  bit         loss;
+  bit         stop_rejumps;
+  bit         false_lock;
+  bit         rejump;
+  bit         cleared;
+  bit         suspect;
+  bit         av_set;
+  bit         bit_sync_set;
+} grd_lock_result_t;
+
+class grd_lock_model;
+  int unsigned     num_channels;
+  grd_lock_state_t state[];
+  bit              known[];
+  bit [31:0]       lock_status[];
+  int unsigned     log_table[256];
+  // Set by process() for a channel that has had no FIRST dump since reset
+  bit              unknown_state;
+
+  function new(int unsigned num_channels);
+    this.num_channels = num_channels;
+    state = new[num_channels];
+    known = new[num_channels];
+    lock_status = new[num_channels];
+    build_log_table();
+    reset();
+  endfunction
+
+  // LOG2T[f] = round(256 log2(1 + f / 256))
+  function void build_log_table();
+    int unsigned expected_head[10] = '{0, 1, 3, 4, 6, 7, 9, 10, 11, 13};
+    foreach (log_table[f]) begin
+      real exact;
+      exact = 256.0 * $ln(1.0 + real'(f) / 256.0) / $ln(2.0);
+      // LOG2T[32] = 43.5008 is the nearest to a half, well clear of the error of $ln
+      if (exact - $floor(exact) > 0.49999 && exact - $floor(exact) < 0.50001)
+        $fatal(1, "lock model: LOG2T[%0d] = %f is too close to a half", f, exact);
+      log_table[f] = int'($floor(exact + 0.5));
+    end
+    foreach (expected_head[f])
+      if (log_table[f] != expected_head[f])
+        $fatal(1, "lock model: LOG2T[%0d] = %0d, the specification lists %0d", f, log_table[f], expected_head[f]);
+    if (log_table[255] != 255) $fatal(1, "lock model: LOG2T[255] = %0d", log_table[255]);
+  endfunction
+
+  function void reset();
+    foreach (state[c]) begin
+      state[c] = fresh();
+      known[c] = 0;
+      lock_status[c] = '0;
+    end
+    unknown_state = 0;
+  endfunction
+
+  static function grd_lock_state_t fresh();
+    grd_lock_state_t s;
+    s.sp = 0;
+    s.sn = 0;
+    s.pf = 0;
+    s.pl = 0;
+    s.cl = 0;
+    s.lc = 0;
+    s.flc = 0;
+    s.rj = 0;
+    s.ac = 0;
+    s.av = 0;
+    foreach (s.hist[b]) s.hist[b] = 0;
+    s.bs = 0;
+    s.br = 0;
+    s.pv = 0;
+    s.ps = 0;
+    s.pe = 0;
+    s.po = 0;
+    s.track = TRACK_CONV;
+    return s;
+  endfunction
+
+  static function int bitlen(bit [64:0] x);
+    for (int b = 64; b >= 0; b--) if (x[b]) return b + 1;
+    return 0;
+  endfunction
+
+  // lg(x) = 256 e + LOG2T[f] for x >= 1, in units of 2^-8 octave
+  function int unsigned lg(bit [64:0] x);
+    int e;
+    bit [72:0] scaled;
+    e = bitlen(x) - 1;
+    scaled = ({8'h0, x} << 8) >> e;
+    return 256 * e + log_table[int'(scaled[8:0]) - 256];
+  endfunction
+
+  static function longint sat16(longint x);
+    if (x > 32767) return 32767;
+    if (x < -32768) return -32768;
+    return x;
+  endfunction
+
+  static function longint clamp_step(longint step);
+    if (step > (longint'(1) << 49)) return longint'(1) << 49;
+    if (step < -(longint'(1) << 49)) return -(longint'(1) << 49);
+    return step;
+  endfunction
+
+  // One dump. lo and upd hold the loop engine's results on entry and the changed ones on exit.
+  function void process(dump_t d, bit [31:0] prof[LOOP_PROFILE_WORDS], ref loop_out_t lo, ref loop_upd_t upd,
+                        output grd_lock_result_t res);
+    grd_lock_state_t s;
+    int unsigned ch;
+    bit first;
+    bit handover;
+    bit [31:0] lock0;
+    bit [31:0] lock1;
+    bit [31:0] cfg2;
+    bit [31:0] cfg3;
+    int unsigned k;
+    int unsigned kp;
+    int unsigned pl_on;
+    int unsigned pl_off;
+    int unsigned confirm;
+    int unsigned cl_on;
+    int unsigned cl_off;
+    int unsigned fl_thr;
+    int unsigned rj_limit;
+    int unsigned bj_thr;
+    longint cn0_ofs;
+    int unsigned bit_len;
+    int unsigned bit_count;
+    int unsigned loss_limit;
+    int unsigned fl_ratio;
+    int unsigned ns;
+    longint p_i;
+    longint p_q;
+    longint n_i;
+    longint n_q;
+    bit [64:0] power;
+    bit [64:0] noise;
+    logic signed [66:0] diff;
+    int unsigned lg_sn;
+    int unsigned lg_d;
+    longint dlog;
+    longint cn0;
+    int unsigned m;
+    longint e_p;
+    bit hit;
+    int side;
+    bit detected;
+    bit suspect;
+    bit stop_rejumps;
+    bit loss;
+    bit rejump;
+    bit cleared;
+    bit av_set;
+    bit bit_sync_set;
+    int unsigned boc_ratio;
+    bit commit;
+    bit short_dump;
+
+    ch = d.ch;
+    first = d.flags[DFLAG_FIRST];
+    commit = d.flags[DFLAG_COMMIT];
+    short_dump = d.flags[DFLAG_SHORT];
+    boc_ratio = d.boc_ratio;
+    unknown_state = ch >= num_channels || (!first && !known[ch]);
+    s = (first || ch >= num_channels) ? fresh() : state[ch];
+    handover = !first && d.track != s.track;
+    if (handover) begin
+      s.flc = 0;
+      s.rj = 0;
+      s.ac = 0;
+      s.av = 0;
+    end
+    s.track = d.track;
+
+    // Fields
+    lock0 = prof[LOCK_PROFILE_LOCK0];
+    lock1 = prof[LOCK_PROFILE_LOCK1];
+    bj_thr = prof[LOCK_PROFILE_BJ][7:0];
+    cfg2 = d.loop_cfg[2];
+    cfg3 = d.loop_cfg[3];
+    k = (lock0[3:0] > 10) ? 10 : lock0[3:0];
+    kp = (lock0[7:4] > 8) ? 8 : lock0[7:4];
+    pl_on = lock0[15:8];
+    pl_off = lock0[23:16];
+    confirm = lock0[31:24];
+    cl_on = lock1[7:0];
+    cl_off = lock1[15:8];
+    fl_thr = lock1[23:16];
+    rj_limit = lock1[27:24];
+    cn0_ofs = longint'($signed(cfg2[11:0]));
+    bit_len = cfg2[16:12];
+    bit_count = cfg2[22:17];
+    loss_limit = cfg2[31:24];
+    fl_ratio = cfg3[7:0];
+
+    // C/N0 averages
+    ns = lo.prescale;
+    p_i = sat16(longint'($signed(d.taps[0][0])) >>> ns);
+    p_q = sat16(longint'($signed(d.taps[0][1])) >>> ns);
+    n_i = sat16(longint'($signed(d.taps[7][0])) >>> ns);
+    n_q = sat16(longint'($signed(d.taps[7][1])) >>> ns);
+    power = 65'(p_i * p_i + p_q * p_q) << (2 * ns);
+    noise = 65'(n_i * n_i + n_q * n_q) << (2 * ns);
+    s.sp = 64'({1'b0, s.sp} - ({1'b0, s.sp} >> k) + power);
+    s.sn = 64'({1'b0, s.sn} - ({1'b0, s.sn} >> k) + noise);
+
+    // C/N0
+    diff = $signed({3'b000, s.sp}) - $signed({3'b000, s.sn});
+    lg_sn = (s.sn == 0) ? 0 : lg({1'b0, s.sn});
+    lg_d = (diff <= 0) ? 0 : lg(65'(diff));
+    if (s.sn == 0 || diff <= 0) begin
+      dlog = 0;
+      cn0 = 0;
+    end else begin
+      dlog = longint'(lg_d) - longint'(lg_sn);
+      cn0 = ((7706 * dlog + 32768) >>> 16) + cn0_ofs;
+      if (cn0 < 0) cn0 = 0;
+      if (cn0 > 1023) cn0 = 1023;
+    end
+
+    // Phase lock
+    e_p = longint'($signed(lo.disc_pll));
+    s.pf = s.pf - (s.pf >> kp) + int'((e_p < 0) ? -e_p : e_p);
+    m = s.pf >> (kp + 8);
+    if (lo.fll_mode) s.pl = 0;
+    else if (!s.pl && m <= pl_on) s.pl = 1;
+    else if (s.pl && m > pl_off) s.pl = 0;
+
+    // Code lock and loss of lock
+    if (!s.cl && cn0 >= 10 * cl_on) s.cl = 1;
+    else if (s.cl && cn0 < 10 * cl_off) s.cl = 0;
+    s.lc = s.cl ? 0 : ((s.lc + 1 > 4095) ? 4095 : s.lc + 1);
+    loss = loss_limit != 0 && s.lc >= 16 * loss_limit;
+
+    // False-lock monitor
+    detected = 0;
+    suspect = 0;
+    side = 5;
+    case (d.track)
+      TRACK_DE: begin
+        side = (lo.mag[5] >= lo.mag[6]) ? 5 : 6;
+        hit = 64 * longint'(lo.mag[side]) > longint'(fl_ratio) * longint'(lo.mag[0]);
+        if (hit) s.flc = (s.flc < 255) ? s.flc + 1 : 255;
+        else s.flc = (s.flc > 0) ? s.flc - 1 : 0;
+        detected = fl_thr != 0 && s.flc >= fl_thr && !commit && !lo.correction;
+        suspect = fl_thr != 0 && s.flc >= ((fl_thr + 1) >> 1);
+      end
+      TRACK_BJ: begin
+        s.flc = 0;
+        detected = lo.jump;
+        suspect = lo.jump || (bj_thr != 0 && (lo.bj_early >= ((bj_thr + 1) >> 1) ||
+                                              lo.bj_late >= ((bj_thr + 1) >> 1)));
+      end
+      default: s.flc = 0;
+    endcase
+
+    // Re-jump and stop
+    stop_rejumps = 0;
+    rejump = 0;
+    if (detected) begin
+      if (rj_limit != 0 && s.rj >= rj_limit) begin
+        stop_rejumps = 1;
+      end else begin
+        rejump = 1;
+        s.rj = (s.rj < 15) ? s.rj + 1 : 15;
+      end
+    end
+    if (rejump && d.track == TRACK_DE) begin
+      longint c;
+      c = clamp_step(longint'($signed(d.tap_code_ofs[side])) <<< 40);
+      lo.code_step = 64'(c);
+      lo.sc_step = 64'(boc_ratio) * 64'(c);
+      s.flc = 0;
+      if (d.ctrl != CTRL_VECTOR) begin
+        upd.step_en = 1;
+        upd.carr_step = '0;
+        upd.code_step = lo.code_step;
+        upd.sc_step = lo.sc_step;
+      end
+    end
+    if (stop_rejumps || loss) upd.stop = 1;
+
+    // Ambiguity
+    cleared = first || handover || lo.jump || lo.correction || rejump || suspect;
+    av_set = 0;
+    if (cleared || (d.track == TRACK_CONV && boc_ratio != 0)) begin
+      s.av = 0;
+      s.ac = 0;
+    end else begin
+      s.ac = (s.ac < 1023) ? s.ac + 1 : 1023;
+      if (!s.av && s.ac >= 4 * confirm) begin
+        s.av = 1;
+        av_set = 1;
+        s.rj = 0;
+      end
+    end
+
+    // Bit synchronization
+    bit_sync_set = 0;
+    if (bit_len >= 2 && bit_len <= 20 && !s.bs && s.pv && !first && !short_dump &&
+        d.epoch[7:0] == 8'(s.pe + 1) && s.po < bit_len && s.pl) begin
+      if (d.taps[0][0][ACC_W-1] != s.ps) begin
+        s.hist[s.po] = (s.hist[s.po] < 63) ? s.hist[s.po] + 1 : 63;
+        if (bit_count != 0 && s.hist[s.po] >= bit_count) begin
+          s.bs = 1;
+          s.br = s.po;
+          bit_sync_set = 1;
+        end
+      end
+    end
+    s.pv = !short_dump;
+    s.ps = d.taps[0][0][ACC_W-1];
+    s.pe = d.epoch[7:0];
+    s.po = (d.ovl_idx > 31) ? 31 : d.ovl_idx;
+
+    // Results
+    res.cn0 = int'(cn0);
+    res.stop = stop_rejumps || loss;
+    res.loss = loss;
+    res.stop_rejumps = stop_rejumps;
+    res.false_lock = detected;
+    res.rejump = rejump;
+    res.cleared = cleared;
+    res.suspect = suspect;
+    res.av_set = av_set;
+    res.bit_sync_set = bit_sync_set;
+    res.word0 = {s.bs, suspect, s.av, !lo.fll_mode, s.cl, s.pl, 10'(cn0)};
+    res.beat = '0;
+    res.beat[23:0] = 24'(s.pf);
+    res.beat[31:24] = 8'(s.flc);
+    res.beat[35:32] = 4'(s.rj);
+    res.beat[47:36] = 12'(s.lc);
+    res.beat[57:48] = 10'(s.ac);
+    res.beat[62:58] = 5'(s.br);
+    res.beat[68:64] = {cleared, rejump, detected, loss, res.stop};
+    res.beat[95:80] = 16'(lg_sn);
+    res.beat[111:96] = 16'(lg_d);
+    res.beat[127:112] = 16'(dlog);
+    res.status = {4'h0, rejump, stop_rejumps, loss, 4'(s.rj), 5'(s.br), res.word0};
+    lo.lock_beat = res.beat;
+    if (ch < num_channels) begin
+      state[ch] = s;
+      known[ch] = 1;
+      lock_status[ch] = res.status;
+    end
+  endfunction
+
+  // LOCK_STATUS at 0x0C00 + 4 c
+  function bit [31:0] status_read(int unsigned ch);
+    return (ch < num_channels) ? lock_status[ch] : 32'h0;
+  endfunction
+endclass

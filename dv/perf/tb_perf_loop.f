@@ -1,0 +1,9 @@
+-f rtl/grd_gnss_large.f
+-f rtl/sim_macros.f
++incdir+dv/model
++incdir+dv/top
+dv/model/grd_model_pkg.sv
+dv/top/grd_tb_pkg.sv
+dv/perf/grd_wall_clock.c
+dv/perf/grd_perf_probe.sv
+dv/perf/tb_perf_loop.sv
