@@ -56,7 +56,7 @@ module tb_top_cmd_check;
     rd_expect(REG_ACCEPT_COUNT, cmds.accept_count, {what, ": ACCEPT_COUNT"});
   endtask
 
-  task automatic wait_index(int p, longint unsigned index);
+  task automatic wait_port_index(int p, longint unsigned index);
     do begin
       wait_samples(p, 64);
       refresh_now();
@@ -133,6 +133,15 @@ module tb_top_cmd_check;
     issue(start_cmd(3, now[0] + 4000), "ALIGN_RES not below OVL_LEN");
     c.align_res = 24;
     set_cfg(3, c);
+    c = default_cfg(0, 0, 1023);
+    c.track = 3;
+    set_cfg(3, c);
+    issue(start_cmd(3, now[0] + 4000), "TRACK 3");
+    c = default_cfg(0, 0, 1023);
+    c.ctrl = 3;
+    set_cfg(3, c);
+    issue(start_cmd(3, now[0] + 4000), "CTRL 3");
+    set_cfg(3, default_cfg(0, 0, 1023));
     check_counts("malformed");
 
     // Misaligned, late and stopped
@@ -151,7 +160,7 @@ module tb_top_cmd_check;
     t1 = (now[0] + 800) & ~64'd3;
     issue(start_cmd(0, t1), "START channel 0");
     issue(start_cmd(1, t1 + 4), "START channel 1");
-    wait_index(0, t1 + 300);
+    wait_port_index(0, t1 + 300);
     cmds.running[0] = 1;
     cmds.running[1] = 1;
     cmds.applied(0, t1);
@@ -179,7 +188,7 @@ module tb_top_cmd_check;
     issue(start_cmd(6, t1), "START channel 6 at T1");
     issue(rate_cmd(1, t1 + 163680), "RATE channel 1 at T1 + 5 ms");
     issue(start_cmd(8, t1), "START channel 8 at T1");
-    wait_index(0, t1 + 300);
+    wait_port_index(0, t1 + 300);
     rd(ch_reg(6, REG_CH_STATE), value);
     check(value[0] == 1, "channel 6 not running after its START target");
     rd(ch_reg(8, REG_CH_STATE), value);
@@ -198,7 +207,7 @@ module tb_top_cmd_check;
     check(value[0] == 0 && value[3:1] == STOP_HOST && value[9:8] == 0,
           $sformatf("channel 0 CH_STATE 0x%h after STOP", value));
     refresh_now();
-    issue(start_cmd(0, now[0] + 2000), "START after STOP");
+    issue(start_cmd(0, (now[0] + 2000) & ~64'd3), "START after STOP");
     check_counts("after STOP");
 
     // A port that is down makes every START on it late
@@ -215,6 +224,49 @@ module tb_top_cmd_check;
     wait_samples(1, 200);
     refresh_now();
     check_counts("port down");
+
+    // Commits at one tic: reserved TRACK or CTRL stops the channel with CONFIG, a valid
+    // shadow keeps it running
+    refresh_now();
+    issue(start_cmd(10, (now[0] + 800) & ~64'd3), "START channel 10");
+    c = default_cfg(0, 0, 1023);
+    c.track = 3;
+    set_cfg(6, c);
+    c = default_cfg(0, 0, 1023);
+    c.ctrl = 3;
+    set_cfg(8, c);
+    c = default_cfg(0, 0, 1023);
+    c.track = TRACK_DE;
+    set_cfg(10, c);
+    wr(REG_IRQ_STATUS, 32'(1) << IRQ_CFG_ERROR);
+    wr(REG_COMMIT_ARM, (32'(1) << 6) | (32'(1) << 8) | (32'(1) << 10));
+    t1 = (now[0] + 3000) & ~64'd3;
+    wr(REG_TIC_NEXT_LO, t1[31:0]);
+    wr(REG_TIC_NEXT_HI, t1[63:32]);
+    wr(REG_TB_CTRL, 32'h10);
+    // A quarter chip per sample on 1,023 chips closes an integration every 4,092 samples
+    wait_port_index(0, t1 + 5000);
+    wr(REG_TB_CTRL, 32'h0);
+    rd(ch_reg(6, REG_CH_STATE), value);
+    check(value[0] == 0 && value[3:1] == STOP_CONFIG,
+          $sformatf("channel 6 CH_STATE 0x%h after a commit with TRACK 3", value));
+    rd(ch_reg(8, REG_CH_STATE), value);
+    check(value[0] == 0 && value[3:1] == STOP_CONFIG,
+          $sformatf("channel 8 CH_STATE 0x%h after a commit with CTRL 3", value));
+    rd(ch_reg(0, REG_CH_STATE), value);
+    check(value[0] == 1 && value[7:6] == 2,
+          $sformatf("channel 0 CH_STATE 0x%h, its START after STOP is long past", value));
+    rd(ch_reg(10, REG_CH_STATE), value);
+    check(value[0] == 1 && value[7:6] == 2,
+          $sformatf("channel 10 CH_STATE 0x%h after its START and a valid commit", value));
+    rd(REG_IRQ_STATUS, value);
+    check(value[IRQ_CFG_ERROR], "IRQ_CFG_ERROR not set by the invalid commits");
+    cmds.running[6] = 0;
+    cmds.running[8] = 0;
+    cmds.running[10] = 1;
+    cmds.applied(10, cmds.queue[10][0]);
+    issue(rate_cmd(6, now[0] + 8000), "RATE to a channel stopped by its commit");
+    check_counts("invalid commits");
 
     // The bus is still answering
     axil_write(REG_SCRATCH, 32'h5A5A_0001, resp);

@@ -44,6 +44,12 @@ int mem_r_lat_max = 16;
 bit mem_stall = 0;
 // Burst number (in AW order, from 0) to the error response it gets
 bit [1:0] mem_err_burst[int unsigned];
+// Read channel: ready and valid percentage, a stall of AR and R, and errors by AR burst
+// number (from 0, counted across resets) on one beat of the burst
+int mem_r_ready_pct = 70;
+bit mem_r_stall = 0;
+bit [1:0] mem_r_err_burst[int unsigned];
+int unsigned mem_r_err_beat[int unsigned];
 
 typedef struct {
   bit [AXI_ADDR_W-1:0] addr;
@@ -77,6 +83,21 @@ grd_aw_t             mem_ar_q[$];
 longint unsigned     mem_r_due;
 int unsigned         mem_r_beat;
 int unsigned         mem_aw_count;
+int unsigned         mem_ar_count;
+int unsigned         mem_ar_max_outstanding;
+longint unsigned     mem_r_last_cycle;
+
+// Accepted read bursts, for the tests
+typedef struct {
+  bit [AXI_ADDR_W-1:0] addr;
+  int unsigned         len;
+  bit [AXI_ID_W-1:0]   id;
+  bit [3:0]            cache;
+  bit [2:0]            prot;
+  int unsigned         num;
+  longint unsigned     cycle;
+} grd_ar_t;
+grd_ar_t             mem_ar_log[$];
 
 // Held-payload checks
 bit                  mem_aw_hold;
@@ -84,9 +105,14 @@ bit [63:0]           mem_aw_prev;
 bit                  mem_w_hold;
 bit [AXI_DATA_W+16:0] mem_w_prev;
 bit                  mem_ar_hold;
+bit [63:0]           mem_ar_prev;
 
 function automatic bit [63:0] aw_payload();
   return {m_awid, m_awaddr, m_awlen, m_awsize, m_awburst, m_awcache, m_awprot};
+endfunction
+
+function automatic bit [63:0] ar_payload();
+  return {m_arid, m_araddr, m_arlen, m_arsize, m_arburst, m_arcache, m_arprot};
 endfunction
 
 function automatic void mem_reset_state();
@@ -98,6 +124,7 @@ function automatic void mem_reset_state();
   mem_aw_hold = 0;
   mem_w_hold = 0;
   mem_ar_hold = 0;
+  mem_ar_max_outstanding = 0;
 endfunction
 
 function automatic void mem_check_aw();
@@ -190,34 +217,52 @@ always @(posedge clk) begin
 
     // Read address and data
     if (mem_ar_hold && m_arvalid !== 1'b1) fail("AR valid dropped before ready");
+    if (mem_ar_hold && ar_payload() != mem_ar_prev) fail("AR payload changed while waiting");
     if (m_arvalid === 1'b1 && m_arready) begin
       grd_aw_t ar;
+      grd_ar_t entry;
       ar.addr = m_araddr;
       ar.len = m_arlen;
       ar.id = m_arid;
-      ar.num = 0;
+      ar.num = mem_ar_count++;
       if (m_arsize != 3'd4 || m_arburst != 2'b01) fail("AR size or burst type");
       if (mem_ar_q.size() == 0) mem_r_due = cycle + longint'(mem_rng.range(mem_r_lat_min, mem_r_lat_max));
       mem_ar_q.push_back(ar);
+      if (mem_ar_q.size() > mem_ar_max_outstanding) mem_ar_max_outstanding = mem_ar_q.size();
+      entry.addr = m_araddr;
+      entry.len = m_arlen;
+      entry.id = m_arid;
+      entry.cache = m_arcache;
+      entry.prot = m_arprot;
+      entry.num = ar.num;
+      entry.cycle = cycle;
+      mem_ar_log.push_back(entry);
     end
     mem_ar_hold = m_arvalid === 1'b1 && !m_arready;
-    m_arready <= mem_rng.chance(mem_ready_pct);
+    mem_ar_prev = ar_payload();
+    m_arready <= !mem_r_stall && mem_rng.chance(mem_r_ready_pct);
     if (m_rvalid && m_rready === 1'b1) begin
       m_rvalid <= 1'b0;
       if (m_rlast) begin
+        mem_r_last_cycle = cycle;
         void'(mem_ar_q.pop_front());
         mem_r_beat = 0;
         if (mem_ar_q.size() != 0) mem_r_due = cycle + longint'(mem_rng.range(mem_r_lat_min, mem_r_lat_max));
       end else begin
         mem_r_beat++;
       end
-    end else if (!m_rvalid && mem_ar_q.size() != 0 && mem_r_due <= cycle && mem_rng.chance(mem_ready_pct)) begin
+    end else if (!m_rvalid && !mem_r_stall && mem_ar_q.size() != 0 && mem_r_due <= cycle &&
+                 mem_rng.chance(mem_r_ready_pct)) begin
       bit [AXI_ADDR_W-1:0] addr;
+      int unsigned num;
       addr = (mem_ar_q[0].addr + 32'(16 * mem_r_beat)) >> 4;
+      num = mem_ar_q[0].num;
       m_rvalid <= 1'b1;
       m_rid <= mem_ar_q[0].id;
       m_rdata <= mem_data.exists(addr) ? mem_data[addr] : '0;
-      m_rresp <= AXI_RESP_OKAY;
+      m_rresp <= (mem_r_err_burst.exists(num) &&
+                  (mem_r_err_beat.exists(num) ? mem_r_err_beat[num] : 0) == mem_r_beat) ?
+          mem_r_err_burst[num] : AXI_RESP_OKAY;
       m_rlast <= mem_r_beat == mem_ar_q[0].len;
     end
   end
