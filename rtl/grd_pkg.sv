@@ -533,4 +533,41 @@ package grd_pkg;
     logic [31:0] drops;
   } ring_status_t;
 
+  // Measurements: flags of beat 0, the note reason for a START after the tic,
+  // and the channel of the closing record
+  localparam int MFLAG_SNAP = 0;
+  localparam int MFLAG_NOTE = 1;
+  localparam int MFLAG_CLOSE = 2;
+  localparam int MFLAG_LOOP = 3;
+  localparam int MFLAG_AV = 4;
+  localparam int MFLAG_CL = 5;
+  localparam int MFLAG_PL = 6;
+  localparam int MFLAG_W = 8;
+  localparam logic [2:0] MEAS_NOTE_START = 3'd6;
+  localparam logic [CH_W-1:0] MEAS_CLOSE_CH = '1;
+  localparam int MEAS_OPEN = 2;
+  localparam int MEAS_COUNT_W = 8;
+
+  // One token of a tic member: its snapshot at the tic, or a note
+  typedef struct packed {
+    logic                 slot;
+    logic [CH_W-1:0]      ch;
+    logic                 snap;
+    logic [2:0]           reason;
+    logic [1:0]           cfg_ver;
+    track_mode_e          track;
+    logic [CHIP_W-1:0]    code_chip;
+    logic [PHASE_W-1:0]   code_phase;
+    logic [EPOCH_W-1:0]   epoch;
+    logic [OVL_IDX_W-1:0] ovl_idx;
+    logic [SUBCHIP_W-1:0] sc_count;
+    logic [PHASE_W-1:0]   sc_phase;
+    logic [CYCLE_W-1:0]   carr_cycles;
+    logic [PHASE_W-1:0]   carr_phase;
+    logic [PHASE_W-1:0]   carr_rate;
+    logic                 loop_valid;
+    logic [15:0]          loop_word0;
+    logic [63:0]          rho;
+  } meas_token_t;
+
 endpackage

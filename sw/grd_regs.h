@@ -528,12 +528,38 @@ typedef struct {
 #define GRD_DUMP_LS_VECTOR (1u << 28)
 #define GRD_DUMP_SPACING_MASK 0x000007FFu
 
-/* Measurement record header flags (beat 0 bits [111:104]) */
-#define GRD_MEAS_FLAG_VALID (1u << 0)
-#define GRD_MEAS_FLAG_STOPPED (1u << 1)
-#define GRD_MEAS_FLAG_AMBIGUITY_VALID (1u << 2)
-#define GRD_MEAS_FLAG_CODE_LOCK (1u << 3)
-#define GRD_MEAS_FLAG_PHASE_LOCK (1u << 4)
+/* Measurement record, as 16 little-endian words */
+#define GRD_MEAS_W_TIC_LO 0u
+#define GRD_MEAS_W_TIC_HI 1u
+#define GRD_MEAS_W_TIC_COUNT 2u
+#define GRD_MEAS_W_HEADER 3u /* [6:0] channel, [15:8] flags, [18:16] note reason,
+                                [21:20] configuration version, [23:22] tracking mode */
+#define GRD_MEAS_W_CODE_LO 4u
+#define GRD_MEAS_W_CODE_HI 5u /* [29:0] code phase bits [61:32] */
+#define GRD_MEAS_W_EPOCH 6u
+#define GRD_MEAS_W_OVL_SC 7u /* [13:0] overlay index, [31:16] sub-chip count */
+#define GRD_MEAS_W_CARR_FRAC_LO 8u
+#define GRD_MEAS_W_CARR_MID 9u /* [15:0] fraction [47:32], [31:16] cycles [15:0] */
+#define GRD_MEAS_W_CARR_HI 10u /* [15:0] cycles [31:16], [31:16] rate [15:0] */
+#define GRD_MEAS_W_CARR_RATE_HI 11u /* rate [47:16] */
+#define GRD_MEAS_W_SC_FRAC_LO 12u
+#define GRD_MEAS_W_SC_LOOP 13u /* [15:0] fraction [47:32], [31:16] loop word 0 */
+#define GRD_MEAS_W_RHO_LO 14u
+#define GRD_MEAS_W_RHO_HI 15u
+#define GRD_MEAS_W_CLOSE_COUNTS 4u /* closing record: members, snapshots, notes, skipped */
+#define GRD_MEAS_CLOSE_CHANNEL 127u
+
+/* Measurement record flags (header word bits [15:8]) */
+#define GRD_MEAS_FLAG_SNAP (1u << 0)
+#define GRD_MEAS_FLAG_NOTE (1u << 1)
+#define GRD_MEAS_FLAG_CLOSE (1u << 2)
+#define GRD_MEAS_FLAG_LOOP (1u << 3)
+#define GRD_MEAS_FLAG_AMBIGUITY_VALID (1u << 4)
+#define GRD_MEAS_FLAG_CODE_LOCK (1u << 5)
+#define GRD_MEAS_FLAG_PHASE_LOCK (1u << 6)
+
+/* Measurement note reasons: the stop reasons, and a START after the tic */
+#define GRD_MEAS_NOTE_START 6u
 
 /* Acquisition result record, as 16 little-endian words */
 #define GRD_ACQ_W_START_LO 0u

@@ -1,0 +1,2 @@
+rtl/meas/grd_meas.sv
+rtl/meas/grd_meas_loop.sv

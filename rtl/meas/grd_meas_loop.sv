@@ -1,0 +1,174 @@
+// Loop fields of the last two dumps of every channel, for the snapshots
+//
+// We keep loop word 0 and rho of each channel's two latest dump records, with
+// the block in which each dump closed, in two RAM banks that the channel's
+// records fill in turn. A lookup for tic block b_K returns the newer entry
+// that closed before b_K. A START clears the channel, and from then on only a
+// record with FIRST opens the new run, so a late record of the old run is
+// never taken for it.
+module grd_meas_loop
+  import grd_pkg::*;
+#(
+    parameter  int NUM_CHANNELS = 24,
+    localparam int ADDR_W       = $clog2(NUM_CHANNELS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Dump records as the dump ring's writer takes them
+    input logic      i_rec_valid,
+    input dump_rec_t i_rec,
+
+    // Runs started
+    input logic            i_start_valid,
+    input logic [CH_W-1:0] i_start_ch,
+
+    // Lookup for a snapshot in tic block b_K, answered two cycles later
+    input  logic                 i_look_valid,
+    input  logic [     CH_W-1:0] i_look_ch,
+    input  logic [BLK_IDX_W-1:0] i_look_block,
+    output logic                 o_look_valid,
+    output logic                 o_found,
+    output logic [         15:0] o_word0,
+    output logic [         63:0] o_rho
+);
+
+  localparam int ENTRY_W = BLK_IDX_W + 16 + 64;
+
+  typedef struct packed {
+    logic [BLK_IDX_W-1:0] block;
+    logic [15:0]          word0;
+    logic [63:0]          rho;
+  } entry_t;
+
+  // Per-channel state
+  logic   [NUM_CHANNELS-1:0][1:0] filled_r;
+  logic   [NUM_CHANNELS-1:0]      newest_r;
+  logic   [NUM_CHANNELS-1:0]      wait_first_r;
+
+  // Record intake
+  logic   [      ADDR_W-1:0]      rec_addr;
+  logic                           rec_first;
+  logic                           rec_take;
+  logic                           rec_bank;
+  entry_t                         rec_entry;
+
+  // Lookup
+  logic   [      ADDR_W-1:0]      look_addr;
+  logic                           look_r;
+  logic   [   BLK_IDX_W-1:0]      look_block_r;
+  logic   [             1:0]      look_filled_r;
+  logic                           look_newest_r;
+  entry_t [             1:0]      look_entry;
+  logic   [             1:0]      older;
+  logic                           pick;
+
+  assign rec_addr = ADDR_W'(i_rec.dump.ch);
+  assign rec_first = i_rec.dump.flags[DFLAG_FIRST];
+  assign rec_take = i_rec_valid && (rec_first || !wait_first_r[rec_addr]) &&
+      !(i_start_valid && i_start_ch == i_rec.dump.ch);
+  assign rec_bank = !newest_r[rec_addr];
+
+  always_comb begin
+    rec_entry       = '0;
+    rec_entry.block = i_rec.dump.index[SMP_IDX_W-1-:BLK_IDX_W];
+    rec_entry.word0 = i_rec.dump.loop_word0[15:0];
+    rec_entry.rho   = i_rec.loop.range;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filled_r     <= '0;
+      newest_r     <= '0;
+      wait_first_r <= '0;
+    end else begin
+      if (rec_take) begin
+        newest_r[rec_addr]           <= rec_bank;
+        filled_r[rec_addr][rec_bank] <= 1'b1;
+        wait_first_r[rec_addr]       <= 1'b0;
+        if (rec_first) begin
+          filled_r[rec_addr][!rec_bank] <= 1'b0;
+        end
+      end
+      if (i_start_valid) begin
+        filled_r[ADDR_W'(i_start_ch)]     <= 2'b00;
+        wait_first_r[ADDR_W'(i_start_ch)] <= 1'b1;
+      end
+    end
+  end
+
+  // Entry banks; a lookup in the cycle of a write sees the state before it
+  assign look_addr = ADDR_W'(i_look_ch);
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    grd_ram_1r1w #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(NUM_CHANNELS)
+    ) u_entries (
+        .i_clk  (i_clk),
+        .i_re   (i_look_valid),
+        .i_raddr(look_addr),
+        .o_rdata(look_entry[b]),
+        .i_we   (rec_take && rec_bank == 1'(b)),
+        .i_waddr(rec_addr),
+        .i_wdata(rec_entry)
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      look_r <= 1'b0;
+    end else begin
+      look_r <= i_look_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_look_valid) begin
+      look_block_r  <= i_look_block;
+      look_filled_r <= filled_r[look_addr];
+      look_newest_r <= newest_r[look_addr];
+    end
+  end
+
+  // Newer entry that closed before the tic block
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      older[b] = look_filled_r[b] && look_entry[b].block < look_block_r;
+    end
+    pick = older[look_newest_r] ? look_newest_r : !look_newest_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_look_valid <= 1'b0;
+    end else begin
+      o_look_valid <= look_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (look_r) begin
+      o_found <= older[pick];
+      o_word0 <= older[pick] ? look_entry[pick].word0 : '0;
+      o_rho   <= older[pick] ? look_entry[pick].rho : '0;
+    end
+  end
+
+  // Table checks
+  // verilog_format: off
+  a_rec_channel: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rec_valid |-> int'(i_rec.dump.ch) < NUM_CHANNELS)
+    else $error("%m: record of a channel past NUM_CHANNELS");
+  a_look_channel: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_look_valid |-> int'(i_look_ch) < NUM_CHANNELS)
+    else $error("%m: lookup of a channel past NUM_CHANNELS");
+  a_start_channel: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start_valid |-> int'(i_start_ch) < NUM_CHANNELS)
+    else $error("%m: START of a channel past NUM_CHANNELS");
+  a_newest_filled: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_look_valid && filled_r[look_addr] != 2'b00 |-> filled_r[look_addr][newest_r[look_addr]])
+    else $error("%m: newest entry of a channel not filled");
+  // verilog_format: on
+
+endmodule
