@@ -5,6 +5,10 @@ package grd_model_pkg;
   `include "grd_frontend_model.svh"
   `include "grd_ring_model.svh"
   `include "grd_chan_model.svh"
+  `include "grd_meas_model.svh"
+  `include "grd_lock_model.svh"
+  `include "grd_loop_model.svh"
+  `include "grd_acq_model.svh"
 
   // Command words as written to CMD_DATA or the command ring
   typedef bit [31:0] grd_cmd_words_t[CMD_WORDS];
@@ -19,6 +23,8 @@ package grd_model_pkg;
     bit          align_en;
     int unsigned align_res;
     int unsigned port;
+    int unsigned track;
+    int unsigned ctrl;
   } grd_shadow_t;
 
   // Command checks on arrival and the per-channel queue
@@ -63,6 +69,7 @@ package grd_model_pkg;
       if ((s.boc_ratio * s.len) % 2 == 1) return 0;
       if (s.ovl_en && s.ovl_len == 0) return 0;
       if (s.align_en && s.align_res >= s.ovl_len) return 0;
+      if (s.track == 3 || s.ctrl == 3) return 0;
       return 1;
     endfunction
 

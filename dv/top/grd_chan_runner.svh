@@ -20,6 +20,16 @@ class grd_chan_runner;
   longint unsigned commit_tic;
   chan_cfg_t       commit_cfg;
   dump_t           dumps[$];
+  // Loop engine: results of every dump and the update waiting for the next pass. Runners made
+  // after the harness set shared_loop use its profiles; others get a model of their own at
+  // their first dump, with every profile at its reset value of zero.
+  static grd_loop_model shared_loop;
+  grd_loop_model   loop;
+  loop_out_t       loops[$];
+  bit [31:0]       words0[$];
+  loop_upd_t       upds[$];
+  bit              upd_pending;
+  loop_upd_t       upd_next;
   // Blocks and dumps whose timing the run cannot pin down (after a STOP)
   // Progress of incremental runs
   bit              begun;
@@ -37,6 +47,8 @@ class grd_chan_runner;
     begun = 0;
     next_block = 0;
     cmd_next = 0;
+    loop = shared_loop;
+    upd_pending = 0;
   endfunction
 
   function void add_cmd(grd_cmd_words_t words, chan_cfg_t shadow);
@@ -65,6 +77,12 @@ class grd_chan_runner;
     return c;
   endfunction
 
+  // Completed record of dump k
+  function dump_rec_t record(int k);
+    if (k < loops.size()) return grd_loop_model::record(dumps[k], loops[k], words0[k]);
+    return grd_loop_model::record(dumps[k], '0, '0);
+  endfunction
+
   // Run the blocks from where the last call ended up to last_block over the samples the
   // front-end model wrote. A block that the model never saw written (a port that went down)
   // cannot be run, so the channel stops there.
@@ -87,9 +105,13 @@ class grd_chan_runner;
       have_cmd = cmd_next < cmds.size() && (cmds[cmd_next].cmd.target >> 8) == block;
       if (stop_valid && block > stop_block && !(have_cmd && cmds[cmd_next].cmd.op == OP_START)) begin
         running = 0;
+        upd_pending = 0;
         if (!have_cmd) continue;
       end
-      if (!running && !(have_cmd && cmds[cmd_next].cmd.op == OP_START)) continue;
+      if (!running && !(have_cmd && cmds[cmd_next].cmd.op == OP_START)) begin
+        upd_pending = 0;
+        continue;
+      end
 
       pin = '0;
       pin.ch = CH_W'(ch);
@@ -107,6 +129,12 @@ class grd_chan_runner;
         end
         cmd_next++;
       end
+      // The update of the last dump reaches the next pass; a START drops it
+      if (upd_pending && !(pin.cmd_valid && pin.cmd.op == OP_START)) begin
+        pin.upd_valid = 1;
+        pin.upd = upd_next;
+      end
+      upd_pending = 0;
       if (commit_valid && 256 * (block + 1) > commit_tic) begin
         pin.commit_valid = 1;
         pin.commit_tic = commit_tic;
@@ -124,10 +152,28 @@ class grd_chan_runner;
       end
       if (!ok) begin
         running = 0;
+        upd_pending = 0;
         continue;
       end
 
-      model.run_pass(pin, words, 0, pout, dumps);
+      begin
+        int first_new;
+        first_new = dumps.size();
+        model.run_pass(pin, words, 0, pout, dumps);
+        if (loop == null && dumps.size() > first_new) loop = new(MAX_CHANNELS);
+        for (int k = first_new; k < dumps.size(); k++) begin
+          loop_upd_t upd;
+          loop_out_t lo;
+          // The dump carries the code length of its configuration
+          if (dumps[k].code_len == 0) dumps[k].code_len = pin.cfg.code_len;
+          loop.process(dumps[k], upd, lo);
+          loops.push_back(lo);
+          words0.push_back(loop.last_word0);
+          upds.push_back(upd);
+          upd_pending = 1;
+          upd_next = upd;
+        end
+      end
       ctx = pout.ctx;
       cfg = pin.cfg;
       if (pout.commit_applied) begin
@@ -137,6 +183,13 @@ class grd_chan_runner;
       if (pout.stop != STOP_NONE) begin
         $display("model: channel %0d stopped with reason %0d in block %0d", ch, pout.stop, block);
         running = 0;
+        upd_pending = 0;
+      end
+      // A stop request of the lock supervisor ends the run at this pass boundary
+      if (upd_pending && upd_next.stop) begin
+        $display("model: channel %0d stopped by the lock supervisor after block %0d", ch, block);
+        running = 0;
+        upd_pending = 0;
       end
     end
     if (block > next_block) next_block = block;

@@ -7,6 +7,7 @@ localparam real       PPM = 23.0;
 grd_frontend_model fe;
 grd_code_image     image;
 grd_cmd_model      cmds;
+grd_loop_model     loop_model;
 grd_chan_runner    runners[NC];
 grd_tb_cfg_t       cfgs[NC];
 grd_dump_rec       got[NC][$];
@@ -43,7 +44,7 @@ task automatic ring_consume();
 endtask
 
 task automatic setup_ring(int unsigned size_log2 = RING_LOG2, int unsigned thresh = 0);
-  dump_ring = new(RING_DUMP, 128);
+  dump_ring = new(RING_DUMP, 16 * DUMP_BEATS);
   dump_ring.base = RING_BASE;
   dump_ring.size_log2 = size_log2;
   dump_ring.thresh = thresh;
@@ -167,9 +168,12 @@ function automatic grd_cmd_words_t start_words(int ch, longint unsigned target, 
                   48'(test_rng.next64()), code, {16'(cfgs[ch].boc_ratio * code[63:48]), 48'h0});
 endfunction
 
-// Independent invariants on one channel's records, from the accepted commands alone: records
-// come in index order, and every reported carrier and code phase equals the START phase plus the
-// rate times the samples since then, plus each RATE's step and rate change on the way.
+// Independent invariants on one channel's records, from the accepted commands and the records
+// themselves: records come in index order, and every reported carrier and code phase equals the
+// START phase plus the rate in use times the samples since then, plus every step on the way. The
+// rate in use is the command term plus the loop term. A loop term comes from the rates a record
+// carries and starts at the pass after that record, which is why a run with a record missing
+// from the ring can only be checked where the loop rates are zero.
 task automatic check_invariants(int ch);
   for (int k = 0; k < got[ch].size(); k++) begin
     grd_dump_rec rec;
@@ -177,11 +181,18 @@ task automatic check_invariants(int ch);
     bit [79:0] carr;
     bit [127:0] code;
     bit [127:0] span;
+    bit [47:0] carr_cmd;
+    bit [47:0] code_cmd;
+    bit [47:0] carr_loop;
+    bit [47:0] code_loop;
     bit [47:0] carr_rate;
     bit [47:0] code_rate;
     longint unsigned at;
     bit [127:0] epoch_expected;
     bit [127:0] remainder;
+    int next_rate;
+    int next_rec;
+    longint unsigned run_start;
     rec = got[ch][k];
     if (k > 0 && rec.index <= got[ch][k-1].index)
       fail($sformatf("channel %0d: record index %0d after %0d", ch, rec.index, got[ch][k-1].index));
@@ -189,23 +200,63 @@ task automatic check_invariants(int ch);
     foreach (runners[ch].cmds[m])
       if (runners[ch].cmds[m].cmd.op == OP_START && runners[ch].cmds[m].cmd.target <= rec.index) start = m;
     if (start < 0) continue;
+    run_start = runners[ch].cmds[start].cmd.target;
     carr = {32'h0, runners[ch].cmds[start].cmd.carr_phase};
     code = 128'(runners[ch].cmds[start].cmd.code_phase);
-    carr_rate = runners[ch].cmds[start].cmd.carr_rate;
-    code_rate = runners[ch].cmds[start].cmd.code_rate;
-    at = runners[ch].cmds[start].cmd.target;
-    for (int m = start + 1; m < runners[ch].cmds.size(); m++) begin
-      cmd_t c;
-      c = runners[ch].cmds[m].cmd;
-      if (c.op != OP_RATE || c.target > rec.index) continue;
-      carr += {{32{carr_rate[47]}}, carr_rate} * 80'(c.target - at);
-      code += 128'(code_rate) * 128'(c.target - at);
-      if (c.carr_step_en) carr += {{32{c.carr_phase[47]}}, c.carr_phase};
-      if (c.code_step_en) code += {{64{c.code_phase[63]}}, c.code_phase};
-      carr_rate = c.carr_rate;
-      code_rate = c.code_rate;
-      at = c.target;
+    carr_cmd = runners[ch].cmds[start].cmd.carr_rate;
+    code_cmd = runners[ch].cmds[start].cmd.code_rate;
+    carr_loop = 0;
+    code_loop = 0;
+    at = run_start;
+    next_rate = start + 1;
+    next_rec = 0;
+    while (next_rec < k && got[ch][next_rec].index < run_start) next_rec++;
+
+    // Pass starts after earlier records and RATE targets, in sample order
+    forever begin
+      longint unsigned t_rate;
+      longint unsigned t_pass;
+      longint unsigned t;
+      bit is_pass;
+      while (next_rate < runners[ch].cmds.size() && runners[ch].cmds[next_rate].cmd.op != OP_RATE) next_rate++;
+      t_rate = (next_rate < runners[ch].cmds.size() && runners[ch].cmds[next_rate].cmd.target <= rec.index) ?
+          runners[ch].cmds[next_rate].cmd.target : 64'hFFFF_FFFF_FFFF_FFFF;
+      t_pass = (next_rec < k) ? 256 * ((got[ch][next_rec].index >> 8) + 1) : 64'hFFFF_FFFF_FFFF_FFFF;
+      if (t_rate == 64'hFFFF_FFFF_FFFF_FFFF && t_pass == 64'hFFFF_FFFF_FFFF_FFFF) break;
+      is_pass = t_pass <= t_rate;
+      t = is_pass ? t_pass : t_rate;
+      carr_rate = carr_cmd + carr_loop;
+      code_rate = code_cmd + code_loop;
+      carr += {{32{carr_rate[47]}}, carr_rate} * 80'(t - at);
+      code += 128'(code_rate) * 128'(t - at);
+      at = t;
+      if (is_pass) begin
+        grd_dump_rec done;
+        grd_dump_rec after;
+        done = got[ch][next_rec];
+        after = got[ch][next_rec+1];
+        // Vector control holds the loop terms at zero; an update of an old version loses its step
+        if (after.ctrl == CTRL_VECTOR || done.loop.vector) begin
+          carr_loop = 0;
+          code_loop = 0;
+        end else begin
+          carr_loop = done.loop.carr_rate_loop;
+          code_loop = done.loop.code_rate_loop;
+        end
+        if (!done.flags[DFLAG_COMMIT]) code += {{64{done.loop.code_step[63]}}, done.loop.code_step};
+        next_rec++;
+      end else begin
+        cmd_t c;
+        c = runners[ch].cmds[next_rate].cmd;
+        if (c.carr_step_en) carr += {{32{c.carr_phase[47]}}, c.carr_phase};
+        if (c.code_step_en) code += {{64{c.code_phase[63]}}, c.code_phase};
+        carr_cmd = c.carr_rate;
+        code_cmd = c.code_rate;
+        next_rate++;
+      end
     end
+    carr_rate = carr_cmd + carr_loop;
+    code_rate = code_cmd + code_loop;
     carr += {{32{carr_rate[47]}}, carr_rate} * 80'(rec.index - at);
     code += 128'(code_rate) * 128'(rec.index - at);
     span = 128'(cfgs[ch].len) << 48;
@@ -218,7 +269,8 @@ task automatic check_invariants(int ch);
           $sformatf("channel %0d: code phase at %0d is epoch %0d, %h; start plus increments give epoch %0d, %h",
                     ch, rec.index, rec.epoch, rec.code_phase, 32'(epoch_expected), 62'(remainder)));
     check(rec.carr_rate == carr_rate && rec.code_rate == code_rate,
-          $sformatf("channel %0d: rates at %0d differ from the commanded ones", ch, rec.index));
+          $sformatf("channel %0d: rates at %0d are %h, %h; commands and loop terms give %h, %h", ch, rec.index,
+                    rec.carr_rate, rec.code_rate, carr_rate, code_rate));
   end
 endtask
 
@@ -255,7 +307,7 @@ task automatic compare_channel(int ch, longint unsigned settled_index);
       grd_dump_rec expected;
       string difference;
       expected = new();
-      expected.from_dump(runners[ch].dumps[model_run[k]]);
+      expected.from_rec(runners[ch].record(model_run[k]));
       difference = got[ch][got_run[k]].diff(expected);
       if (difference != "") begin
         fail($sformatf("channel %0d run %0d record %0d (got/expected):%s", ch, r, k, difference));
@@ -322,6 +374,8 @@ endtask
 task automatic models_after_core_reset();
   fe = new(NP);
   cmds = new(NC);
+  loop_model = new(NC);
+  grd_chan_runner::shared_loop = loop_model;
   for (int ch = 0; ch < NC; ch++) begin
     runners[ch] = new(ch, image);
     got[ch].delete();
@@ -330,10 +384,20 @@ task automatic models_after_core_reset();
   end
 endtask
 
+// Loop profile k through the registers, mirrored in the loop model
+task automatic write_profile(int k, bit [31:0] words[LOOP_PROFILE_WORDS]);
+  for (int w = 0; w < LOOP_PROFILE_WORDS; w++) begin
+    wr(REG_LOOP_PROFILE + 16'(k * 'h40 + 4 * w), words[w]);
+    loop_model.reg_write(12'((REG_LOOP_PROFILE >> 2) + 16'(k * LOOP_PROFILE_WORDS + w)), words[w]);
+  end
+endtask
+
 task automatic e2e_init(bit all_on_port0);
   fe = new(NP);
   image = new();
   cmds = new(NC);
+  loop_model = new(NC);
+  grd_chan_runner::shared_loop = loop_model;
   for (int ch = 0; ch < NC; ch++) runners[ch] = new(ch, image);
   bring_up();
   for (int p = 0; p < NP; p++) wait_port_up(p);

@@ -7,8 +7,14 @@ import grd_pkg::*;
 import grd_model_pkg::*;
 import grd_tb_pkg::*;
 
+// A test defines GRD_TOP_LARGE before the include to run the large build
+`ifdef GRD_TOP_LARGE
+localparam int NP = LARGE_PORTS;
+localparam int NC = LARGE_CHANNELS;
+`else
 localparam int NP = SMALL_PORTS;
 localparam int NC = SMALL_CHANNELS;
+`endif
 localparam real CORE_PERIOD = 2.5;
 localparam real SMP_PERIOD = 1.0e9 / GRD_FS_NOMINAL;
 
@@ -59,6 +65,7 @@ localparam bit [15:0] REG_COMMIT_FROZEN = 16'h0610;
 localparam bit [15:0] REG_FROZEN_WRITES = 16'h0620;
 localparam bit [15:0] REG_CODE_ADDR = 16'h0700;
 localparam bit [15:0] REG_CODE_DATA = 16'h0704;
+localparam bit [15:0] REG_LOOP_PROFILE = 16'h0800;
 localparam bit [15:0] REG_CH_STATE = 16'h1000;
 localparam bit [15:0] REG_CH_EPOCH = 16'h1004;
 localparam bit [15:0] REG_CH_DUMPS = 16'h1008;
@@ -293,7 +300,11 @@ end
 `include "bfm/grd_axi_mem.svh"
 
 // Device under test
+`ifdef GRD_TOP_LARGE
+grd_gnss_large dut (
+`else
 grd_gnss_small dut (
+`endif
     .i_clk      (clk),
     .i_rst_n    (rst_n),
     .i_smp_clk  (smp_clk),
@@ -465,6 +476,7 @@ typedef struct {
   int unsigned align_res;
   int          code_ofs[TAPS];
   int          sc_ofs[TAPS];
+  bit [31:0]   loop[4];
 } grd_tb_cfg_t;
 
 function automatic grd_tb_cfg_t default_cfg(int unsigned port, int unsigned slot, int unsigned len);
@@ -486,6 +498,7 @@ function automatic bit [31:0] cfg_word(grd_tb_cfg_t c, int offset);
     'h04: return 32'(c.code_slot) | (32'(c.ovl_slot) << 8) | (32'(c.ovl_offset) << 16);
     'h08: return 32'(c.len) | (32'(c.ovl_len) << 16);
     'h0C: return 32'(c.int_epochs) | (32'(c.align_res) << 16);
+    'h30, 'h34, 'h38, 'h3C: return c.loop[(offset-'h30)/4];
     default: begin
       if (offset >= 'h10 && offset < 'h30) begin
         int j;
@@ -498,7 +511,7 @@ function automatic bit [31:0] cfg_word(grd_tb_cfg_t c, int offset);
 endfunction
 
 task automatic write_shadow(int ch, grd_tb_cfg_t c);
-  for (int offset = 0; offset < 'h30; offset += 4) wr(cfg_reg(ch, offset), cfg_word(c, offset));
+  for (int offset = 0; offset < 'h40; offset += 4) wr(cfg_reg(ch, offset), cfg_word(c, offset));
 endtask
 
 function automatic chan_cfg_t to_chan_cfg(grd_tb_cfg_t c);
@@ -523,6 +536,7 @@ function automatic chan_cfg_t to_chan_cfg(grd_tb_cfg_t c);
     a.taps[j].code_ofs = c.code_ofs[j];
     a.taps[j].sc_ofs = c.sc_ofs[j];
   end
+  for (int k = 0; k < 4; k++) a.loop[k] = c.loop[k];
   return a;
 endfunction
 
@@ -536,6 +550,8 @@ function automatic grd_shadow_t to_shadow(grd_tb_cfg_t c);
   s.align_en = c.align_en;
   s.align_res = c.align_res;
   s.port = c.port;
+  s.track = c.track;
+  s.ctrl = c.ctrl;
   return s;
 endfunction
 
@@ -626,4 +642,84 @@ task automatic first_cycle_access(bit [31:0] scratch);
                   ar_cycle - release_cycle, aw_cycle - release_cycle, w_cycle - release_cycle));
   host_unlock();
   rd_expect(REG_SCRATCH, scratch, "SCRATCH written in the first cycle");
+endtask
+
+// Measurement ring on the host side
+grd_ring_model meas_ring;
+grd_meas_rec   meas_got[$];
+
+task automatic meas_ring_setup(bit [31:0] base, int unsigned size_log2, bit enable = 1);
+  meas_ring = new(RING_MEAS, 16 * MEAS_BEATS);
+  meas_ring.base = base;
+  meas_ring.size_log2 = size_log2;
+  meas_ring.enable = enable;
+  wr(ring_reg(RING_MEAS, REG_RING_CTRL), 32'(size_log2) << 8);
+  wr(ring_reg(RING_MEAS, REG_RING_BASE), base);
+  wr(ring_reg(RING_MEAS, REG_RING_CTRL), (32'(size_log2) << 8) | 32'h2);
+  if (enable) wr(ring_reg(RING_MEAS, REG_RING_CTRL), (32'(size_log2) << 8) | 32'h1);
+endtask
+
+task automatic meas_ring_enable(bit enable);
+  meas_ring.enable = enable;
+  wr(ring_reg(RING_MEAS, REG_RING_CTRL), (32'(meas_ring.size_log2) << 8) | 32'(enable));
+endtask
+
+// Read every record up to WPTR; RPTR follows only when free is set
+task automatic meas_ring_consume(bit free = 1);
+  bit [31:0]   wptr;
+  grd_beat_t   beats[MEAS_BEATS];
+  grd_meas_rec rec;
+  longint unsigned ptr;
+  rd(ring_reg(RING_MEAS, REG_RING_WPTR), wptr);
+  ptr = meas_ring.rptr;
+  while (ptr != 64'(wptr)) begin
+    for (int b = 0; b < MEAS_BEATS; b++) begin
+      bit [31:0] addr;
+      addr = (meas_ring.addr_of(ptr) + 32'(16 * b)) >> 4;
+      beats[b] = mem_data.exists(addr) ? mem_data[addr] : '0;
+    end
+    rec = new();
+    rec.unpack(beats);
+    meas_got.push_back(rec);
+    ptr = meas_ring.next(ptr);
+  end
+  if (free) begin
+    meas_ring.rptr = ptr;
+    wr(ring_reg(RING_MEAS, REG_RING_RPTR), 32'(ptr));
+  end
+endtask
+
+// Tic at index k: TIC_NEXT is loaded and the tic awaited through TIC_COUNT
+task automatic tic_at(longint unsigned k);
+  wr(REG_TIC_NEXT_LO, k[31:0]);
+  wr(REG_TIC_NEXT_HI, k[63:32]);
+endtask
+
+task automatic wait_tic_count(int unsigned count, int max_cycles = 200_000);
+  bit [31:0] value;
+  longint unsigned limit;
+  limit = cycle + longint'(max_cycles);
+  do begin
+    repeat (50) @(posedge clk);
+    rd(REG_TIC_COUNT, value);
+    if (cycle > limit) begin
+      fail($sformatf("TIC_COUNT still %0d, waiting for %0d", value, count));
+      return;
+    end
+  end while (value < count);
+endtask
+
+// Wait until the time base has reached index
+task automatic wait_index(longint unsigned index, int max_cycles = 400_000);
+  longint unsigned now;
+  longint unsigned limit;
+  limit = cycle + longint'(max_cycles);
+  do begin
+    repeat (20) @(posedge clk);
+    read_tb_now(now);
+    if (cycle > limit) begin
+      fail($sformatf("time base at %0d, waiting for %0d", now, index));
+      return;
+    end
+  end while (now < index);
 endtask

@@ -124,7 +124,7 @@ module tb_top_dma_ring;
           break;
         end
         expected = new();
-        expected.from_dump(runners[ch].dumps[m]);
+        expected.from_rec(runners[ch].record(m));
         difference = got[ch][k].diff(expected);
         if (difference != "") begin
           fail($sformatf("channel %0d record at %0d (got/expected):%s", ch, got[ch][k].index, difference));

@@ -161,7 +161,8 @@ module tb_top_e2e;
     check(value[1:0] == 0, $sformatf("dump ring status 0x%h", value));
     rd_expect(ring_reg(RING_DUMP, REG_RING_DROPS), 0, "dump ring drops");
     foreach (mem_bursts[k]) begin
-      check(mem_bursts[k].addr == RING_BASE + 32'((128 * k) % (1 << RING_LOG2)) && mem_bursts[k].beats == 8 &&
+      check(mem_bursts[k].addr == RING_BASE + 32'((16 * DUMP_BEATS * k) % (1 << RING_LOG2)) &&
+            mem_bursts[k].beats == DUMP_BEATS &&
             mem_bursts[k].id == RING_DUMP, $sformatf("burst %0d at 0x%h, %0d beats, id %0d", k, mem_bursts[k].addr,
                                                      mem_bursts[k].beats, mem_bursts[k].id));
     end

@@ -15,9 +15,12 @@ class grd_sat;
   // Chips per second including code Doppler, and code phase in chips at time 0
   real         chip_rate;
   real         code_phase0;
-  // Carrier frequency at the port (Hz) and phase in cycles at time 0
+  // Carrier frequency at the port (Hz), its rate of change (Hz/s) and phase in cycles at time 0
   real         carr_freq;
+  real         carr_dot;
   real         carr_phase0;
+  // Chips of code Doppler per carrier cycle of Doppler, added to chip_rate
+  real         code_per_cycle;
   // Data bits, one per data_epochs code periods
   int unsigned data_epochs;
   bit          data[];
@@ -34,7 +37,9 @@ class grd_sat;
     chip_rate = 1.023e6;
     code_phase0 = 0.0;
     carr_freq = 0.0;
+    carr_dot = 0.0;
     carr_phase0 = 0.0;
+    code_per_cycle = 0.0;
     data_epochs = 0;
     mp_amp = 0.0;
     mp_delay_chips = 0.0;
@@ -81,12 +86,17 @@ class grd_sat;
     return value;
   endfunction
 
+  // Carrier Doppler phase in cycles at time t
+  function real doppler_cycles(real t);
+    return carr_freq * t + 0.5 * carr_dot * t * t;
+  endfunction
+
   function void add(real t, inout real re, inout real im);
     real phase;
     real carr;
     real v;
-    phase = code_phase0 + chip_rate * t;
-    carr = GRD_TWO_PI * (carr_phase0 + carr_freq * t);
+    phase = code_phase0 + chip_rate * t + code_per_cycle * doppler_cycles(t);
+    carr = GRD_TWO_PI * (carr_phase0 + doppler_cycles(t));
     v = amp * chip_value(phase);
     re += v * $cos(carr);
     im += v * $sin(carr);
@@ -108,6 +118,10 @@ class grd_sig_gen;
   real         dc_q[];
   real         cw_amp[];
   real         cw_freq[];
+  // Second tone, and a sweep of the first in Hz per second
+  real         cw2_amp[];
+  real         cw2_freq[];
+  real         cw_sweep[];
   real         pulse_amp[];
   real         pulse_period[];
   real         pulse_width[];
@@ -124,6 +138,9 @@ class grd_sig_gen;
     dc_q = new[num_ports];
     cw_amp = new[num_ports];
     cw_freq = new[num_ports];
+    cw2_amp = new[num_ports];
+    cw2_freq = new[num_ports];
+    cw_sweep = new[num_ports];
     pulse_amp = new[num_ports];
     pulse_period = new[num_ports];
     pulse_width = new[num_ports];
@@ -136,6 +153,9 @@ class grd_sig_gen;
       dc_q[p] = 0.0;
       cw_amp[p] = 0.0;
       cw_freq[p] = 0.0;
+      cw2_amp[p] = 0.0;
+      cw2_freq[p] = 0.0;
+      cw_sweep[p] = 0.0;
       pulse_amp[p] = 0.0;
       pulse_period[p] = 0.0;
       pulse_width[p] = 0.0;
@@ -167,8 +187,15 @@ class grd_sig_gen;
     im = dc_q[p];
     foreach (sats[s]) if (sats[s].port == p) sats[s].add(t, re, im);
     if (cw_amp[p] != 0.0) begin
-      re += cw_amp[p] * $cos(GRD_TWO_PI * cw_freq[p] * t);
-      im += cw_amp[p] * $sin(GRD_TWO_PI * cw_freq[p] * t);
+      real phase;
+      if (cw_sweep[p] == 0.0) phase = GRD_TWO_PI * cw_freq[p] * t;
+      else phase = GRD_TWO_PI * (cw_freq[p] * t + 0.5 * cw_sweep[p] * t * t);
+      re += cw_amp[p] * $cos(phase);
+      im += cw_amp[p] * $sin(phase);
+    end
+    if (cw2_amp[p] != 0.0) begin
+      re += cw2_amp[p] * $cos(GRD_TWO_PI * cw2_freq[p] * t);
+      im += cw2_amp[p] * $sin(GRD_TWO_PI * cw2_freq[p] * t);
     end
     if (pulse_amp[p] != 0.0 && pulse_period[p] > 0.0) begin
       real since;

@@ -1,0 +1,2 @@
++define+ACQ_LARGE
+-f dv/acq/tb_acq_fft.f

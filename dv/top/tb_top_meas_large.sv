@@ -1,0 +1,3 @@
+// The measurement tests on the large build
+`define GRD_TOP_LARGE
+`include "tb_top_meas.sv"
