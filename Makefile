@@ -7,11 +7,11 @@ BUILDS ?= grd_gnss_small grd_gnss_large
 T ?=
 X ?=
 J ?= 4
-TIMEOUT ?= 900
+TIMEOUT ?= 1800
 
 TEST_OUT = $(BUILD)/test/$(SIM)
 
-.PHONY: all ci lint test test-verilator snr elab mutants tools-check build-lists clean
+.PHONY: all ci lint test test-verilator snr loop-accuracy false-lock elab mutants tools-check build-lists clean
 
 all: ci
 
@@ -29,10 +29,11 @@ ci:
 	exit $$status
 
 # The same tests on Verilator, which also starts every run from a random state.
-# The large-build throughput runs are left to the simulator: Verilator takes
-# about ten minutes to build the large top.
+# Tests of the large top are left to the simulator: Verilator takes about ten
+# minutes to build it.
 test-verilator:
-	@$(MAKE) --no-print-directory test SIM=verilator X=perf_large,perf_large_10ms
+	@$(MAKE) --no-print-directory test SIM=verilator \
+	  X=perf_large,perf_large_10ms,perf_loop,perf_loop_10ms,top_commit_race_large,top_large_range,top_acq_time_large,top_meas_large
 
 tools-check:
 	@for tool in $(FLOW_TOOLS); do \
@@ -63,6 +64,18 @@ test:
 # Post-correlation SNR loss against a double-precision correlation
 snr:
 	@$(MAKE) --no-print-directory test T=engine_snr
+
+# Loop engine jitter and double-estimator bias on the correlation-level plant,
+# against the same loops in double precision
+loop-accuracy:
+	@status=0; $(MAKE) --no-print-directory test T=loop_accuracy || status=1; \
+	  cat $(TEST_OUT)/loop_accuracy/seed_1.log; exit $$status
+
+# False-lock recovery of BOCs(1,1) under static multipath from a large initial
+# code error, over seeded trials; every miss is printed
+false-lock:
+	@status=0; $(MAKE) --no-print-directory test T=false_lock || status=1; \
+	  cat $(TEST_OUT)/false_lock/seed_1.log; exit $$status
 
 mutants:
 	@SIM_BUILD='$(SIM_BUILD)' SIM_ELAB='$(SIM_ELAB)' SIM_RUN='$(SIM_RUN)' TEST_TIMEOUT=$(TIMEOUT) \
