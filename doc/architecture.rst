@@ -76,11 +76,20 @@ Units
      - AXI4-Lite slave, global registers, sticky status, interrupt
    * - DMA
      - ``grd_dma``
-     - AXI4 master and record rings (only the dump ring so far), command
-       ring reader (not built yet)
+     - AXI4 master, record rings, command ring reader (``grd_cmd_reader``)
+       and the command-source arbiter (``grd_cmd_src``)
+   * - Loop engine
+     - ``grd_loop``
+     - Discriminators, loop filters, double estimator and bump-jumping, and
+       the lock supervisor
+   * - Acquisition engine
+     - ``grd_acq``
+     - Decimator, capture, FFT code search with cached code spectra, peak
+       search and hand-off
 
-The loop engine, the lock supervisor with the measurements, and the
-acquisition engine come later. They are described at the end.
+The measurement assembler (``grd_meas``) is specified and partly built, but
+not yet part of the block. The loop engine, the command path and the
+acquisition engine are described at the end.
 
 Dataflow
 --------
@@ -102,7 +111,7 @@ estimate recursion (multiply, prediction sum, estimate sum, rounding) takes
 exactly the port's four cycles, so each port keeps its own estimate, frequency
 and coefficients in registers and the multipliers are shared. Turning the
 frequency into a coefficient (a quarter-wave sine table with first-order
-interpolation, ``grd_notch_coef``) takes three more stages. The coefficient is
+interpolation, ``grd_notch_coef``) takes four more stages. The coefficient is
 therefore handed back through two registers that only processed samples move,
 and a sample always uses the frequency of three samples earlier. That keeps the
 filter exact per sample whatever the gaps between a port's samples. The
@@ -124,10 +133,9 @@ most one read per cycle.
 its active configuration, and any command, commit or loop update due in that
 pass. The engine streams the block through its NCOs and correlators and
 returns the updated context at the end of the pass. A dump leaves through the
-engine's dump FIFO. ``grd_dma`` takes dumps from the engines round robin and
-writes them into the dump ring. Every dump is also answered by a loop update,
-which ``grd_chan`` holds until the channel's next pass. Until the loop engine
-is built the top answers each dump with an empty update at once.
+engine's dump FIFO. The loop engine takes dumps from the engines round robin,
+answers each with a loop update, which ``grd_chan`` holds until the channel's
+next pass, and hands the completed record to ``grd_dma`` for the dump ring.
 
 Passes
 ------
@@ -253,9 +261,12 @@ RAM keeps its contents through a core reset.
    * - Async FIFOs
      - 4 x 16 entries, flops
      - one write and one read clock
-   * - Loop state, acquisition capture and spectrum cache
-     - not built yet
-     - 
+   * - Loop state
+     - 96 entries, one per channel (integrators, angles, counters, lock state)
+     - 1R1W
+   * - Acquisition capture, spectrum cache, accumulators, FFT delay lines
+     - about 2.27 Mbit
+     - 1RW and 1R1W
 
 The sample buffer word carries an erased flag per sample, which is why a
 sample takes 9 bits. The code RAM is arbitrated round robin between the engines
@@ -351,7 +362,7 @@ The figures below are for the large build at the nominal clocks.
    * - Ingest rate
      - 400 MHz / 4 slots
      - 100 Msps per port
-   * - Loop engine (planned)
+   * - Loop engine
      - 96 dumps x 16 cycles
      - 1,536 cycles per block period
    * - Port watchdog
@@ -373,39 +384,102 @@ loop update, which leaves more than 5,700 cycles of the buffer slack in hand.
 Every stage is sized for the 2.5 ns cycle at the slow corner, which allows one
 48-bit add or one 16 x 16 multiply per stage.
 
-Units still to come
--------------------
+Loop engine
+-----------
 
-The loop engine is one pipelined fixed-point datapath shared by all channels.
-It takes dumps round robin, forms the discriminators with a 24-stage CORDIC
-and a pipelined divider, runs the carrier, code and subcarrier filters, and
-returns one update per dump. It implements the FLL-to-PLL handover ("SoC-Based
-Real-Time Vector Tracking GPS Receiver", section 4.4), the double-estimator
-combination with the improved DLL-to-SLL correction and the four-point
-discriminators ("Advanced Receiver Design for Modernised GNSS Signals",
-sections 7.4 and 7.7), and bump-jumping with its counters (same document,
-section 2.4.4). In vector control the loop terms are held at zero and the
-processor steers the NCOs with RATE commands ("SoC-Based Real-Time Vector
-Tracking GPS Receiver", section 4.5).
+``grd_loop`` closes every channel's loops in hardware. It is one pipelined
+datapath shared by all channels. It takes a dump from the engines' dump FIFOs
+in round robin at most once every 16 cycles, which is 1,536 cycles for 96
+dumps against a block period of 3,128. The update leaves about 70 cycles
+later, and the completed record goes to the dump ring's writer through a
+record FIFO of four. When the AXI side is slow the FIFO fills and records are
+dropped and counted, but updates never wait, so a slow memory costs records
+and never tracking.
 
-The lock supervisor follows in the same pipeline. It estimates C/N0, keeps the
-lock indicators, finds bit and overlay synchronization, and watches for false
-lock. A suspected false lock forces a re-jump, and repeated failures stop the
-channel with reason ``LOCK`` and a reacquisition request.
+All eight taps go through one 24-stage CORDIC in vectoring mode, eight of the
+16 slots of a dump, for their magnitudes and the prompt's angle. The Costas
+discriminator folds the prompt angle by half a cycle, and the FLL
+discriminator is the folded difference of consecutive prompt angles, which is
+the cross and dot arctangent without its two products. Dot-product and
+envelope early-minus-late discriminators are normalized by a pipelined
+restoring divider. Wide products are built from 8 x 8 byte products over
+several stages, and a 48-bit sum takes two stages, because the synthesized
+carry chains do not fit a 48-bit add in one 2.5 ns cycle with margin.
 
-At each tic every running channel delivers exactly one token, its snapshot or a
-note that it stopped before the tic, and the measurement assembler writes the
-record set when all have arrived. Since an accepted START is never in the past,
-the set of channels running at a tic is fixed once the time base has passed
-it, so every tic closes and all its snapshots share one sample index. The
-measurement record carries the combined range and an ambiguity-valid flag,
-because a range one subcarrier cycle wrong must never be taken for a good
-one.
+The gains come from eight global loop profiles, so channels of one signal type
+share one set of registers, and each dump carries the loop words, the BOC
+ratio, the code length and the tap offsets of the configuration that its
+integration used. A dump closed at a commit switch is therefore processed with
+the old configuration, and its update, which carries the old version, loses
+its steps in channel control.
 
-The acquisition engine decimates a port by 8 to 4.092 Msps, captures the span
-it needs, and searches code phase with a radix-2^2 FFT and Doppler by bin
-shift and fine rotation. Codes longer than half the FFT are split into
-segments, and each segment product is multiplied by ``(-1)^(k m)`` for bin
-shift ``k`` and segment ``m``. Without that sign the segments cancel at odd
-bins. A result can start a channel through the same command checks as the
-host.
+In double-estimator mode the DLL and the SLL close on their own taps, and the
+difference between the subcarrier estimate and the code estimate is filtered.
+When it passes half a sub-chip, the subcarrier is stepped onto the code
+estimate and the tap spacing is reset to wide ("Advanced Receiver Design for
+Modernised GNSS Signals", sections 7.4 and 7.5). The spacing then narrows
+through a first-order filter quantized to power-of-two steps of the tap table,
+and the engine applies it to taps 1 to 4 from the next pass. The four-point
+discriminators use taps 1 to 4 as the corners in code and subcarrier (same
+document, section 7.7). To compare the two estimates at all, the slaved
+subcarrier is defined on the epoch-extended code phase, so the 16-bit sub-chip
+count runs on consistently across code epochs. In bump-jumping mode the
+very-early and very-late magnitudes are compared with the prompt, and an up
+and down counter pair jumps the code by one sub-chip (section 2.4.4).
+
+The per-channel loop state (integrators, previous angle, counters, filters and
+the lock supervisor's fields) sits in a 1R1W RAM. It is written in full for
+the first dump after START without being read, and no forwarding is needed,
+because channel control never schedules a channel whose update is
+outstanding.
+
+The lock supervisor is the last part of the same pipeline. It estimates C/N0
+as the ratio of prompt power to the power of a noise correlator on tap 7
+("SoC-Based Real-Time Vector Tracking GPS Receiver", section 4.5), keeps
+phase- and code-lock indicators with hysteresis, finds the data bit edge from
+a histogram of prompt sign changes, and watches the double estimator for a
+false lock on side taps 5 and 6. A suspected false lock forces a re-jump.
+Repeated failed re-jumps or a loss of lock end the channel with reason
+``LOCK`` and raise a reacquisition request. The ambiguity-valid flag is set
+only after a programmed period without a jump, correction or suspicion,
+because a range one subcarrier cycle wrong must never be taken for a good one.
+
+Command path
+------------
+
+Commands reach the checks in channel control from three sources. The register
+path goes first, then the acquisition hand-off, then the command ring. The
+command ring reader (``grd_cmd_reader``) owns the AXI4 master's read channels
+and fetches one 64-byte command per burst, with up to four bursts in flight.
+It issues a burst only when it has a free slot for the command, so it never
+holds back the read data channel, and it advances ``RPTR`` as each verdict
+comes back. The record writers use the write channels only, so reads and
+writes never wait for each other. The acquisition hand-off and the ring meet
+in ``grd_cmd_src`` in front of the checks.
+
+Acquisition
+-----------
+
+``grd_acq`` decimates one port's samples by 8 to 4.092 Msps into a capture RAM
+and searches code phase with one radix-2^2 single-delay-feedback FFT that runs
+forward and inverse transforms at one point per cycle. Codes longer than half
+the FFT are split into segments whose spectra are kept in a four-segment
+cache, and segments beyond it are recomputed on each use. Doppler is searched
+by shifting the data spectrum by whole bins and rotating the capture by
+fractions of a bin. Each segment product is multiplied by ``(-1)^(k m)`` for
+bin shift ``k`` and segment ``m``, because without that sign the segments
+cancel at odd bins. The engine keeps the four strongest peaks and a noise
+floor, tests the best peak for a BOC side peak, writes a result record to the
+acquisition ring, and can start a channel through the command path's
+hand-off source.
+
+Measurements
+------------
+
+The tic snapshots are not built yet, and the measurement assembler
+(``grd_meas``) is not yet part of the block. At each tic
+every running channel will deliver exactly one token, its snapshot or a note
+that it stopped before the tic, and the assembler will write the record set
+when all have arrived. Since an accepted START is never in the past, the set
+of channels running at a tic is fixed once the time base has passed it, so
+every tic closes and all its snapshots share one sample index.

@@ -5,8 +5,11 @@ The architecture was reviewed before design work began, by working concrete
 cases through it step by step and recomputing its budgets. Each row below is a
 case that failed, with its severity, the fix that the specification now carries
 and the test or run that covers it. Rows DR-11 to DR-16 come from a second
-reading of the architecture. A covering test marked "not built" belongs to
-a unit that does not exist yet, and the rule is in the specification.
+reading of the architecture. Rows DR-17 to DR-29 come from the same kind of
+reading of the specification of the loop engine, the lock supervisor, the notch
+filters and the command ring, before their tests were written. A covering test
+marked "not built" belongs to a unit that does not exist yet, and the rule is
+in the specification.
 
 .. list-table::
    :header-rows: 1
@@ -52,8 +55,8 @@ a unit that does not exist yet, and the rule is in the specification.
      - medium
      - Each channel has a two-entry queue, and the reader never waits because
        a full queue rejects.
-     - ``top_cmd_check`` and ``top_e2e`` on the register path; the command
-       ring is not built
+     - ``top_cmd_check`` and ``top_e2e`` on the register path,
+       ``top_cmd_ring`` and ``top_cmd_epoch`` on the command ring
    * - DR-4
      - Port 1's sample domain is reset for 0.5 us in mid-traffic. Its index
        pauses for about 16 samples while port 0 runs on, and every port 1
@@ -112,7 +115,8 @@ a unit that does not exist yet, and the rule is in the specification.
        capture holds 65,536 samples in the large build and 32,768 in the
        small one, the spectrum cache holds four segments with recompute
        beyond them, and a longer code is rejected.
-     - not built (acquisition); the sizes are in the specification
+     - ``acq_e1`` (E1 in the small build, with recompute beyond the cache),
+       ``acq_requests`` (an over-long code rejected)
    * - DR-9
      - With 24-bit accumulators at 55 dB-Hz the prompt reaches 2^23 after
        about 20.6 ms, so a 20 ms bit integration saturates. A clamped prompt
@@ -141,7 +145,9 @@ a unit that does not exist yet, and the rule is in the specification.
      - The measurement record carries the subcarrier phase, the combined
        range and an ambiguity-valid flag. The flag is cleared at START, at
        each jump and on false-lock suspicion.
-     - not built (measurements); the record format is in the specification
+     - ``top_lock_ambiguity`` and ``lock_ambiguity`` (the flag in the dump
+       record through a forced false lock); the measurement record is not
+       built
    * - DR-12
      - A GPS L1 C/A channel is committed to 20 ms integrations. The switch
        falls on the first epoch after the tic, anywhere inside a data bit, so
@@ -171,8 +177,9 @@ a unit that does not exist yet, and the rule is in the specification.
      - Dumps and updates carry the configuration version. A stale update keeps
        its carrier and code rates but loses its subcarrier terms and phase
        steps.
-     - ``engine_commit`` (updates made stale by a commit); the loop engine
-       that produces them is not built
+     - ``engine_commit`` (updates made stale by a commit), ``top_loop_switch``
+       (switches between the double estimator and bump-jumping with the loops
+       closed)
    * - DR-15
      - The reference port's sample clock stops while its reset stays high.
        The port never goes down, so the time base stops and with it every
@@ -188,4 +195,110 @@ a unit that does not exist yet, and the rule is in the specification.
        signal is missed at every odd bin.
      - high
      - Each segment product is multiplied by ``(-1)^(k m)`` for segment ``m``.
-     - not built (acquisition); the rule is in the specification
+     - ``acq_bins`` and ``acq_bins_large`` (odd and even bins), ``acq_e1``
+   * - DR-17
+     - The AXI interconnect holds ``wready`` low for 30 us. The loop engine
+       stops taking dumps because it cannot hand records on, so no update
+       returns, the channels that dumped cannot be scheduled, and their next
+       pass overruns the buffer. A full dump FIFO then stops all 24 channels
+       of its engine.
+     - high
+     - The loop engine never waits for the memory. Records wait in a FIFO of
+       four, a record that finds it full is dropped and counted in
+       ``RING_DROPS`` of ring 0, and the update is returned all the same.
+     - ``top_engine_stalls`` (the AXI write channel held for up to 35,000
+       cycles: records dropped and counted, no overrun), ``loop_backpressure``
+   * - DR-18
+     - A bump-jumping channel reaches its jump threshold on the dump closed at
+       a commit switch. The jump is decided and the counters cleared, but the
+       update carries the old configuration version and loses its step, so
+       the channel stays on the side peak for another threshold's worth of
+       dumps while the record reports a jump.
+     - medium
+     - On a dump with ``COMMIT`` no jump or correction is decided, and the
+       counters and the difference filter keep their values for the next
+       dump.
+     - ``loop_random`` and ``lock_random`` (random ``COMMIT`` dumps against the
+       model)
+   * - DR-19
+     - The combined range of a BOC(1,1) channel with ``LEN`` 4,092 at epoch
+       5 and chip 1,000 reads as chip 42,920, because it was given in
+       sub-chips modulo 2^16. With a BOC ratio of 12 the chip phase cannot be
+       recovered from it at all.
+     - medium
+     - The record carries the range residual ``rho`` (at most half a
+       sub-chip), and the combined range is the code phase plus
+       ``rho / BOC_RATIO``.
+     - ``loop_accuracy`` (the combined-range error is formed from ``rho``), and
+       every record compare against the model
+   * - DR-20
+     - A notch runs on noise without a tone. Its floored frequency step drifts
+       by half an LSB per sample and parks the notch at the range limit after
+       half a second, so a tone that returns is no longer removed.
+     - medium
+     - The frequency step is rounded to nearest.
+     - ``top_notch_*`` (bit-exact to the model with the rounded step); no
+       long run without a tone
+   * - DR-21
+     - With ``FLL_COUNT`` 1 the first dump after START, whose FLL
+       discriminator is 0 by definition, counts as frequency lock and hands
+       over to the PLL before any pull-in.
+     - low
+     - The lock count moves only when the previous prompt angle was valid.
+     - ``loop_fll``
+   * - DR-22
+     - A channel commits from a slaved mode into double-estimator mode after
+       a RATE changed its code rate without ``SC_RATE_EN``. The subcarrier
+       then runs at its old command rate and the SLL starts far off.
+     - low
+     - The specification states the host rule that the subcarrier command
+       rate follows ``BOC_RATIO`` times the code command rate.
+     - no test; a rule for software
+   * - DR-23
+     - A very-early tap placed four chips out makes a bump-jump of four
+       chips, past the two-chip limit of a code step.
+     - low
+     - Jumps are clamped to two chips.
+     - ``loop_random`` (very-early offsets past two chips)
+   * - DR-24
+     - A commit lowers ``BJ_THR`` below the current counter value, and a
+       threshold met by equality is never met again.
+     - low
+     - Thresholds are met at "at least".
+     - ``loop_random`` and ``lock_bump``
+   * - DR-25
+     - A shadow with ``TRACK`` or ``CTRL`` of 3 is accepted, and no tap role
+       or loop rule covers it.
+     - low
+     - Both reserved values make a START ``MALFORMED`` and a commit invalid.
+     - ``top_cmd_check``
+   * - DR-26
+     - In vector control the record's step fields were said to hold both the
+       decided step and the step sent, which differ.
+     - low
+     - The record holds the decided steps, and flag bit 4 says they were not
+       sent.
+     - ``loop_random`` (vector control)
+   * - DR-27
+     - A change of a notch's radius or step while samples flow reaches an
+       undefined sample, so a bit-exact model loses step.
+     - low
+     - None in the design. The specification says that a test sets the notch
+       before its port comes up or compares only after a clear.
+     - ``top_notch`` follows that rule
+   * - DR-28
+     - Software writes ``WPTR`` equal to the ring size. The fetch position
+       never equals it, so the reader runs round the ring and checks stale
+       commands again.
+     - low
+     - ``WPTR`` is taken modulo the ring size, and the effect of a write that
+       sets ``ENABLE`` and ``CLEAR`` together is stated.
+     - ``top_cmd_ring`` checks the low bits only; a ``WPTR`` past the ring
+       size is not tested
+   * - DR-29
+     - A command arrives in the cycle in which an overrun stop of its channel
+       is decided, and the outcome was not stated.
+     - low
+     - The order table states that it is accepted and flushed or rejected as
+       ``STOPPED``, with no effect either way.
+     - no test; the outcome is free

@@ -11,62 +11,85 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
 
    * - Item
      - Reason
-   * - Loop engine not built
-     - It comes after the one-engine top level, epoch splitting and context
-       switching, so no loop is closed in hardware yet.
-   * - Lock supervisor not built
-     - It runs in the loop engine's pipeline and waits for it.
-   * - Measurements not built
-     - The tic snapshot and its assembler come with the lock supervisor, so
-       no measurement record is written.
-   * - Acquisition engine not built
-     - It is built last, so channels start only by a START from the host.
-   * - Notch filters not built
-     - They are built after the tracking path, and samples pass them
-       unchanged whatever ``NOTCH_EN`` holds.
-   * - Command ring reader not built
-     - The DMA rings come last, so commands are issued only through the
-       command registers.
-   * - Measurement and acquisition rings not built
-     - There are no measurement or acquisition records to carry yet.
-   * - Loop words in dump records are zero
-     - They are written by the loop engine.
-   * - Every loop update is empty
-     - The top answers each dump with an empty update until the loop engine
-       exists, so loop terms stay zero in every control mode.
-   * - Loop accuracy and false-lock recovery targets not measured
-     - Both need the loop engine.
+   * - Tic measurements not built
+     - The specification (section Measurements and the measurement record)
+       and the assembler ``grd_meas`` with its loop-field table
+       ``grd_meas_loop`` exist, but the engine's snapshot at the tic's vector,
+       the membership point, the stop notes and the wiring in ``grd_gnss`` do
+       not. No measurement record is written, and ``top_meas_*`` fail: they
+       find no closing record.
+   * - False-lock recovery target missed
+     - ``make false-lock`` corrects 142 of 200 double-estimator trials (71.0%)
+       within 200 updates, against the 95% required, and bump-jumping 149 of
+       200. The design and the model agree on every update, so the shortfall
+       is in the specified monitor. It picks the re-jump side from the single
+       dump that crosses the threshold, which near the noise floor often jumps
+       away from the truth, and its side taps share the prompt's subcarrier
+       phase, so when the code is 0.6 to 0.9 chip off every tap is weak and
+       some false locks are never seen. The settings were tuned on seed 1
+       only.
+   * - Ambiguity-valid flag set on a wrong range
+     - In ``make false-lock``, 38 of the 58 double-estimator trials that are
+       not corrected end with the ambiguity-valid flag set while the combined
+       range is still more than a quarter sub-chip off (for example 0.73 chip),
+       and bump-jumping trials that never jump do the same. The flag only
+       waits for a period without a jump, correction or suspicion, so a false
+       lock that the monitor never suspects is confirmed. This is the case the
+       flag exists to prevent, so software must not rely on it until the
+       monitor is improved.
+   * - Symbol synchronization on overlay codes
+     - The lock supervisor finds the data bit edge, but it does not search the
+       overlay code's phase. Software finds ``OVL_OFFSET`` from the prompt
+       signs in the dump records.
+   * - Acquisition requests with a negative ``DOP_MIN``
+     - ``acq_requests``, ``acq_bins`` and ``acq_bins_large`` fail because a
+       GO with a negative first Doppler bin is refused as ``PARAM``. The
+       testbench and the design read the register field differently, and the
+       specification's wording has not been settled.
+   * - Acquisition with strong signals
+     - With the default scaling a strong signal saturates the inverse
+       transform, the peak goes flat and the first saturated cell wins, which
+       can put the code phase one sample off. The noise floor is the mean of
+       all cells, the signal's included, so it reads slightly high.
+   * - ``top_e2e_single`` no longer reaches its case
+     - Its stimulus built a backlog of two blocks on one channel by holding
+       loop updates back through memory backpressure, which the loop engine's
+       record FIFO now absorbs. ``top_e2e_backlog`` still covers the backlog.
+   * - Notch filter settings while samples flow
+     - A change of ``NOTCH_CFG`` reaches the filter a few cycles after the
+       write, at an undefined sample. Tests set a notch before its port comes
+       up, or compare only after a clear.
+   * - Notch filter form
+     - Each notch is a complex notch with one zero and one pole, which is
+       second order as a real system (two real states). It removes a tone at
+       its signed frequency without a mirror notch.
+   * - Commit race test
+     - ``top_commit_race`` passes, but it does not reproduce the late switch
+       on the design from before the fix either, so it shows the specified
+       effect point and not the fault.
+   * - Command ring
+     - Software has no bit that says the reader is idle, and the acquisition
+       hand-off has strict priority over the ring. A ``WPTR`` past the ring
+       size is taken modulo the size but not tested.
+   * - Subcarrier rate on entry to the double estimator
+     - The engine ignores the subcarrier rate terms in the slaved modes, so
+       software must keep the subcarrier command rate at ``BOC_RATIO`` times
+       the code command rate for a commit into ``TRACK_DE``.
    * - Line and branch coverage and formal proofs not run
-     - They join the checks once every unit runs at the top level.
-   * - Timing of the engine before layout
-     - After two attempts ``make synth UNIT=grd_gnss_small SIZE=small`` gives
-       -86.3 ps on 21 endpoints at 2.5 ns before layout repair, all in the
-       engine (pass setup and replica index stages), and
-       ``make synth UNIT=grd_engine SIZE=large`` gives -99.6 ps. The large
-       top was last synthesized before the engine's timing changes, at
-       -316 ps. Trial layouts of every unit and of the small top, from earlier
-       RTL, met 2.5 ns at the slow corner. The large top has not been laid
-       out.
-   * - Mutant rows M26 and M29 survive
-     - M29 changes a reset value that no pass ever uses, which makes it a
-       third equivalent row where the rule allows two waivers, and eqy cannot
-       prove a changed reset value. M26 delays an overlay fetch of the new
-       configuration after a commit. ``engine_commit_ovl`` steps back across
-       the switch epoch under a changed overlay and still does not catch it,
-       and the row is neither killed nor shown equivalent. Both are marked
-       known in the table and do not fail ``make mutants``.
-   * - ``ENGINE_STALLS`` not read by any test
-     - The register was added late, and no test stalls an engine's dump
-       FIFO at the top level and reads it back.
+     - They join the checks once every unit runs at the top level, which
+       waits for the measurements.
    * - ``make pnr``, equivalence of routed netlists and gate-level simulation
        not run
-     - The layout trials were run by hand from ``syn/config.mk``. A release
-       target, the equivalence check of each routed netlist and a netlist simulation from an
-       unknown state are still to be added.
-   * - SNR loss of short dumps
-     - ``make snr`` measures 1 ms dumps. With 64 us dumps at 160 Hz Doppler one
-       seed's 200 dumps showed 0.22 dB, because the sine table's phase error
-       changes from dump to dump and the estimate counts it as noise.
+     - Both tops meet 2.5 ns before layout (``make synth``), but no layout
+       was run this time. A release target, the equivalence check of each
+       routed netlist and a netlist simulation from an unknown state are
+       still to be added.
+   * - Large-build tests on Verilator
+     - Building the large top takes longer than the 900 s test limit under
+       load, so ``perf_large``, ``perf_large_10ms``, ``perf_loop``,
+       ``perf_loop_10ms``, ``top_commit_race_large``, ``top_large_range``,
+       ``top_acq_time_large`` and ``top_meas_large`` run on the simulator
+       only.
    * - PPS at a reference failover
      - A failover can move the time base by one sample either way, so a PPS
        edge at that moment can move by a cycle.
@@ -77,10 +100,6 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
    * - Time mark during an erasure backlog
      - A time mark on a sample dropped at a full FIFO is lost, and after a
        long burst the FIFO keeps dropping for a few hundred sample periods.
-   * - Commit built just before its tic
-     - A pass set up just before the tic that freezes a commit carries no
-       commit, so the switch moves one integration later. It needs ports that
-       differ by a sample.
    * - Random initial state on the simulator
      - Verilator starts every run from a random state. The simulator's random
        start is not selected from ``tests.list`` and was only run by hand.
@@ -88,8 +107,3 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
      - Verilator 5.052 fails a concurrent assertion using ``$past`` or
        ``|=>`` inside a generate loop of more than one iteration, so such
        assertions sit in a module instantiated per iteration.
-   * - Out-of-range reads in synthesis
-     - Synthesis warns that reads in ``grd_sched``, ``grd_cfg_store``,
-       ``grd_vtrk`` and ``grd_chan`` can pass the end of their arrays.
-       Simulation gives X there and the netlist any value. The indexes are
-       not checked further.

@@ -5,7 +5,7 @@ The tests check the block against one transaction-level reference model,
 written in SystemVerilog classes from the interface specification. The model
 predicts every dump record, pass result, loop update and register response bit
 for bit, and every test compares the design's outputs with it. Double-precision
-NumPy and SciPy give the bounds for the accuracy targets. Expected values never
+Double-precision NumPy models give the bounds for the accuracy targets. Expected values never
 come from the design.
 
 Tests run on fixed seeds with assertions on, under the simulator and under
@@ -46,20 +46,22 @@ throughput, ``grd_gnss_large``.
      - Checks
    * - Engine (``dv/engine``)
      - ``grd_engine``
-     - ``engine_*`` (19 cases)
+     - ``engine_*`` (22 cases)
      - Passes from the model with epochs at every vector position, steps
        around epochs at offsets 240 to 255, RATE at the first sample and on
        the epoch's vector, Doppler through zero, saturation and the shift,
        sine and cosine BOC, overlays, code lengths 1,023 to 16,384, commits
        (aligned, mode switches, stale updates), overruns, the code-rate stop,
-       resets and random contexts. Every dump and written-back context is
-       compared bit for bit, and ``model_check.py`` recomputes dumps in NumPy.
+       resets, random contexts, adaptive spacing and a held dump output with
+       ``ENGINE_STALLS`` checked cycle by cycle. Every dump and written-back
+       context is compared bit for bit, and ``model_check.py`` recomputes
+       dumps in NumPy.
    * - DMA (``dv/unit/dma``)
      - ``grd_dma``
      - ``dma``, ``dma_size_limit``
-     - Random dumps from every engine stream, every burst and record field by
-       field, ``WPTR`` only on OKAY, full ring, error responses, ``CLEAR``
-       and a reset in mid-traffic.
+     - Random completed dump records, every burst and 16-beat record field by
+       field, ``WPTR`` only on OKAY, full ring, drops counted before the
+       writer, error responses, ``CLEAR`` and a reset in mid-traffic.
    * - Asynchronous FIFO
      - ``grd_async_fifo``
      - ``async_fifo``
@@ -69,11 +71,33 @@ throughput, ``grd_gnss_large``.
      - ``grd_fifo``, ``grd_ram_1rw``, ``grd_ram_1r1w``
      - ``fifo``, ``ram``
      - Random traffic against a plain model, for flop and macro tilings.
-   * - Loop engine
-     - not built yet
-     - 
-     - Updates against the model, and the loop accuracy and false-lock
-       targets on the correlation-level plant.
+   * - Loop engine (``dv/loop``)
+     - ``grd_loop``
+     - ``loop_*`` (random, directed, FLL, rate, backpressure, reset, lock,
+       registers, small build)
+     - Every update, record, record drop and reacquisition request against
+       the model, round robin, one dump every 16 cycles, the 200-cycle update
+       bound and the four-record FIFO. ``model_check.py`` recomputes the
+       model's results in Python.
+   * - Lock supervisor (``dv/loop``)
+     - ``grd_loop``
+     - ``lock_*`` (C/N0, phase, bit sync, false lock, bump-jumping, loss,
+       ambiguity, random)
+     - Loop word 0, beat 15, the update's stop and re-jump, and
+       ``LOCK_STATUS`` against the lock model, with case checks against the
+       stimulus.
+   * - Correlation-level plant (``dv/loop/plant``)
+     - ``grd_loop`` in closed loop
+     - ``loop_accuracy``, ``false_lock``
+     - The loop accuracy and false-lock targets, with every update checked
+       against the model.
+   * - Acquisition (``dv/acq``)
+     - ``grd_acq`` and its FFT
+     - ``acq_*``
+     - The FFT bit-exact to the model and within the stated bound of
+       ``numpy.fft``, searches of C/A-like and E1-like codes at even, odd
+       and fractional bins in both builds, noise only, requests and their
+       checks, reacquisition, abort, port down, the cache and reset.
 
 .. list-table::
    :header-rows: 1
@@ -110,6 +134,49 @@ throughput, ``grd_gnss_large``.
    * - ``perf_large``, ``perf_large_10ms``
      - The large build with all 96 channels for 1 ms and 10 ms, no overrun,
        no drop, every channel's dump count as predicted.
+   * - ``perf_loop``, ``perf_loop_10ms``
+     - The same with the loop engine closing all 96 channels at about the
+       minimum integration, the worst wait for a pass against the budget.
+   * - ``top_commit_race``, ``top_commit_race_large``
+     - Commits frozen by a tic just after a pass was built, with ports one
+       sample apart.
+   * - ``top_large_range``
+     - Register accesses of channels 96 to 127 in the large build answer
+       SLVERR and change nothing.
+   * - ``top_engine_stalls``
+     - The AXI write channel held off: records dropped and counted, no
+       overrun, and ``ENGINE_STALLS`` as specified.
+   * - ``top_notch_*``
+     - One and two CW tones, a sweeping tone, a tone beside a clean port,
+       correlator SNR with the notch on and off, and the clears, bit-exact to
+       the front-end model and bounded by a double-precision NumPy notch.
+   * - ``top_loop_*``
+     - Satellites pulled in from START through FLL to PLL, Doppler through
+       zero with the loops closed, switches between the double estimator and
+       bump-jumping, commands on a closed-loop channel's epoch, records
+       against the models.
+   * - ``top_lock_*``
+     - A data transition inside coherent integration with bit sync and an
+       aligned 20-epoch commit, a loss of lock with the LOCK stop and
+       ``IRQ_REACQ``, and the ambiguity flag through a forced false lock.
+   * - ``top_cmd_ring``, ``top_cmd_ring_axi``, ``top_cmd_ring_reset``,
+       ``top_cmd_epoch``
+     - Ring commands with every reject reason, wrap, AXI read backpressure,
+       latency and errors, a core reset in mid-fetch, the first access after
+       reset, and about 1,400 RATE commands on or beside epoch vectors.
+   * - ``top_vector_scalar``, ``top_vector_filter``, ``top_vector_blended``
+     - Scalar loops run by the host model at 1 kHz through the command ring,
+       a small vector filter steering every channel of a port, and blended
+       control with a change of mode and the FLL-to-PLL handover.
+   * - ``top_acq_*``
+     - A search handing off to a channel that pulls in and tracks, a
+       reacquisition, a full acquisition ring, a port reset during capture,
+       and the search time of both builds against the formula.
+   * - ``top_meas_*``
+     - Tic snapshots sharing one index around starts, stops and commands, a
+       port reset and a stopped clock during an open tic, a full measurement
+       ring, and the large build. They fail until the measurements are
+       built.
 
 Testbench models
 ----------------
@@ -142,8 +209,7 @@ named. Line, branch and cover-point counts are not collected yet.
    * - Doppler through zero
      - ``engine_doppler``
    * - Data transition inside a coherent integration
-     - ``top_e2e`` runs 2- and 3-epoch integrations over generated data
-       bits; no case asserts that a transition fell inside
+     - ``top_lock_bitsync`` (started off the bit edge, then aligned)
    * - Mode switch mid-track, each direction
      - ``engine_commit``, ``top_e2e``
    * - FIFO overflow
@@ -151,8 +217,8 @@ named. Line, branch and cover-point counts are not collected yet.
    * - Each reject reason (1 to 6)
      - ``top_cmd_check``
    * - Stop reasons ``HOST``, ``OVERRUN``, ``PORT``, ``CONFIG``
-     - ``top_e2e_overrun``, ``top_port_reset``, ``engine_config``
-       (``LOCK`` needs the loop engine)
+     - ``top_e2e_overrun``, ``top_port_reset``, ``engine_config``,
+       ``top_lock_loss``
    * - Ring full and ring error response
      - ``top_dma_ring``, ``dma``
    * - Reset of each port alone, core reset
@@ -183,19 +249,22 @@ The figures are those of the requirements and are not changed by results.
      - At 35, 40 and 45 dB-Hz with 1 ms updates over 20,000 updates, code
        jitter within 0.5 dB of double precision and double-estimator bias
        without multipath below 0.002 chips
-     - none, the loop engine is not built
-     - not measured
+     - ``make loop-accuracy``
+     - within 0.022 dB in every case (BPSK and BOCs(1,1) double estimator at
+       35, 40 and 45 dB-Hz); bias at most 0.00028 chips
    * - False-lock recovery
      - BOCs(1,1) with the false-lock multipath cases, starting 0.5 to 1 chip
        off, corrected within 200 updates in at least 95% of 200 seeded trials,
        misses printed
-     - none, the loop engine is not built
-     - not measured
+     - ``make false-lock``
+     - missed: 142 of 200 double-estimator trials (71.0%); bump-jumping 149
+       of 200, reported only
    * - Throughput
      - Large build, all 96 channels at full rate for 10 ms, no sample-buffer
        overrun
-     - ``make test T=perf_large_10ms``
-     - passes, largest backlog one block per engine
+     - ``make test T=perf_large_10ms``, ``make test T=perf_loop_10ms``
+     - passes; with the loops closed the worst wait for a pass is 1,505
+       cycles against the budget of 3,620
 
 The SNR figure comes from 200 single dumps, each with its own satellite on an
 otherwise noisy port. Integration lengths are drawn log-uniformly from 512
@@ -215,6 +284,29 @@ ratio of the two sums in dB. A gain or phase error of the table that is
 constant over a dump biases the coherent signal and is not counted as noise.
 The script also recomputes every tap in integers and fails when the reference
 noise strays more than 15% from its prediction.
+
+The loop accuracy figure runs ``grd_loop`` in closed loop with the
+correlation-level plant: the band-limited two-dimensional correlation surface
+of BPSK, BOCs(1,1) and BOCc(1,1) at a 4.092 MHz front-end bandwidth, computed
+by the frequency-domain method ("Advanced Receiver Design for Modernised GNSS
+Signals", Appendix B), with noise correlated across the taps by the Cholesky
+factor of their covariance (same document, Appendix A). Eleven channels run
+2,000 updates to settle and 20,000 measured updates each. The same loops run
+in double precision in ``dv/loop/plant/loop_double.py`` on the same noise
+samples, because with a 1 Hz DLL 20,000 updates hold only about 80
+independent samples, and two independent double-precision runs differed by up
+to 1.4 dB. The jitter figure is ``20 log10(rms fixed / rms double)`` of the
+code error (the combined-range error in double-estimator mode), and it must
+lie within 0.5 dB either way. The bias is the mean combined-range error
+without multipath.
+
+The false-lock figure runs 200 seeded BOCs(1,1) double-estimator trials at
+40 dB-Hz, each starting 0.5 to 1 chip off with a static second path of
+relative amplitude 0.5 at 0.45, 0.6 or 0.7 chip ("Advanced Receiver Design for
+Modernised GNSS Signals", sections 5.5 and 6.9). A trial is corrected at the
+first update from which the combined range stays within a quarter sub-chip of
+the truth with the ambiguity-valid flag set, to the end of its 400 updates.
+Every miss is printed with its case, seed, start error and update count.
 
 Not run yet
 -----------

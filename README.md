@@ -1,35 +1,42 @@
 # Gridley-GNSS
 
-Gridley-GNSS is a GNSS tracking baseband in SystemVerilog for a 400 MHz core
-clock on ASAP7. It takes 4-bit complex samples from up to four front ends at
-32.736 Msps, keeps them in a short circular buffer per port, and runs up to 96
-tracking channels of eight complex correlators each on shared correlator
-engines, one pass of 256 samples at a time. Codes are loaded into RAM by
-software, the subcarrier can be tracked on its own for BOC signals, and NCO
-commands carry a target sample index so that a processor can steer the
-channels directly. Dumps are written to memory rings through an AXI4 master,
-and the registers sit behind an AXI4-Lite slave. Hardware loop closure, lock
-supervision, measurements and FFT acquisition are part of the design but not
-built yet.
+Gridley-GNSS is a GNSS tracking and acquisition baseband in SystemVerilog for
+a 400 MHz core clock on ASAP7. It takes 4-bit complex samples from up to four
+front ends at 32.736 Msps, cleans them of DC, pulses and CW tones, keeps them
+in a short circular buffer per port, and runs up to 96 tracking channels of
+eight complex correlators each on shared correlator engines, one pass of 256
+samples at a time. A shared loop engine closes every channel's carrier, code
+and subcarrier loops in hardware, with the double estimator or bump-jumping
+for BOC signals and a lock supervisor. A processor can instead steer the
+channels through NCO commands with target sample indexes, from registers or a
+command ring in memory. An FFT acquisition engine searches code phase and
+Doppler and can start a channel itself. Records go to memory rings through an
+AXI4 master, and the registers sit behind an AXI4-Lite slave. The tic
+measurements are specified but not built yet.
 
 ```
  4 x (i_smp_clk, 4-bit I/Q)       i_time_mark          o_pps
         |                              |                  ^
  +------v------------------------------v------------------+-----+
- | grd_frontend: async FIFOs, DC removal, blanking, notches,     |
+ | grd_frontend: async FIFOs, DC removal, blanking, 2 notches,   |
  | requantization, histograms, sample buffer, time base          |
- +------------------------------+--------------------------------+
-                                | 16-sample words
- +----------------+  pass  +----v--------------+  code  +--------------+
- | grd_chan       |------->| grd_engine x E    |<-------| grd_code_ram |
- | scheduler,     |<-------| NCOs, replica,    |        +--------------+
- | contexts,      |  done  | 8 complex taps    |
- | commands       |        +---------+---------+
- +----------------+                  | dumps
-      ^        ^                     v
-      |        +---- loop updates -- loop engine --> grd_dma --> AXI4 master
-      |
- grd_host: AXI4-Lite slave, registers, o_irq
+ +------+-----------------------+--------------------------------+
+        | written samples       | 16-sample words
+        v                       v
+ +------------+  +--------------+   pass  +-----------------+ code +--------------+
+ | grd_acq    |  | grd_chan     |-------->| grd_engine x E  |<-----| grd_code_ram |
+ | decimator, |  | scheduler,   |<--------| NCOs, replica,  |      +--------------+
+ | FFT search |  | contexts,    |  done   | 8 complex taps  |            ^
+ +--+------+--+  | commands     |         +--------+--------+            |
+    |      |     +--------------+                  | dumps               |
+    |      |       ^    ^    ^ loop updates        v                     |
+    |      |       |    |    +----------- grd_loop: discriminators,      |
+    |      |       |    |                 filters, lock supervisor       |
+    |      |       |    | hand-off, ring commands  | dump records        |
+    |      +-------+----+----------------- grd_dma, grd_cmd_reader <-> AXI4 master
+    | acq records                                                        |
+    +---------------------> grd_dma                                      |
+ grd_host: AXI4-Lite slave, registers, o_irq ----------- host window ----+
 ```
 
 ## Builds
@@ -45,29 +52,31 @@ built yet.
 |---|---|
 | Per-port asynchronous FIFO, erased samples on overflow, port watchdog | built |
 | DC-offset removal, pulse blanking, requantization, 16-bin histograms | built |
-| Adaptive notch filters | not built yet |
+| Two adaptive notch filters per port | built |
 | Sample buffer, 64-bit time base, tic, PPS, time mark | built |
 | Scheduler and context store, passes of 256 samples | built |
-| Correlator engines with NCOs, code and subcarrier replica, eight taps, epoch inside a vector | built |
+| Correlator engines with NCOs, code and subcarrier replica, eight taps, epoch inside a vector, adaptive tap spacing | built |
 | Code RAM of 64 codes of 16,384 chips, overlay codes | built |
-| START, RATE and STOP commands with arrival checks, configuration commit | built |
-| AXI4-Lite registers and interrupts | built |
-| Dump ring through the AXI4 master | built |
-| Command ring, measurement ring, acquisition ring | not built yet |
-| Loop engine (discriminators, loop filters, double estimator, bump-jumping) | not built yet |
-| Lock supervisor and tic measurements | not built yet |
-| FFT acquisition engine | not built yet |
+| START, RATE and STOP with arrival checks, configuration commit | built |
+| Loop engine: Costas PLL, FLL with handover, second- and third-order carrier filters, dot-product and normalized code and subcarrier discriminators, double estimator with DLL-to-SLL correction, adaptive spacing and four-point discriminators, bump-jumping, scalar, vector and blended control | built |
+| Lock supervisor: C/N0, phase and code lock, bit synchronization, false-lock monitor with re-jump, stop and reacquisition request, ambiguity-valid flag | built; symbol synchronization on overlay codes is left to software |
+| Command ring reader and command sources (registers, acquisition hand-off, ring) | built |
+| FFT acquisition engine with cached code spectra, hand-off and reacquisition queue | built |
+| AXI4-Lite registers and interrupts, dump and acquisition rings | built |
+| Tic measurements and the measurement ring | specified; only the assembler is written, and it is not in the block |
 
 ## Running
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build |
-| `make test` | Self-checking unit and top-level tests on the simulator |
-| `make test-verilator` | The same tests on Verilator, from a random initial state |
+| `make test` | Self-checking unit and top-level tests on the simulator, with the loop and false-lock targets |
+| `make test-verilator` | The same tests on Verilator, from a random initial state (large-top tests excluded) |
 | `make elab` | Synthesis reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | Deliberate one-line RTL faults run against the tests that must catch them |
 | `make snr` | Correlator SNR loss against a double-precision NumPy correlation |
+| `make loop-accuracy` | Loop jitter and bias on the correlation-level plant against the same loops in double precision |
+| `make false-lock` | False-lock recovery on the correlation-level plant, 200 seeded trials |
 | `make synth UNIT=<module> SIZE=small\|large` | Synthesis and timing at 2.5 ns on ASAP7 |
 | `make ci` | `make lint`, both test targets, `make elab` and `make mutants`, as run by CI |
 
@@ -80,24 +89,28 @@ The tools that run each step, with their versions, are listed in
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Dumps against the model | bit-exact in every engine and end-to-end test | `make test` |
-| Post-correlation SNR loss, 200 random 1 ms dumps | 0.064 dB (limit 0.15 dB) | `make snr` |
-| Large build, 96 channels for 10 ms | no overrun, no drop, largest backlog one block | `make test T=perf_large_10ms` |
-| Worst setup slack at 2.5 ns before layout, small top | -86.3 ps, 21 endpoints, all in the engine | `make synth UNIT=grd_gnss_small SIZE=small` |
-| Worst setup slack at 2.5 ns before layout, engine at large-build sizes | -99.6 ps | `make synth UNIT=grd_engine SIZE=large` |
-| Mutants | 30 rows: 24 killed, 2 proved equivalent, 2 waived, 2 known survivors | `make mutants` |
+| Dumps, loop updates and records against the model | bit-exact in every engine, loop engine and top-level test that passes | `make test` |
+| Post-correlation SNR loss, 200 random dumps of 512 samples to 20 ms | 0.011 dB (limit 0.15 dB) | `make snr` |
+| Code jitter against double precision, 35, 40 and 45 dB-Hz, 20,000 updates | within 0.022 dB in every case (limit 0.5 dB) | `make loop-accuracy` |
+| Double-estimator bias without multipath | at most 0.00028 chips (limit 0.002) | `make loop-accuracy` |
+| False-lock recovery, BOCs(1,1), 200 trials | 71.0% corrected within 200 updates (target 95%, missed) | `make false-lock` |
+| Large build, 96 channels for 10 ms with the loops closed | no overrun, no drop, worst wait for a pass 1,505 cycles (budget 3,620) | `make test T=perf_loop_10ms` |
+| CW tone on one port, notch at radius 6 | 37.9 dB down, as the double-precision model | `make test T=top_notch_one` |
+| Acquisition search time, C/A-like code | 107,059 cycles small, 199,913 large, inside the specification's formula | `make test T=top_acq_time,top_acq_time_large` |
+| Worst setup slack at 2.5 ns before layout, small top | +8.8 ps, no failing endpoint | `make synth UNIT=grd_gnss_small SIZE=small` |
+| Worst setup slack at 2.5 ns before layout, large top | +13.0 ps, no failing endpoint | `make synth UNIT=grd_gnss_large SIZE=large` |
+| Mutants | MUTANT_FIGURE | `make mutants` |
 
-Loop accuracy and false-lock recovery wait for the loop engine. The targets,
-the make target that measures each one and its result are in
-[doc/verification.rst](doc/verification.rst).
-Missing features and unmet checks, each with its reason, are listed in
+The targets, the make target that measures each one and its result are in
+[doc/verification.rst](doc/verification.rst). Missing features and unmet
+checks, each with its reason, are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Documents
 
 | Document | Contents |
 |---|---|
-| [doc/interface.rst](doc/interface.rst) | Ports, registers, formats, records and commands |
+| [doc/interface.rst](doc/interface.rst) | Ports, registers, formats, records, commands, loop engine, lock supervisor, acquisition |
 | [doc/units.rst](doc/units.rst) | Interfaces between the units |
 | [doc/architecture.rst](doc/architecture.rst) | How the design works, memories, clocks, budgets |
 | [doc/design_review.rst](doc/design_review.rst) | Failing cases found in review and their fixes |
