@@ -2,7 +2,8 @@
 # Draw mutant rows for one unit and append them to the mutant table
 #
 # usage: draw.sh UNIT N SEED TEST [TABLE]
-# UNIT is a folder under rtl/ with a files.f. Lines are drawn with shuf from a
+# UNIT is a folder under rtl/ with a files.f, or LIST names a list of some of
+# its files to draw from instead. Lines are drawn with shuf from a
 # stream seeded by SEED, skipping blank, comment, declaration and assertion
 # lines and lines already in the table. Each line gets one fault from a fixed
 # list of operators. Control and datapath faults alternate, and a line that
@@ -12,7 +13,7 @@ set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 unit=$1 count=$2 seed=$3 test=$4 table=${5:-dv/mutants/mutants.tsv}
-list=rtl/$unit/files.f
+list=${LIST:-rtl/$unit/files.f}
 [[ -f $list ]] || { echo "draw.sh: no file list $list" >&2; exit 2; }
 [[ -f $table ]] || { echo "draw.sh: no table $table" >&2; exit 2; }
 
