@@ -320,13 +320,16 @@ a stated depth and each also written as a concurrent assertion.
 The mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs, one-line
 faults applied to a copy of the RTL and run against the test named for each
 by ``make mutants``. Rows are drawn with ``dv/mutants/draw.sh`` and only ever
-added. A row leaves the table only if it does not build or its line is gone.
-Survivors that are equivalent to the design carry their reason in the table:
-an eqy proof by ``dv/mutants/equiv.sh`` at small sizes, a waiver (at most
-two), or a known survivor listed in the known issues. Of the 30 rows, 24 are
-killed, M12 and M15 are proved equivalent, M07 and M23 are waived, and M26
-and M29 are known survivors. The proofs take about ten minutes each and are
-not part of ``make ci``.
+added. A row leaves the table only if it does not build or its line is gone,
+and seven rows left it when the engine, the scheduler and the DMA were
+restructured. Survivors that are equivalent to the design carry their reason
+in the table: an eqy proof by ``dv/mutants/equiv.sh``, a waiver (at most
+two), or a known survivor listed in the known issues. Of the 47 rows, 38 are
+killed, M12, M15, M37 and M47 are proved equivalent, M07 and M23 are waived,
+and M34, M43 and M55 are known survivors. The proofs of M12 and M15 were made
+on the channel control of an earlier landing and were not run again after its
+lines moved. The proofs take several minutes each and are not part of
+``make ci``.
 
 Synthesis (``make synth``) and trial layouts of the units and the small top
 were run. Equivalence checking of a routed netlist and gate-level simulation

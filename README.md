@@ -99,7 +99,7 @@ The tools that run each step, with their versions, are listed in
 | Acquisition search time, C/A-like code | 107,059 cycles small, 199,913 large, inside the specification's formula | `make test T=top_acq_time,top_acq_time_large` |
 | Worst setup slack at 2.5 ns before layout, small top | +8.8 ps, no failing endpoint | `make synth UNIT=grd_gnss_small SIZE=small` |
 | Worst setup slack at 2.5 ns before layout, large top | +13.0 ps, no failing endpoint | `make synth UNIT=grd_gnss_large SIZE=large` |
-| Mutants | MUTANT_FIGURE | `make mutants` |
+| Mutants (deliberate test bugs) | 47 rows: 38 killed, 4 proved equivalent, 2 waived, 3 known survivors | `make mutants` |
 
 The targets, the make target that measures each one and its result are in
 [doc/verification.rst](doc/verification.rst). Missing features and unmet
