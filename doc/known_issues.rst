@@ -46,16 +46,12 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
      - The lock supervisor finds the data bit edge, but it does not search the
        overlay code's phase. Software finds ``OVL_OFFSET`` from the prompt
        signs in the dump records.
-   * - Acquisition requests with a negative ``DOP_MIN``
-     - ``acq_requests``, ``acq_bins`` and ``acq_bins_large`` fail because a
-       GO with a negative first Doppler bin is refused as ``PARAM``. The
-       testbench and the design read the register field differently, and the
-       specification's wording has not been settled.
    * - Acquisition with strong signals
-     - With the default scaling a strong signal saturates the inverse
-       transform, the peak goes flat and the first saturated cell wins, which
-       can put the code phase one sample off. The noise floor is the mean of
-       all cells, the signal's included, so it reads slightly high.
+     - With the default scaling a strong signal saturates the search (for
+       example a BOC(1,1) signal at about 54 dB-Hz over a 1.25 ms code). The
+       best cells clip, the side-peak test can fail on the main peak, and the
+       best code phase can land on a side lobe. The noise floor is the mean
+       of all cells, the signal's included, so it reads slightly high.
    * - ``top_e2e_single`` no longer reaches its case
      - Its stimulus built a backlog of two blocks on one channel by holding
        loop updates back through memory backpressure, which the loop engine's

@@ -365,7 +365,7 @@ class grd_acq_regs;
     code = 32'(r.code_slot) | (32'(r.port) << 8) | (32'(r.spc_log2) << 12) | (32'(r.boc_ratio) << 16) |
            (32'(r.boc_cos) << 21) | (32'(r.tag) << 24);
     len = 32'(r.len);
-    doppler = 32'(8'(r.dop_min)) | (32'(r.dop_bins) << 8) | (32'(r.fine_log2) << 16);
+    doppler = {24'd0, 8'(r.dop_min)} | (32'(r.dop_bins) << 8) | (32'(r.fine_log2) << 16);
     count = 32'(r.coh) | (32'(r.noncoh) << 8);
     {start_hi, start_lo} = r.start;
     ctrl[0] = r.handoff_en;
