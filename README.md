@@ -96,7 +96,7 @@ The tools that run each step, with their versions, are listed in
 | False-lock recovery, BOCs(1,1), 200 trials | 71.0% corrected within 200 updates (target 95%, missed) | `make false-lock` |
 | Large build, 96 channels for 10 ms with the loops closed | no overrun, no drop, worst wait for a pass 1,505 cycles (budget 3,620) | `make test T=perf_loop_10ms` |
 | CW tone on one port, notch at radius 6 | 37.9 dB down, as the double-precision model | `make test T=top_notch_one` |
-| Acquisition search time, C/A-like code | 107,059 cycles small, 199,913 large, inside the specification's formula | `make test T=top_acq_time,top_acq_time_large` |
+| Acquisition search time, C/A-like code | 199,913 cycles small, 107,059 large, inside the specification's formula | `make test T=top_acq_time,top_acq_time_large` |
 | Worst setup slack at 2.5 ns before layout, small top | +8.8 ps, no failing endpoint | `make synth UNIT=grd_gnss_small SIZE=small` |
 | Worst setup slack at 2.5 ns before layout, large top | +13.0 ps, no failing endpoint | `make synth UNIT=grd_gnss_large SIZE=large` |
 | Mutants (deliberate test bugs) | 47 rows: 38 killed, 4 proved equivalent, 2 waived, 3 known survivors | `make mutants` |
