@@ -15,9 +15,9 @@ module grd_loop_regs
     output loop_profile_t [LOOP_PROFILES-1:0] o_profile,
 
     // Lock status of each channel's last dump
-    input logic                                           i_status_we,
+    input logic                                                   i_status_we,
     input logic [$clog2(NUM_CHANNELS > 1 ? NUM_CHANNELS : 2)-1:0] i_status_ch,
-    input logic [31:0]                                    i_status
+    input logic [                                           31:0] i_status
 );
 
   localparam int CH_IDX_W = $clog2(NUM_CHANNELS > 1 ? NUM_CHANNELS : 2);
@@ -151,13 +151,17 @@ module grd_loop_regs
 
   // Lock status, 0 until a channel's first dump after core reset
   logic [NUM_CHANNELS-1:0] status_valid_r;
-  logic [            31:0] status_rdata;
+
+  // Padded to a power of two, so that no index reads past the vector
+  logic [(1 << CH_IDX_W)-1:0] status_valid_all;
+  assign status_valid_all = (1 << CH_IDX_W)'(status_valid_r);
+  logic     [        31:0] status_rdata;
   logic                    status_read;
   logic                    status_read_r;
   logic                    status_hit_r;
   reg_rsp_t                rsp_r;
 
-  logic [CH_IDX_W-1:0] status_addr;
+  logic     [CH_IDX_W-1:0] status_addr;
 
   assign status_read = i_reg_req.valid && !i_reg_req.write && status_sel;
   assign status_addr = 32'(i_reg_req.addr[6:0]) < NUM_CHANNELS ? CH_IDX_W'(i_reg_req.addr[6:0]) : '0;
@@ -193,7 +197,7 @@ module grd_loop_regs
       rsp_r.error   <= 1'b0;
       rsp_r.rdata   <= i_reg_req.valid && !i_reg_req.write && !status_sel ? rdata : '0;
       status_read_r <= status_read;
-      status_hit_r  <= 32'(i_reg_req.addr[6:0]) < NUM_CHANNELS && status_valid_r[status_addr];
+      status_hit_r  <= 32'(i_reg_req.addr[6:0]) < NUM_CHANNELS && status_valid_all[status_addr];
     end
   end
 
