@@ -11,13 +11,15 @@ SIM ?= poppy
 POPPY_RUN = poppy sim --threads 1 --build-threads 1 --timescale 1ns/1ps --cache @DIR@/cache \
 	-f @FILELIST@ --top @TOP@ --seed @SEED@ +seed=@SEED@
 
-# Verilator builds once per test and skips an unchanged rebuild itself.
+# Verilator builds once per test and skips an unchanged rebuild itself. The
+# C++ is compiled at -O1, which builds a top-level testbench about five times
+# faster than the default and runs it about as fast.
 # The warning waivers are those that testbenches need:
 #   WIDTHTRUNC, WIDTHEXPAND: $urandom and loop counters assigned to narrower fields
 #   ZERODLY: clock half-periods held in variables, which change between phases
 VERILATOR_TB_WAIVERS = -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-ZERODLY
 VERILATOR_BUILD = verilator --binary --timing --assert -j 2 --timescale 1ns/1ps \
-	--x-initial unique --x-assign unique $(VERILATOR_TB_WAIVERS) \
+	--x-initial unique --x-assign unique -CFLAGS -O1 $(VERILATOR_TB_WAIVERS) \
 	-f @FILELIST@ --top-module @TOP@ --Mdir @DIR@/obj -o sim
 VERILATOR_RUN = @DIR@/obj/sim +verilator+seed+@SEED@ +verilator+rand+reset+2 +seed=@SEED@
 
