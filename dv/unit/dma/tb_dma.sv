@@ -98,6 +98,7 @@ module tb_dma;
       .i_meas_valid (1'b0),
       .o_meas_ready (meas_ready),
       .i_meas       ('0),
+      .i_meas_drop  (1'b0),
       .i_acq_valid  (1'b0),
       .o_acq_ready  (acq_ready),
       .i_acq        ('0),
