@@ -21,11 +21,12 @@ module grd_ram_1r1w
 );
 
   if (WIDTH * DEPTH <= FLOP_MAX_BITS) begin : g_flops
-    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] mem_r[2**ADDR_WIDTH];
     logic [WIDTH-1:0] rdata_r;
 
-    // Addresses past DEPTH are dropped explicitly, so a depth that is not a
-    // power of two never reads or writes outside the array.
+    // The array has a power-of-two number of entries, so that no address can
+    // index past its end. Entries past DEPTH are never written and read as 0,
+    // so synthesis removes them.
     always_ff @(posedge i_clk) begin
       if (i_we && int'(i_waddr) < DEPTH) begin
         mem_r[i_waddr] <= i_wdata;
