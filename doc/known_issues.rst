@@ -97,11 +97,6 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
        ``perf_loop_10ms``, ``top_commit_race_large``, ``top_large_range``,
        ``top_acq_time_large`` and ``top_meas_large`` run on the simulator
        only.
-   * - Synthesis warning on the flop RAM read
-     - ``make elab`` still warns that the read in ``grd_ram_1r1w`` can pass the
-       end of a flop array whose depth is not a power of two (the loop
-       engine's 24- and 96-entry status RAMs). The read is guarded and answers
-       0 for such an address, which the synthesis check does not see.
    * - PPS at a reference failover
      - A failover can move the time base by one sample either way, so a PPS
        edge at that moment can move by a cycle.
