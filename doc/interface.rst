@@ -911,8 +911,8 @@ Lock state
 
 The lock state is part of the channel's loop state. A dump with ``FIRST``
 starts from all fields 0. When step 1 hands the state over to a new tracking
-mode, ``FLC``, ``RJ``, ``AC`` and ``AV`` are 0 and the other fields carry
-over.
+mode, ``FLC_E``, ``FLC_L``, ``RJ``, ``AC`` and ``AV`` are 0 and the other
+fields carry over.
 
 .. list-table::
    :header-rows: 1
@@ -932,9 +932,9 @@ over.
    * - ``LC``
      - 12
      - Dumps since code lock was last set
-   * - ``FLC``
-     - 8
-     - False-lock counter of ``TRACK_DE``
+   * - ``FLC_E``, ``FLC_L``
+     - 8 each
+     - False-lock counters of the early and late side taps in ``TRACK_DE``
    * - ``RJ``
      - 4
      - Re-jumps since the ambiguity was last confirmed
@@ -983,7 +983,8 @@ version, as for the loop engine.
      - Code-lock thresholds, dB-Hz
    * - ``FL_THR``
      - ``LOCK1`` [23:16]
-     - False-lock threshold of ``FLC`` (0 turns the ``TRACK_DE`` monitor off)
+     - False-lock threshold of ``FLC_E`` and ``FLC_L`` (0 turns the
+       ``TRACK_DE`` monitor off)
    * - ``RJ_LIMIT``
      - ``LOCK1`` [27:24]
      - Failed re-jumps before a stop (0 never stops on re-jumps)
@@ -1049,24 +1050,39 @@ Steps per dump
    start from 0 at START, ``16 LOSS_LIMIT`` must cover the pull-in, for
    example at least ``4 2^K`` dumps.
 
-5. False-lock monitor. In ``TRACK_DE`` the host places taps 5 and 6 as code
-   side taps, one early and one late, where the true correlation peak lies
-   when the DLL holds a false lock (about one chip off for BOCs(1,1), see
+5. False-lock monitor. In ``TRACK_DE`` the host places taps 5 and 6 as side
+   taps, 5 early and 6 late, each moved in code and subcarrier together
+   (``SC_OFS = R CODE_OFS``) to about where the true correlation peak lies
+   when the channel holds a false lock. For BOCs(1,1) under the multipath of
    "Advanced Receiver Design for Modernised GNSS Signals", sections 5.5 and
-   6.9). The stronger side tap is ``s = 5`` when ``M_5 >= M_6`` and ``s = 6``
-   otherwise. It is a hit when ``64 M_s > FL_RATIO M_0``. ``FLC`` is
-   incremented on a hit (up to 255) and decremented otherwise (down to 0). A
-   false lock is detected when ``FL_THR`` is not 0, ``FLC >= FL_THR``, the
-   dump has no ``COMMIT`` and step 10 made no correction. The channel is
-   suspect when ``FL_THR`` is not 0 and ``FLC >= (FL_THR + 1) >> 1``.
+   6.9, that is about 0.8 chip (``CODE_OFS`` of 208 and -208, ``SC_OFS`` of
+   416 and -416). The joint placement matters. The correction of step 10
+   keeps the subcarrier within about half a sub-chip of ``R`` times the code,
+   so a wrong lock lies along that direction, and a side tap that kept the
+   prompt's subcarrier phase sees almost nothing when the channel sits in
+   quadrature to the true peak, which is where a start 0.6 to 0.9 chip off
+   leaves it.
+
+   Side tap ``j`` hits when ``64 M_j > FL_RATIO M_0``. Each side has its own
+   counter, ``FLC_E`` for tap 5 and ``FLC_L`` for tap 6, incremented on a hit
+   of its tap (up to 255) and decremented otherwise (down to 0). With
+   ``m = max(FLC_E, FLC_L)``, a false lock is detected when ``FL_THR`` is not
+   0, ``m >= FL_THR``, the dump has no ``COMMIT`` and step 10 made no
+   correction. The channel is suspect when ``FL_THR`` is not 0 and
+   ``m >= (FL_THR + 1) >> 1``. The re-jump goes to the side with more
+   accumulated hits, ``s = 5`` when ``FLC_E >= FLC_L`` and ``s = 6``
+   otherwise, so one noisy dump near the threshold cannot turn the jump away
+   from the side that has been seeing the peak. The dump wins when
+   ``FL_THR`` is 0 or neither side tap hits.
 
    In ``TRACK_BJ`` the bump-jumping counters are the monitor. A false lock is
    detected when step 12 makes a jump. The channel is suspect when it jumps,
    or when ``BJ_THR`` is not 0 and either counter after step 12 is at least
-   ``(BJ_THR + 1) >> 1``. ``FLC`` is 0.
+   ``(BJ_THR + 1) >> 1``. The dump wins when ``BJ_THR`` is 0 or neither
+   ``M_3 > M_0`` nor ``M_4 > M_0``. ``FLC_E`` and ``FLC_L`` are 0.
 
-   In ``TRACK_CONV`` nothing is detected, the channel is never suspect and
-   ``FLC`` is 0.
+   In ``TRACK_CONV`` nothing is detected, the channel is never suspect, every
+   dump wins and ``FLC_E`` and ``FLC_L`` are 0.
 
 6. Re-jump and stop. When a false lock is detected and ``RJ_LIMIT`` is not 0
    and ``RJ >= RJ_LIMIT``, the re-jumps have failed and the update carries a
@@ -1075,15 +1091,21 @@ Steps per dump
    12. In ``TRACK_DE`` it is forced: the code step is
    ``c = CODE_OFS_s 2^40`` clamped to ``+-2^49`` and the subcarrier step is
    ``R c`` (``R = BOC_RATIO``, 64 bits), so the sub-chip count moves with the
-   code and ``delta`` of step 9 is unchanged, and ``FLC`` becomes 0. A loss
-   of lock (step 4) also gives a stop request. Step 13 applies to a forced
-   re-jump as to a jump: in ``CTRL_VECTOR`` it is decided and reported but
-   not sent.
+   code and ``delta`` of step 9 is unchanged, and ``FLC_E`` and ``FLC_L``
+   become 0. A loss of lock (step 4) also gives a stop request. Step 13
+   applies to a forced re-jump as to a jump: in ``CTRL_VECTOR`` it is decided
+   and reported but not sent.
 
 7. Ambiguity. The flag is cleared (``AV = 0``, ``AC = 0``) by a dump with
    ``FIRST``, by a hand-over to a new tracking mode, by a jump of step 12, a
    correction of step 10, a re-jump and a suspect channel. On any other dump
-   ``AC = min(AC + 1, 1023)``, and ``AV`` is set once ``AC >= 4 CONFIRM``. In
+   the confirmation count follows the evidence of step 5:
+   ``AC = min(AC + 1, 1023)`` when the dump wins and ``AC = max(AC - 1, 0)``
+   otherwise. ``AV`` is set once ``AC >= 4 CONFIRM`` and then stays set until
+   the next clear. The flag therefore needs the prompt to beat both monitor
+   taps on ``4 CONFIRM`` more dumps than it loses, and not only a period
+   without suspicion. A channel that has lost the signal, where every tap is
+   noise, loses more dumps than it wins and never confirms. In
    ``TRACK_CONV`` with ``R`` not 0 the ambiguity is not watched, so ``AV`` and
    ``AC`` stay 0 there. A dump that sets ``AV`` clears ``RJ``, because the
    last re-jump has then been confirmed.
@@ -1168,7 +1190,7 @@ Beat 15 holds:
    * - [23:0]
      - ``PF``
    * - [31:24]
-     - ``FLC``
+     - ``FLC_E``
    * - [35:32]
      - ``RJ``
    * - [47:36]
@@ -1177,9 +1199,12 @@ Beat 15 holds:
      - ``AC``
    * - [62:58]
      - ``BR``
-   * - [68:64]
+   * - [69:64]
      - Flags: [0] stop request, [1] loss of lock, [2] false lock detected,
-       [3] re-jump, [4] ambiguity cleared by this dump
+       [3] re-jump, [4] ambiguity cleared by this dump, [5] the dump wins
+       (step 5)
+   * - [79:72]
+     - ``FLC_L``
    * - [95:80]
      - ``lg(SN)`` (0 when ``SN = 0``)
    * - [111:96]

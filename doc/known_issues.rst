@@ -18,30 +18,32 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
        the membership point, the stop notes and the wiring in ``grd_gnss`` do
        not. No measurement record is written, and ``top_meas_*`` fail: they
        find no closing record.
-   * - False-lock recovery target missed
-     - ``make false-lock`` corrects 142 of 200 double-estimator trials (71.0%)
-       within 200 updates, against the 95% required, and bump-jumping 149 of
-       200. The design and the model agree on every update, so the shortfall
-       is in the specified monitor. It picks the re-jump side from the single
-       dump that crosses the threshold, which near the noise floor often jumps
-       away from the truth, and its side taps share the prompt's subcarrier
-       phase, so when the code is 0.6 to 0.9 chip off every tap is weak and
-       some false locks are never seen. The settings were tuned on seed 1
-       only.
-   * - Ambiguity-valid flag set on a wrong range
-     - In ``make false-lock``, 38 of the 58 double-estimator trials that are
-       not corrected end with the ambiguity-valid flag set while the combined
-       range is still more than a quarter sub-chip off (for example 0.73 chip),
-       and bump-jumping trials that never jump do the same. The flag only
-       waits for a period without a jump, correction or suspicion, so a false
-       lock that the monitor never suspects is confirmed. This is the case the
-       flag exists to prevent, so software must not rely on it until the
-       monitor is improved.
+   * - Bump-jumping false-lock recovery
+     - ``make false-lock`` corrects 197 of 200 double-estimator trials
+       (98.5%) within 200 updates, which meets the 95% target. Its monitor
+       settings were tuned on seeds 2 to 7 of the trials and not on the
+       measured seed 1. Bump-jumping, which the target does not cover,
+       corrects only 149 of 200 (74.5%). Every trial that it misses starts
+       0.64 to 1 chip early, and most settle on the delayed path, where
+       neither the very early nor the very late tap (one sub-chip out) beats
+       the prompt, so the counters never jump.
+   * - Ambiguity-valid flag in bump-jumping
+     - In ``make false-lock`` no double-estimator dump has the flag set on a
+       combined range more than half a sub-chip off. Three bump-jumping
+       trials end with the flag set about 0.9 to 1.2 chip off, on the
+       delayed path of the case above, because there the prompt beats both
+       bump-jumping taps. Software must not rely on the flag in
+       ``TRACK_BJ`` under strong multipath.
    * - Reacquisition request contents
-     - The loop engine's request now carries the port, code slot, ``LEN`` and
-       BOC parameters of the stopping dump to the acquisition engine's queue,
-       but no test checks those fields or a search started from the lock
-       supervisor's request.
+     - The request's fields are checked at the loop engine for every stop
+       (``lock_*``), and ``top_lock_reacq`` runs a loss of lock through the
+       acquisition queue, the search and the hand-off START. A stop after
+       failed re-jumps is checked at the loop engine only, and a full
+       reacquisition queue is not reached at the top. The specification does
+       not say whether a request that the host has already served with a
+       ``GO`` while ``REACQ_EN`` was clear stays queued and is searched again
+       once ``REACQ_EN`` is set, which is what the acquisition section reads
+       as.
    * - Symbol synchronization on overlay codes
      - The lock supervisor finds the data bit edge, but it does not search the
        overlay code's phase. Software finds ``OVL_OFFSET`` from the prompt

@@ -24,6 +24,9 @@ package tb_loop_lock_pkg;
     track_mode_e        track;
     ctrl_mode_e         ctrl;
     int unsigned        boc_ratio;
+    bit                 boc_cos;
+    int unsigned        port;
+    int unsigned        code_slot;
     int unsigned        len;
     bit          [31:0] cfg        [   4];
     int                 tap_ofs    [TAPS];
@@ -58,6 +61,9 @@ package tb_loop_lock_pkg;
       track = TRACK_CONV;
       ctrl = CTRL_SCALAR;
       boc_ratio = 0;
+      boc_cos = 0;
+      port = ch % 4;
+      code_slot = (3 * ch) % 64;
       len = 1023;
       foreach (cfg[k]) cfg[k] = 0;
       tap_ofs = '{0, 128, -128, 32, -32, 256, -256, 640};
@@ -144,7 +150,10 @@ package tb_loop_lock_pkg;
       d.code_rate = 48'(rng.next());
       for (int k = 0; k < 4; k++) d.loop_cfg[k] = cfg[k];
       d.boc_ratio = BOC_W'(boc_ratio);
-      d.code_len  = CODE_LEN_W'(len);
+      d.boc_cos = boc_cos;
+      d.port = PORT_W'(port);
+      d.code_slot = CODE_SLOT_W'(code_slot);
+      d.code_len = CODE_LEN_W'(len);
       for (int j = 0; j < TAPS; j++) d.tap_code_ofs[j] = TAP_OFS_W'(tap_ofs[j]);
       return d;
     endfunction
@@ -173,18 +182,19 @@ module tb_loop_lock;
 
   always #1.25 clk = ~clk;
 
-  logic      [  NE-1:0] dump_valid = '0;
-  logic      [  NE-1:0] dump_ready;
-  dump_t     [  NE-1:0] dump_in = '0;
-  logic                 upd_valid;
-  loop_upd_t            upd;
-  logic                 reacq_valid;
-  logic      [CH_W-1:0] reacq_ch;
-  logic                 rec_valid;
-  dump_rec_t            rec;
-  logic                 rec_drop;
-  reg_req_t             reg_req = '0;
-  reg_rsp_t             reg_rsp;
+  logic       [  NE-1:0] dump_valid = '0;
+  logic       [  NE-1:0] dump_ready;
+  dump_t      [  NE-1:0] dump_in = '0;
+  logic                  upd_valid;
+  loop_upd_t             upd;
+  logic                  reacq_valid;
+  logic       [CH_W-1:0] reacq_ch;
+  acq_reacq_t            reacq;
+  logic                  rec_valid;
+  dump_rec_t             rec;
+  logic                  rec_drop;
+  reg_req_t              reg_req = '0;
+  reg_rsp_t              reg_rsp;
 
   grd_loop #(
       .NUM_ENGINES (NE),
@@ -199,7 +209,7 @@ module tb_loop_lock;
       .o_upd        (upd),
       .o_reacq_valid(reacq_valid),
       .o_reacq_ch   (reacq_ch),
-      .o_reacq      (),
+      .o_reacq      (reacq),
       .o_rec_valid  (rec_valid),
       .i_rec_ready  (1'b1),
       .o_rec        (rec),
@@ -229,6 +239,7 @@ module tb_loop_lock;
   int unsigned             flight_ch;
   longint unsigned         take_cycle;
   loop_upd_t               exp_upd;
+  acq_reacq_t              exp_reacq;
   dump_rec_t               exp_rec;
   grd_lock_result_t        last_res;
   bit                      upd_seen;
@@ -279,8 +290,16 @@ module tb_loop_lock;
     check(!loop_model.unknown_state, $sformatf("testbench: channel %0d without FIRST", d.ch));
     k = int'(d.loop_cfg[0][2:0]);
     lock_model.process(d, profile[k], lo, u, res);
-    exp_upd  = u;
-    exp_rec  = grd_loop_model::record(d, lo, {16'h0, res.word0});
+    exp_upd = u;
+    exp_reacq = '{
+        ch: d.ch,
+        port: d.port,
+        code_slot: d.code_slot,
+        code_len: d.code_len,
+        boc_ratio: d.boc_ratio,
+        boc_cos: d.boc_cos
+    };
+    exp_rec = grd_loop_model::record(d, lo, {16'h0, res.word0});
 
     last_res = res;
     if (res.stop) hit("stop");
@@ -336,11 +355,22 @@ module tb_loop_lock;
 
   function automatic string beat_diff(bit [127:0] got, bit [127:0] exp);
     string s;
-    string names[9] = '{"PF", "FLC", "RJ", "LC", "AC", "BR", "flags", "lg(SN)", "lg(D)"};
-    int lsb[9] = '{0, 24, 32, 36, 48, 58, 64, 80, 96};
-    int width[9] = '{24, 8, 4, 12, 10, 5, 5, 16, 16};
+    string names[10] = '{
+        "PF",
+        "FLC_E",
+        "RJ",
+        "LC",
+        "AC",
+        "BR",
+        "flags",
+        "FLC_L",
+        "lg(SN)",
+        "lg(D)"
+    };
+    int lsb[10] = '{0, 24, 32, 36, 48, 58, 64, 72, 80, 96};
+    int width[10] = '{24, 8, 4, 12, 10, 5, 6, 8, 16, 16};
     s = "";
-    for (int f = 0; f < 9; f++)
+    for (int f = 0; f < 10; f++)
     if (((got >> lsb[f]) & ((128'd1 << width[f]) - 1)) != ((exp >> lsb[f]) & ((128'd1 << width[f]) - 1)))
       s = {
         s,
@@ -388,7 +418,24 @@ module tb_loop_lock;
         end
       end else if (upd_valid !== 1'b0) fail("o_upd_valid unknown");
 
-      if (reacq_valid === 1'b1) reacq_seen++;
+      if (reacq_valid === 1'b1) begin
+        reacq_seen++;
+        check(reacq === exp_reacq, $sformatf(
+              "reacquisition request (got/expected): channel %0d/%0d port %0d/%0d slot %0d/%0d LEN %0d/%0d BOC %0d,%0d/%0d,%0d",
+              reacq.ch,
+              exp_reacq.ch,
+              reacq.port,
+              exp_reacq.port,
+              reacq.code_slot,
+              exp_reacq.code_slot,
+              reacq.code_len,
+              exp_reacq.code_len,
+              reacq.boc_ratio,
+              exp_reacq.boc_ratio,
+              reacq.boc_cos,
+              exp_reacq.boc_cos
+              ));
+      end
       check(
           reacq_valid === (upd_valid === 1'b1 && upd.stop === 1'b1) &&
             (reacq_valid !== 1'b1 || reacq_ch === upd.ch),
@@ -500,10 +547,12 @@ module tb_loop_lock;
     dumps++;
   endtask
 
-  // The next dump of a channel; a stop request makes the next one FIRST, as a new START would
+  // The next dump of a channel, with LOCK_STATUS read after it; a stop request makes the next
+  // one FIRST, as a new START would
   task automatic step(int unsigned c, int times = 1);
     repeat (times) begin
       send(chans[c].next(rng));
+      check_status(c);
       if (last_res.stop) chans[c].first_next = 1;
     end
   endtask
@@ -657,8 +706,9 @@ module tb_loop_lock;
       check(last_res.word0[13], "testbench: ambiguity not valid after a clean start");
       for (int attempt = 0; attempt < 6; attempt++) begin
         bit stopped;
-        chans[c].level[5] = (attempt % 2) ? 0.9 : 1.1;
-        chans[c].level[6] = (attempt % 2) ? 1.1 : 0.9;
+        // One side tap on the peak and the other clear of it, alternately early and late
+        chans[c].level[5] = (attempt % 2) ? 0.3 : 1.1;
+        chans[c].level[6] = (attempt % 2) ? 1.1 : 0.3;
         stopped = 0;
         for (int n = 0; n < 40 && !stopped; n++) begin
           step(c);
@@ -793,6 +843,10 @@ module tb_loop_lock;
         chans[c].track = track_mode_e'(rng.range(0, 2));
         chans[c].ctrl = ctrl_mode_e'(rng.range(0, 2));
         chans[c].boc_ratio = rng.chance(70) ? int'(rng.range(0, 4)) : int'(rng.range(0, 31));
+        chans[c].boc_cos = rng.chance(50);
+        chans[c].port = int'(rng.range(0, 3));
+        chans[c].code_slot = int'(rng.range(0, 63));
+        chans[c].len = int'(rng.range(256, 16384));
         chans[c].cfg[0] = 32'(rng.next()) & 32'h3FF;
         chans[c].cfg[1] = {12'h0, 4'd10, 16'd43577};
         chans[c].cfg[2] = rng.chance(

@@ -13,7 +13,8 @@ typedef struct {
   bit          pl;
   bit          cl;
   int unsigned lc;
-  int unsigned flc;
+  int unsigned flc_e;
+  int unsigned flc_l;
   int unsigned rj;
   int unsigned ac;
   bit          av;
@@ -41,6 +42,7 @@ typedef struct {
   bit         cleared;
   bit         suspect;
   bit         av_set;
+  bit         win;
   bit         bit_sync_set;
 } grd_lock_result_t;
 
@@ -96,7 +98,8 @@ class grd_lock_model;
     s.pl = 0;
     s.cl = 0;
     s.lc = 0;
-    s.flc = 0;
+    s.flc_e = 0;
+    s.flc_l = 0;
     s.rj = 0;
     s.ac = 0;
     s.av = 0;
@@ -177,7 +180,10 @@ class grd_lock_model;
     longint cn0;
     int unsigned m;
     longint e_p;
-    bit hit;
+    bit hit_early;
+    bit hit_late;
+    int unsigned flc_max;
+    bit win;
     int side;
     bit detected;
     bit suspect;
@@ -200,7 +206,8 @@ class grd_lock_model;
     s = (first || ch >= num_channels) ? fresh() : state[ch];
     handover = !first && d.track != s.track;
     if (handover) begin
-      s.flc = 0;
+      s.flc_e = 0;
+      s.flc_l = 0;
       s.rj = 0;
       s.ac = 0;
       s.av = 0;
@@ -270,23 +277,32 @@ class grd_lock_model;
     // False-lock monitor
     detected = 0;
     suspect = 0;
+    win = 1;
     side = 5;
     case (d.track)
       TRACK_DE: begin
-        side = (lo.mag[5] >= lo.mag[6]) ? 5 : 6;
-        hit = 64 * longint'(lo.mag[side]) > longint'(fl_ratio) * longint'(lo.mag[0]);
-        if (hit) s.flc = (s.flc < 255) ? s.flc + 1 : 255;
-        else s.flc = (s.flc > 0) ? s.flc - 1 : 0;
-        detected = fl_thr != 0 && s.flc >= fl_thr && !commit && !lo.correction;
-        suspect = fl_thr != 0 && s.flc >= ((fl_thr + 1) >> 1);
+        hit_early = 64 * longint'(lo.mag[5]) > longint'(fl_ratio) * longint'(lo.mag[0]);
+        hit_late = 64 * longint'(lo.mag[6]) > longint'(fl_ratio) * longint'(lo.mag[0]);
+        s.flc_e = hit_early ? ((s.flc_e < 255) ? s.flc_e + 1 : 255) : ((s.flc_e > 0) ? s.flc_e - 1 : 0);
+        s.flc_l = hit_late ? ((s.flc_l < 255) ? s.flc_l + 1 : 255) : ((s.flc_l > 0) ? s.flc_l - 1 : 0);
+        flc_max = (s.flc_e > s.flc_l) ? s.flc_e : s.flc_l;
+        detected = fl_thr != 0 && flc_max >= fl_thr && !commit && !lo.correction;
+        suspect = fl_thr != 0 && flc_max >= ((fl_thr + 1) >> 1);
+        side = (s.flc_e >= s.flc_l) ? 5 : 6;
+        win = fl_thr == 0 || (!hit_early && !hit_late);
       end
       TRACK_BJ: begin
-        s.flc = 0;
+        s.flc_e = 0;
+        s.flc_l = 0;
         detected = lo.jump;
         suspect = lo.jump || (bj_thr != 0 && (lo.bj_early >= ((bj_thr + 1) >> 1) ||
                                               lo.bj_late >= ((bj_thr + 1) >> 1)));
+        win = bj_thr == 0 || (lo.mag[3] <= lo.mag[0] && lo.mag[4] <= lo.mag[0]);
       end
-      default: s.flc = 0;
+      default: begin
+        s.flc_e = 0;
+        s.flc_l = 0;
+      end
     endcase
 
     // Re-jump and stop
@@ -305,7 +321,8 @@ class grd_lock_model;
       c = clamp_step(longint'($signed(d.tap_code_ofs[side])) <<< 40);
       lo.code_step = 64'(c);
       lo.sc_step = 64'(boc_ratio) * 64'(c);
-      s.flc = 0;
+      s.flc_e = 0;
+      s.flc_l = 0;
       if (d.ctrl != CTRL_VECTOR) begin
         upd.step_en = 1;
         upd.carr_step = '0;
@@ -322,7 +339,8 @@ class grd_lock_model;
       s.av = 0;
       s.ac = 0;
     end else begin
-      s.ac = (s.ac < 1023) ? s.ac + 1 : 1023;
+      if (win) s.ac = (s.ac < 1023) ? s.ac + 1 : 1023;
+      else s.ac = (s.ac > 0) ? s.ac - 1 : 0;
       if (!s.av && s.ac >= 4 * confirm) begin
         s.av = 1;
         av_set = 1;
@@ -358,16 +376,18 @@ class grd_lock_model;
     res.cleared = cleared;
     res.suspect = suspect;
     res.av_set = av_set;
+    res.win = win;
     res.bit_sync_set = bit_sync_set;
     res.word0 = {s.bs, suspect, s.av, !lo.fll_mode, s.cl, s.pl, 10'(cn0)};
     res.beat = '0;
     res.beat[23:0] = 24'(s.pf);
-    res.beat[31:24] = 8'(s.flc);
+    res.beat[31:24] = 8'(s.flc_e);
     res.beat[35:32] = 4'(s.rj);
     res.beat[47:36] = 12'(s.lc);
     res.beat[57:48] = 10'(s.ac);
     res.beat[62:58] = 5'(s.br);
-    res.beat[68:64] = {cleared, rejump, detected, loss, res.stop};
+    res.beat[69:64] = {win, cleared, rejump, detected, loss, res.stop};
+    res.beat[79:72] = 8'(s.flc_l);
     res.beat[95:80] = 16'(lg_sn);
     res.beat[111:96] = 16'(lg_d);
     res.beat[127:112] = 16'(dlog);

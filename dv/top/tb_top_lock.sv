@@ -1,5 +1,6 @@
 // Lock supervisor at the top: bit synchronization and an aligned long integration, loss of lock
-// with its reacquisition request, and the ambiguity flag through a sub-chip false lock
+// with its reacquisition request and the search it starts, and the ambiguity flag through a
+// sub-chip false lock
 module tb_top_lock;
   `include "grd_top_harness.svh"
   `include "grd_e2e.svh"
@@ -218,6 +219,8 @@ module tb_top_lock;
     note($sformatf("LOCK_STATUS 0x%h", value));
     check(value[25] && !value[26] && !value[11], $sformatf("LOCK_STATUS 0x%h: expected loss of lock without code lock",
                                                            value));
+    check(value == loop_model.lock_status[0], $sformatf("LOCK_STATUS 0x%h, the model's 0x%h", value,
+                                                        loop_model.lock_status[0]));
   endtask
 
   // Double estimator with its code started a sub-chip (half a chip) off and the subcarrier on the
@@ -298,15 +301,373 @@ module tb_top_lock;
     end
   endtask
 
+  // Acquisition side of the reacquisition case
+
+  localparam int        ACQ_FFT_N = SMALL_FFT_POINTS;
+  localparam real       BIN_HZ = 4.092e6 / real'(ACQ_FFT_N);
+  localparam bit [15:0] REG_ACQ_CTRL = 16'h0A00;
+  localparam bit [15:0] REG_ACQ_STATUS = 16'h0A08;
+  localparam bit [15:0] REG_ACQ_REACQ_DROPS = 16'h0A4C;
+  localparam bit [15:0] REG_ACQ_RECORDS = 16'h0A54;
+  localparam bit [31:0] ACQ_RING_BASE = 32'h9000_0000;
+  localparam int        ACQ_RING_LOG2 = 12;
+
+  grd_acq_model  acq_model;
+  grd_acq_regs   acq_regs;
+  grd_ring_model acq_ring;
+  grd_acq_rec    acq_got[$];
+
+  task automatic acq_ring_setup();
+    acq_ring = new(RING_ACQ, 16 * ACQ_BEATS);
+    acq_ring.base = ACQ_RING_BASE;
+    acq_ring.size_log2 = ACQ_RING_LOG2;
+    wr(ring_reg(RING_ACQ, REG_RING_CTRL), 32'(ACQ_RING_LOG2) << 8);
+    wr(ring_reg(RING_ACQ, REG_RING_BASE), ACQ_RING_BASE);
+    wr(ring_reg(RING_ACQ, REG_RING_CTRL), (32'(ACQ_RING_LOG2) << 8) | 32'h2);
+    wr(ring_reg(RING_ACQ, REG_RING_CTRL), (32'(ACQ_RING_LOG2) << 8) | 32'h1);
+  endtask
+
+  task automatic acq_ring_read();
+    bit [31:0] wptr;
+    rd(ring_reg(RING_ACQ, REG_RING_WPTR), wptr);
+    while (acq_ring.rptr != 64'(wptr)) begin
+      grd_beat_t beats[ACQ_BEATS];
+      grd_acq_rec rec;
+      for (int b = 0; b < ACQ_BEATS; b++) begin
+        bit [31:0] addr;
+        addr = (acq_ring.addr_of(acq_ring.rptr) + 32'(16 * b)) >> 4;
+        beats[b] = mem_data.exists(addr) ? mem_data[addr] : '0;
+      end
+      rec = new();
+      rec.unpack(beats);
+      acq_got.push_back(rec);
+      acq_ring.rptr = acq_ring.next(acq_ring.rptr);
+    end
+    wr(ring_reg(RING_ACQ, REG_RING_RPTR), 32'(acq_ring.rptr));
+  endtask
+
+  // Index of the port's next sample edge, never below its write index
+  function automatic longint unsigned port_index(int p);
+    return anchor_w[p] + (smp_edges[p] - anchor_edge[p]);
+  endfunction
+
+  // Expected search over the front-end model's buffer levels of the capture
+  task automatic acq_expect(grd_acq_req r, bit code[], bit hit, output grd_acq_result res);
+    int x_i[];
+    int x_q[];
+    longint unsigned span;
+    for (int p = 0; p < NP; p++) feed_upto(p, smp_edges[p]);
+    res = null;
+    span = acq_model.capture_span(r);
+    x_i = new[span];
+    x_q = new[span];
+    for (longint unsigned k = 0; k < span; k++) begin
+      smp_t s;
+      if (!fe.ports[r.port].lookup(r.start + k, s)) begin
+        fail("the front-end model has not written the capture");
+        return;
+      end
+      x_i[k] = s.erased ? 0 : 2 * int'(s.i) - 15;
+      x_q[k] = s.erased ? 0 : 2 * int'(s.q) - 15;
+    end
+    acq_model.decimate(r, x_i, x_q);
+    res = acq_model.search(r, code, hit);
+  endtask
+
+  // One acquisition record against the model; a hand-off START goes through the command model
+  task automatic acq_check_record(grd_acq_rec got_rec, grd_acq_req r, grd_acq_result res, string what,
+                                  output bit started, output grd_cmd_words_t words);
+    cmd_t cmd;
+    bit issued;
+    cmd_reject_e verdict;
+    string difference;
+    started = 0;
+    issued = got_rec.flags[ACQ_FLAG_START];
+    verdict = REJ_NONE;
+    if (issued) begin
+      longint unsigned w[];
+      bit port_up[];
+      if (!acq_model.handoff(r, res, got_rec.target, cmd)) fail($sformatf("%s: START issued with T - E too large", what));
+      words = make_cmd(OP_START, int'(cmd.ch), cmd.target, cmd.carr_rate, cmd.code_rate, cmd.sc_rate, cmd.carr_phase,
+                       cmd.code_phase, cmd.sc_phase);
+      w = new[NP];
+      port_up = new[NP];
+      foreach (w[p]) begin
+        w[p] = got_rec.target - r.margin;
+        port_up[p] = 1;
+      end
+      verdict = cmds.check(words, w, port_up);
+      cmds.apply(words, verdict);
+      started = verdict == REJ_NONE;
+    end
+    check(issued == (r.handoff_en && res.detect), $sformatf("%s: START issued %0d, detect %0d", what, issued,
+                                                            res.detect));
+    difference = got_rec.diff(acq_model.record(r, res, issued, got_rec.target, verdict));
+    if (difference != "") fail($sformatf("%s: record (got/expected):%s", what, difference));
+    note($sformatf("%s: best tau %0d dop %0d power %0d, floor %0d, side test %0d/%0d, START %0d at %0d", what,
+                   res.peak_tau[0], res.peak_dop[0], res.peak_power[0], res.noise_floor, res.side_made,
+                   res.side_ok, issued, got_rec.target));
+  endtask
+
+  // Decoy register values: a request that took any of them would show in the record
+  task automatic acq_write_registers(grd_acq_req r);
+    acq_regs.set_request(r);
+    for (bit [11:0] offset = 12'hA00; offset <= 12'hA44; offset += 4) begin
+      bit [31:0] value;
+      if (offset == 12'hA04 || offset == 12'hA08) continue;
+      void'(acq_regs.read(offset, value));
+      wr({4'h0, offset}, value);
+    end
+  endtask
+
+  // Lock stop seen by the host: interrupt, channel state and LOCK_STATUS, with the models brought
+  // up to the stopping dump
+  task automatic expect_lock_stop(int ch, bit loss, int queued, string what);
+    longint unsigned w_end[NP];
+    longint unsigned now;
+    bit [31:0] value;
+    run_models(w_end);
+    read_tb_now(now);
+    rd(REG_IRQ_STATUS, value);
+    check(value[IRQ_REACQ] && !value[IRQ_ACQ_DONE], $sformatf("%s: IRQ_STATUS 0x%h", what, value));
+    rd(ch_reg(ch, REG_CH_STATE), value);
+    check(!value[0] && value[3:1] == 3'(STOP_LOCK) && value[9:8] == 0,
+          $sformatf("%s: CH_STATE 0x%h, expected stopped with reason LOCK", what, value));
+    read_lock_status(ch, value);
+    note($sformatf("%s: LOCK_STATUS 0x%h", what, value));
+    check(value == loop_model.lock_status[ch], $sformatf("%s: LOCK_STATUS 0x%h, the model's 0x%h", what, value,
+                                                        loop_model.lock_status[ch]));
+    check(value[25] == loss && value[26] == !loss, $sformatf("%s: LOCK_STATUS 0x%h, loss %0d expected", what, value,
+                                                           loss));
+    check(!runners[ch].running, $sformatf("%s: the model has channel %0d still running", what, ch));
+    rd(REG_ACQ_STATUS, value);
+    check(value[0] == 0 && int'(value[18:16]) == queued,
+          $sformatf("%s: ACQ_STATUS 0x%h, expected idle with %0d request queued", what, value, queued));
+    acq_ring_read();
+    check(acq_got.size() == 0, $sformatf("%s: %0d acquisition records with REACQ_EN clear", what, acq_got.size()));
+    cmds.running[ch] = 0;
+    cmds.queue[ch].delete();
+    cmds.newest_valid[ch] = 0;
+    run_settle[ch].push_back(now);
+  endtask
+
+  // Wait for the interrupt output, with REACQ the only enabled cause that can rise
+  task automatic wait_irq(longint unsigned limit_cycles, string what);
+    int unsigned seen;
+    longint unsigned limit;
+    seen = irq_rise.size();
+    limit = cycle + limit_cycles;
+    while (irq_rise.size() == seen && cycle < limit) @(posedge clk);
+    check(irq_rise.size() > seen, $sformatf("%s: no interrupt within %0d cycles", what, limit_cycles));
+  endtask
+
+  // The satellite jumps in code phase and Doppler, as after a blockage, with a continuous carrier
+  task automatic satellite_jump(int s, real chips, real hz);
+    real t;
+    t = (smp_next_due[lsat[s].port] - smp_pause_total) * 1.0e-9;
+    lgen[s].carr_freq += hz;
+    lgen[s].carr_phase0 -= hz * t;
+    lgen[s].code_phase0 += chips - LOOP_AID_RATIO * hz * t;
+  endtask
+
+  // Loss of lock ends a tracked BOCs(1,1) channel and its reacquisition request waits in the
+  // acquisition engine's queue while REACQ_EN is clear. Enabling it starts a search with the
+  // stopping dump's port, code slot, LEN and BOC parameters, the rest from the registers, and its
+  // hand-off restarts the channel, which pulls in again. The registers and the channel's shadow
+  // hold decoys while the request is formed, so a field taken from the wrong place shows.
+  localparam int CH = 3;
+
+  task automatic case_reacq();
+    loop_design_t d;
+    grd_tb_cfg_t c;
+    grd_tb_cfg_t decoy;
+    grd_acq_req regs_req;
+    grd_acq_req r;
+    grd_acq_result res;
+    grd_cmd_words_t words;
+    grd_acq_rec got_rec;
+    longint unsigned base;
+    longint unsigned index_before;
+    longint unsigned index_after;
+    longint unsigned restart;
+    real samples;
+    bit [31:0] value;
+    bit decoy_code[];
+    bit started;
+    bit hit;
+    int k;
+    int first;
+    int locked;
+    int unsigned cn0_best;
+
+    add_loop_sat(0, '{port: 0, slot: 0, len: 256, boc_ratio: 2, boc_cos: 0, rho: 0.03125,
+                       doppler: 1.37 * BIN_HZ, doppler_dot: 0.0, data_epochs: 0}, 0.6);
+    decoy_code = new[512];
+    foreach (decoy_code[b]) decoy_code[b] = test_rng.chance(50);
+    load_code(7, decoy_code, image);
+    samples = 256.0 / 0.03125;
+    d = default_design(samples, sample_rate());
+    d.pll_bw = 0.1 * sample_rate() / samples;
+    // The frequency discriminator is noisy over a quarter of a millisecond, so the hand-over
+    // waits for fewer quiet updates against a wider threshold
+    d.fll_thr = 5000;
+    d.fll_count = 6;
+    // Code lock against a signal near 60 dB-Hz on a two-dump average, so that a loss of lock
+    // comes some 22 dumps after the satellite has gone
+    lock_profile(0, d, samples, lock0_word(1, 2, 60, 90, 4), lock1_word(50, 45, 0, 0));
+    c = loop_cfg(CH, 0, TRACK_CONV, CTRL_SCALAR, 64, 0, loop_word0(0, 1, 0, 0, 0, 0, 0, 0));
+    c.code_ofs[7] = -512;
+    c.sc_ofs[7] = -1024;
+    c.loop[2] = loop2_word(cn0_offset(samples), 0, 0, 1);
+    setup_loop_channel_cfg(CH, 0, c);
+    decoy = default_cfg(1, 7, 512);
+
+    acq_model = new(ACQ_FFT_N, NP);
+    acq_regs = new(ACQ_FFT_N);
+    acq_ring_setup();
+    regs_req = acq_regs.request();
+    regs_req.port = 1;
+    regs_req.code_slot = 7;
+    regs_req.len = 512;
+    regs_req.boc_ratio = 1;
+    regs_req.boc_cos = 1;
+    regs_req.spc_log2 = 2;
+    regs_req.coh = 1;
+    regs_req.noncoh = 2;
+    regs_req.dop_min = 0;
+    regs_req.dop_bins = 3;
+    regs_req.fine_log2 = 2;
+    regs_req.start = 0;
+    regs_req.tag = test_rng.range(0, 255);
+    regs_req.handoff_en = 0;
+    regs_req.handoff_ch = 9;
+    regs_req.thresh = 16 * 6;
+    regs_req.code_rate = 48'(64'd1 << 43);
+    regs_req.aid_code = LOOP_AID_CODE;
+    regs_req.aid_shift = LOOP_AID_SHIFT;
+    acq_write_registers(regs_req);
+    wr(REG_IRQ_STATUS, 32'h3FFF);
+    wr(REG_IRQ_ENABLE, (32'(1) << IRQ_REACQ) | (32'(1) << IRQ_ACQ_DONE));
+
+    anchor_loop_ports();
+    base = (anchor_w[0] + 1000) & ~64'd3;
+    send(loop_start(CH, base, 100.0, 0.05, 0.0), "START channel 3");
+    cmds.running[CH] = 1;
+    consume_loop();
+    wait_samples(0, 20_000);
+    write_shadow(CH, decoy);
+    cmds.shadow[CH] = to_shadow(decoy);
+    wait_samples(0, 80_000);
+    rd(REG_IRQ_STATUS, value);
+    check(value == 0 && irq === 1'b0, $sformatf("IRQ_STATUS 0x%h while the signal is tracked", value));
+
+    satellite_jump(0, 97.3, 0.55 * BIN_HZ);
+    note("satellite jumped");
+    wait_irq(6_000_000, "loss of lock");
+    expect_lock_stop(CH, 1, 1, "loss of lock");
+    wr(REG_IRQ_STATUS, 32'(1) << IRQ_REACQ);
+    repeat (4) @(posedge clk);
+    check(irq === 1'b0, "o_irq still high after IRQ_REACQ was cleared");
+
+    // The host restores the shadow for the hand-off and then enables the queue
+    write_shadow(CH, c);
+    cmds.shadow[CH] = to_shadow(c);
+    wait_samples(0, 3000);
+    rd(REG_ACQ_STATUS, value);
+    check(int'(value[18:16]) == 1 && !value[0], $sformatf("ACQ_STATUS 0x%h: the request no longer waits", value));
+    index_before = port_index(0);
+    wr(REG_ACQ_CTRL, 32'h3);
+    index_after = port_index(0);
+    regs_req.handoff_en = 1;
+
+    wait_irq(4_000_000, "reacquisition search");
+    rd(REG_IRQ_STATUS, value);
+    check(value[IRQ_ACQ_DONE] && !value[IRQ_REACQ], $sformatf("search done: IRQ_STATUS 0x%h", value));
+    wr(REG_IRQ_STATUS, 32'(1) << IRQ_ACQ_DONE);
+    rd(REG_ACQ_STATUS, value);
+    check(int'(value[18:16]) == 0, $sformatf("ACQ_STATUS 0x%h: request still queued after its search", value));
+    for (int tries = 0; tries < 40 && acq_got.size() == 0; tries++) begin
+      acq_ring_read();
+      if (acq_got.size() == 0) repeat (50) @(posedge clk);
+    end
+    if (acq_got.size() == 0) begin
+      fail("no record of the reacquisition search");
+      return;
+    end
+    got_rec = acq_got.pop_front();
+
+    // The request: entry fields, the registers for the rest, START at W + 16 when it was taken
+    r = regs_req.copy();
+    r.port = 0;
+    r.code_slot = 0;
+    r.len = 256;
+    r.boc_ratio = 2;
+    r.boc_cos = 0;
+    r.handoff_ch = CH;
+    r.reacq = 1;
+    r.start = got_rec.start;
+    note($sformatf("reacquisition request taken with START %0d; port index %0d before REACQ_EN, %0d after",
+                   got_rec.start, index_before, index_after));
+    check(got_rec.start >= index_before && got_rec.start <= index_after + 16,
+          $sformatf("record START %0d, expected the write index plus 16 between %0d and %0d", got_rec.start, index_before,
+                    index_after + 16));
+    check(acq_model.check(r, 1, got_rec.start - 16) == ACQ_DONE, "testbench: the model refuses the request");
+    hit = acq_model.lookup(r);
+    acq_expect(r, lgen[0].code, hit, res);
+    if (res == null) return;
+    acq_check_record(got_rec, r, res, "reacquisition of channel 3", started, words);
+    if (!started) begin
+      fail("no START accepted from the reacquisition of channel 3");
+      return;
+    end
+    restart = {words[3], words[2]};
+    runners[CH].add_cmd(words, to_chan_cfg(cfgs[CH]));
+    cmds.running[CH] = 1;
+
+    wait_samples(0, 300_000);
+    rd(REG_IRQ_STATUS, value);
+    check(!value[IRQ_REACQ], $sformatf("IRQ_STATUS 0x%h: a second reacquisition request", value));
+    rd(REG_ACQ_REACQ_DROPS, value);
+    check(value == 0, $sformatf("ACQ_REACQ_DROPS %0d", value));
+    rd(REG_ACQ_RECORDS, value);
+    check(value == 1, $sformatf("ACQ_RECORDS %0d, one search expected", value));
+    check_all_records();
+
+    locked = 0;
+    cn0_best = 0;
+    k = -1;
+    first = -1;
+    for (int n = 0; n < got[CH].size(); n++) begin
+      if (got[CH][n].index < restart) begin
+        if (got[CH][n].loop_word0[11]) locked++;
+        if (got[CH][n].loop_word0[9:0] > cn0_best) cn0_best = got[CH][n].loop_word0[9:0];
+      end else begin
+        if (first < 0) first = n;
+        if (k < 0 && got[CH][n].loop_word0[12] && !got[CH][n].loop.fll_mode) k = n;
+      end
+    end
+    note($sformatf("channel 3: %0d records with code lock before the jump, C/N0 up to %0.1f dB-Hz", locked,
+                   real'(cn0_best) / 10.0));
+    check(locked >= 5, $sformatf("only %0d records with code lock before the jump", locked));
+    note($sformatf("channel 3: %0d records before the hand-off, FLL handed over %0d records after it",
+                   first, k - first));
+    check(first >= 0 && k > first && k - first <= 30, "channel 3: no FLL hand-over after the reacquisition");
+    check_lock(CH, 15, 0.05, 0.05, "reacquisition");
+    read_lock_status(CH, value);
+    check(value[11], $sformatf("LOCK_STATUS 0x%h: no code lock after the reacquisition", value));
+  endtask
+
   initial begin
     watchdog_cycles = 4_000_000;
     if (!$value$plusargs("CASE=%s", case_name)) case_name = "bitsync";
+    if (case_name == "reacq") watchdog_cycles = 14_000_000;
     #1;
     loop_init();
     case (case_name)
       "bitsync": case_bitsync();
       "loss": case_loss();
       "ambiguity": case_ambiguity();
+      "reacq": case_reacq();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     finish_test();

@@ -11,4 +11,5 @@ rtl/loop/grd_loop_carrier.sv
 rtl/loop/grd_loop_de.sv
 rtl/loop/grd_loop_code.sv
 rtl/loop/grd_loop_lock.sv
+rtl/loop/grd_loop_rec_fifo.sv
 rtl/loop/grd_loop.sv

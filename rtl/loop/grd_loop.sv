@@ -160,49 +160,21 @@ module grd_loop
     end
   end
 
-  // Record FIFO. A record that finds it full is dropped, even in a cycle in
-  // which the writer takes the head.
-  localparam int REC_DEPTH = 4;
-  localparam int REC_PTR_W = $clog2(REC_DEPTH);
+  // Record FIFO
+  dump_rec_t record;
 
-  dump_rec_t [REC_DEPTH-1:0] rec_r;
-  logic      [REC_PTR_W-1:0] rec_wr_r;
-  logic      [REC_PTR_W-1:0] rec_rd_r;
-  logic      [  REC_PTR_W:0] rec_count_r;
-  logic                      rec_full;
-  logic                      push;
-  logic                      pop;
-  dump_rec_t                 record;
-
-  assign rec_full    = rec_count_r == (REC_PTR_W + 1)'(REC_DEPTH);
-  assign push        = done && !rec_full;
-  assign o_rec_valid = i_rst_n && rec_count_r != '0;
-  assign pop         = o_rec_valid && i_rec_ready;
-  assign o_rec       = rec_r[rec_rd_r];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rec_wr_r    <= '0;
-      rec_rd_r    <= '0;
-      rec_count_r <= '0;
-      o_rec_drop  <= 1'b0;
-    end else begin
-      if (push) begin
-        rec_wr_r <= rec_wr_r + 1'b1;
-      end
-      if (pop) begin
-        rec_rd_r <= rec_rd_r + 1'b1;
-      end
-      rec_count_r <= rec_count_r + (REC_PTR_W + 1)'(push) - (REC_PTR_W + 1)'(pop);
-      o_rec_drop  <= done && rec_full;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (push) begin
-      rec_r[rec_wr_r] <= record;
-    end
-  end
+  grd_loop_rec_fifo #(
+      .DEPTH(4)
+  ) u_records (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (done),
+      .i_record   (record),
+      .o_rec_valid(o_rec_valid),
+      .i_rec_ready(i_rec_ready),
+      .o_rec      (o_rec),
+      .o_rec_drop (o_rec_drop)
+  );
 
   // Loop profiles
   loop_profile_t [LOOP_PROFILES-1:0] profile;
@@ -396,10 +368,11 @@ module grd_loop
           state_in.bj_early = '0;
           state_in.bj_late  = '0;
         end
-        state_in.lock.flc = '0;
-        state_in.lock.rj  = '0;
-        state_in.lock.ac  = '0;
-        state_in.lock.av  = 1'b0;
+        state_in.lock.flc_e = '0;
+        state_in.lock.flc_l = '0;
+        state_in.lock.rj    = '0;
+        state_in.lock.ac    = '0;
+        state_in.lock.av    = 1'b0;
       end
     end
     state_in.track = context_track;
@@ -525,7 +498,7 @@ module grd_loop
       .o_bj_late       (bj_late)
   );
 
-  // Lock supervisor. It reads the prompt and side-tap magnitudes three cycles
+  // Lock supervisor. It reads the magnitudes of its monitor taps three cycles
   // after its start, from the slot of the dump then at that stage.
   localparam int ST_LOCK_MAG = ST_LATE + 3;
 
@@ -552,6 +525,8 @@ module grd_loop
       .i_ofs_side_early(slot_dump_r[late_tag].tap_code_ofs[5]),
       .i_ofs_side_late (slot_dump_r[late_tag].tap_code_ofs[6]),
       .i_mag_prompt    (slot_mag_r[lock_mag_tag][0]),
+      .i_mag_very_early(slot_mag_r[lock_mag_tag][3]),
+      .i_mag_very_late (slot_mag_r[lock_mag_tag][4]),
       .i_mag_side_early(slot_mag_r[lock_mag_tag][5]),
       .i_mag_side_late (slot_mag_r[lock_mag_tag][6]),
       .i_decide        (stage_r[ST_LATE+CARRIER_LAT]),
@@ -785,15 +760,6 @@ module grd_loop
   a_slot_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       admit |-> used_r < (SLOT_W + 1)'(SLOTS))
     else $error("%m: a dump admitted with no free slot");
-  a_record_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rec_count_r <= (REC_PTR_W + 1)'(REC_DEPTH))
-    else $error("%m: record FIFO past its depth");
-  a_record_drop: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rec_drop |-> $past(done && rec_full))
-    else $error("%m: a record dropped with room in the FIFO");
-  a_record_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(o_rec))
-    else $error("%m: record withdrawn or changed before it was taken");
   a_one_dump_taken: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $onehot0(o_dump_ready & i_dump_valid))
     else $error("%m: two dumps taken in one cycle");

@@ -1,8 +1,8 @@
 // Lock supervisor of the loop engine
 //
 // We start with the loop state at the context window and run the C/N0
-// estimator, the phase error filter and the side-tap test of the false-lock
-// monitor from the dump alone. The decisions that depend on the filters
+// estimator, the phase error filter and the side-tap counters of the
+// false-lock monitor from the dump alone. The decisions that depend on the filters
 // (frequency lock, jump, correction and the bump-jumping counters) wait for
 // i_decide, when the carrier and double-estimator results are out, and the
 // results then hold until the loop engine writes the update and the state.
@@ -15,23 +15,25 @@ module grd_loop_lock
     input logic i_rst_n,
 
     // Context window (ST_LATE)
-    input logic                          i_start,
-    input lock_state_t                   i_state,
-    input loop_ctx_t                     i_ctx,
-    input logic [31:0]                   i_word2,
-    input logic [31:0]                   i_word3,
-    input logic [DFLAG_W-1:0]            i_flags,
-    input logic [7:0]                    i_epoch,
-    input logic [OVL_IDX_W-1:0]          i_ovl_idx,
-    input logic [1:0][ACC_W-1:0]         i_prompt,
-    input logic [1:0][ACC_W-1:0]         i_noise,
-    input logic [ANGLE_W-1:0]            i_angle,
-    input logic [NS_W-1:0]               i_prescale,
-    input logic [TAP_OFS_W-1:0]          i_ofs_side_early,
-    input logic [TAP_OFS_W-1:0]          i_ofs_side_late,
+    input logic                                   i_start,
+    input lock_state_t                            i_state,
+    input loop_ctx_t                              i_ctx,
+    input logic        [         31:0]            i_word2,
+    input logic        [         31:0]            i_word3,
+    input logic        [  DFLAG_W-1:0]            i_flags,
+    input logic        [          7:0]            i_epoch,
+    input logic        [OVL_IDX_W-1:0]            i_ovl_idx,
+    input logic        [          1:0][ACC_W-1:0] i_prompt,
+    input logic        [          1:0][ACC_W-1:0] i_noise,
+    input logic        [  ANGLE_W-1:0]            i_angle,
+    input logic        [     NS_W-1:0]            i_prescale,
+    input logic        [TAP_OFS_W-1:0]            i_ofs_side_early,
+    input logic        [TAP_OFS_W-1:0]            i_ofs_side_late,
 
     // Magnitudes, three cycles after i_start
     input logic [CORDIC_W-1:0] i_mag_prompt,
+    input logic [CORDIC_W-1:0] i_mag_very_early,
+    input logic [CORDIC_W-1:0] i_mag_very_late,
     input logic [CORDIC_W-1:0] i_mag_side_early,
     input logic [CORDIC_W-1:0] i_mag_side_late,
 
@@ -88,24 +90,24 @@ module grd_loop_lock
   endfunction
 
   // Capture at the context window
-  lock_state_t             state_r;
-  loop_profile_t           profile_r;
-  loop_word2_t             word2_r;
-  logic        [      7:0] fl_ratio_r;
-  track_mode_e             track_r;
-  logic                    clear_r;
-  logic        [BOC_W-1:0] boc_r;
-  logic                    first_r;
-  logic                    short_r;
-  logic                    commit_r;
-  logic        [      7:0] epoch_r;
-  logic        [RESIDUE_W-1:0] ovl_r;
-  logic                    sign_r;
-  logic        [  NS_W-1:0] ns_r;
-  logic signed [ TAP_W-1:0] tap_r[4];
-  logic        [ TAP_OFS_W-1:0] ofs_early_r;
-  logic        [ TAP_OFS_W-1:0] ofs_late_r;
-  logic        [     16:0] phase_err_r;
+  lock_state_t                   state_r;
+  loop_profile_t                 profile_r;
+  loop_word2_t                   word2_r;
+  logic          [          7:0] fl_ratio_r;
+  track_mode_e                   track_r;
+  logic                          clear_r;
+  logic          [    BOC_W-1:0] boc_r;
+  logic                          first_r;
+  logic                          short_r;
+  logic                          commit_r;
+  logic          [          7:0] epoch_r;
+  logic          [RESIDUE_W-1:0] ovl_r;
+  logic                          sign_r;
+  logic          [     NS_W-1:0] ns_r;
+  logic signed   [    TAP_W-1:0] tap_r       [4];
+  logic          [TAP_OFS_W-1:0] ofs_early_r;
+  logic          [TAP_OFS_W-1:0] ofs_late_r;
+  logic          [         16:0] phase_err_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
@@ -134,11 +136,11 @@ module grd_loop_lock
   end
 
   // Prescaled prompt and noise taps, then their powers
-  logic [   2*TAP_W-1:0] square_r   [4];
-  logic [     POWER_W-1:0] power_p_r;
-  logic [     POWER_W-1:0] power_n_r;
-  logic [  2*TAP_W:0]    sum_p_r;
-  logic [  2*TAP_W:0]    sum_n_r;
+  logic [2*TAP_W-1:0] square_r  [4];
+  logic [POWER_W-1:0] power_p_r;
+  logic [POWER_W-1:0] power_n_r;
+  logic [  2*TAP_W:0] sum_p_r;
+  logic [  2*TAP_W:0] sum_n_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
@@ -222,14 +224,14 @@ module grd_loop_lock
   end
 
   // Logs: leading one, normalization, table
-  logic [5:0] e_d_r;
-  logic [5:0] e_n_r;
-  logic [7:0] f_d_r;
-  logic [7:0] f_n_r;
-  logic [LG_W-1:0] lg_d_r;
-  logic [LG_W-1:0] lg_n_r;
-  logic            diff_pos_hold_r;
-  logic            noise_pos_r;
+  logic [        5:0] e_d_r;
+  logic [        5:0] e_n_r;
+  logic [        7:0] f_d_r;
+  logic [        7:0] f_n_r;
+  logic [   LG_W-1:0] lg_d_r;
+  logic [   LG_W-1:0] lg_n_r;
+  logic               diff_pos_hold_r;
+  logic               noise_pos_r;
   logic [POWER_W-1:0] norm_d;
   logic [POWER_W-1:0] norm_n;
 
@@ -256,9 +258,9 @@ module grd_loop_lock
   // C/N0 in 0.1 dB-Hz: 7706 d is d octaves in units of 2^-16 of 0.1 dB
   localparam logic [15:0] DB_PER_LG = 16'd7706;
 
-  logic signed [LG_W-1:0] lg_diff_r;
-  logic                   cn0_valid_r;
-  logic signed [31:0]     cn0_prod_r;
+  logic signed [ LG_W-1:0] lg_diff_r;
+  logic                    cn0_valid_r;
+  logic signed [     31:0] cn0_prod_r;
   logic        [CN0_W-1:0] cn0_r;
 
   always_ff @(posedge i_clk) begin
@@ -289,11 +291,11 @@ module grd_loop_lock
 
   always_ff @(posedge i_clk) begin
     if (step_r[13]) begin
-      logic [11:0] on_level;
-      logic [11:0] off_level;
-      logic        cl;
+      logic [      11:0] on_level;
+      logic [      11:0] off_level;
+      logic              cl;
       logic [LOSS_W-1:0] lc;
-      on_level  = 12'(profile_r.cl_on) * 12'd10;
+      on_level = 12'(profile_r.cl_on) * 12'd10;
       off_level = 12'(profile_r.cl_off) * 12'd10;
       cl = state_r.cl;
       if (!state_r.cl && 12'(cn0_r) >= on_level) begin
@@ -327,25 +329,48 @@ module grd_loop_lock
     end
   end
 
-  // Side-tap test of the double-estimator monitor and the forced step
-  logic                 side_late_r;
-  logic [CORDIC_W-1:0]  side_mag_r;
-  logic [CORDIC_W-1:0]  prompt_mag_r;
-  logic                 hit_r;
-  logic [COUNT_W-1:0]   flc_hit_r;
-  logic signed [TAP_OFS_W-1:0] jump_ofs_r;
+  // Side-tap counters of the double-estimator monitor, the side with more
+  // hits and its forced step
+  logic        [     CORDIC_W-1:0] side_early_mag_r;
+  logic        [     CORDIC_W-1:0] side_late_mag_r;
+  logic        [     CORDIC_W-1:0] prompt_mag_r;
+  logic                            bj_lose_r;
+  logic                            hit_early_r;
+  logic                            hit_late_r;
+  logic        [      COUNT_W-1:0] flc_early_r;
+  logic        [      COUNT_W-1:0] flc_late_r;
+  logic        [      COUNT_W-1:0] flc_max_r;
+  logic signed [    TAP_OFS_W-1:0] jump_ofs_r;
   logic signed [TAP_OFS_W+BOC_W:0] jump_sc_r;
+
+  function automatic logic [COUNT_W-1:0] count_hit(logic [COUNT_W-1:0] count, logic hit);
+    if (hit) begin
+      return count == '1 ? count : count + 1'b1;
+    end
+    return count == '0 ? count : count - 1'b1;
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (step_r[2]) begin
-      side_late_r  <= i_mag_side_late > i_mag_side_early;
-      side_mag_r   <= i_mag_side_late > i_mag_side_early ? i_mag_side_late : i_mag_side_early;
-      prompt_mag_r <= i_mag_prompt;
+      side_early_mag_r <= i_mag_side_early;
+      side_late_mag_r  <= i_mag_side_late;
+      prompt_mag_r     <= i_mag_prompt;
+      bj_lose_r        <= i_mag_very_early > i_mag_prompt || i_mag_very_late > i_mag_prompt;
     end
     if (step_r[3]) begin
+      logic [35:0] level;
+      level = 36'(prompt_mag_r) * 36'(fl_ratio_r);
+      hit_early_r <= {2'b00, side_early_mag_r, 6'd0} > level;
+      hit_late_r  <= {2'b00, side_late_mag_r, 6'd0} > level;
+    end
+    if (step_r[4]) begin
+      flc_early_r <= count_hit(state_r.flc_e, hit_early_r);
+      flc_late_r  <= count_hit(state_r.flc_l, hit_late_r);
+    end
+    if (step_r[5]) begin
       logic signed [TAP_OFS_W-1:0] ofs;
-      hit_r <= {2'b00, side_mag_r, 6'd0} > 36'(prompt_mag_r) * 36'(fl_ratio_r);
-      ofs = side_late_r ? ofs_late_r : ofs_early_r;
+      ofs = flc_late_r > flc_early_r ? ofs_late_r : ofs_early_r;
+      flc_max_r <= flc_late_r > flc_early_r ? flc_late_r : flc_early_r;
       if (ofs > 12'sd512) begin
         jump_ofs_r <= 12'sd512;
       end else if (ofs < -12'sd512) begin
@@ -354,37 +379,37 @@ module grd_loop_lock
         jump_ofs_r <= ofs;
       end
     end
-    if (step_r[4]) begin
+    if (step_r[6]) begin
       jump_sc_r <= $signed({1'b0, boc_r}) * jump_ofs_r;
-      if (hit_r) begin
-        flc_hit_r <= state_r.flc == '1 ? state_r.flc : state_r.flc + 1'b1;
-      end else begin
-        flc_hit_r <= state_r.flc == '0 ? state_r.flc : state_r.flc - 1'b1;
-      end
     end
   end
 
   // Values the decisions read after the capture registers have moved on to
   // the next dump
-  lock_state_t                     state_d;
-  loop_profile_t                   profile_d;
-  loop_word2_t                     word2_d;
-  track_mode_e                     track_d;
-  logic                            clear_d;
-  logic        [BOC_W-1:0]         boc_d;
-  logic                            first_d;
-  logic                            short_d;
-  logic                            commit_d;
-  logic        [7:0]               epoch_d;
-  logic        [RESIDUE_W-1:0]     ovl_d;
-  logic                            sign_d;
-  logic        [POWER_W-1:0]       sp_d;
-  logic        [POWER_W-1:0]       sn_d;
-  logic        [PHASE_SUM_W-1:0]   pf_d;
-  logic                            pl_candidate_d;
-  logic        [COUNT_W-1:0]       flc_hit_d;
-  logic signed [TAP_OFS_W-1:0]     jump_ofs_d;
-  logic signed [TAP_OFS_W+BOC_W:0] jump_sc_d;
+  lock_state_t                       state_d;
+  loop_profile_t                     profile_d;
+  loop_word2_t                       word2_d;
+  track_mode_e                       track_d;
+  logic                              clear_d;
+  logic          [        BOC_W-1:0] boc_d;
+  logic                              first_d;
+  logic                              short_d;
+  logic                              commit_d;
+  logic          [              7:0] epoch_d;
+  logic          [    RESIDUE_W-1:0] ovl_d;
+  logic                              sign_d;
+  logic          [      POWER_W-1:0] sp_d;
+  logic          [      POWER_W-1:0] sn_d;
+  logic          [  PHASE_SUM_W-1:0] pf_d;
+  logic                              pl_candidate_d;
+  logic                              hit_early_d;
+  logic                              hit_late_d;
+  logic                              bj_lose_d;
+  logic          [      COUNT_W-1:0] flc_early_d;
+  logic          [      COUNT_W-1:0] flc_late_d;
+  logic          [      COUNT_W-1:0] flc_max_d;
+  logic signed   [    TAP_OFS_W-1:0] jump_ofs_d;
+  logic signed   [TAP_OFS_W+BOC_W:0] jump_sc_d;
 
   always_ff @(posedge i_clk) begin
     if (step_r[13]) begin
@@ -404,7 +429,12 @@ module grd_loop_lock
       sn_d           <= sn_r;
       pf_d           <= pf_r;
       pl_candidate_d <= pl_candidate_r;
-      flc_hit_d      <= flc_hit_r;
+      hit_early_d    <= hit_early_r;
+      hit_late_d     <= hit_late_r;
+      bj_lose_d      <= bj_lose_r;
+      flc_early_d    <= flc_early_r;
+      flc_late_d     <= flc_late_r;
+      flc_max_d      <= flc_max_r;
       jump_ofs_d     <= jump_ofs_r;
       jump_sc_d      <= jump_sc_r;
     end
@@ -415,20 +445,21 @@ module grd_loop_lock
 
   always_ff @(posedge i_clk) begin
     if (i_decide) begin
-      lock_state_t next;
-      logic [8:0]  half_thr;
-      logic [8:0]  half_bj;
-      logic [COUNT_W-1:0] bj_max;
-      logic        pl;
-      logic        detect;
-      logic        suspect;
-      logic        fail;
-      logic        rejump;
-      logic        clear;
-      logic        counts;
-      logic        av_set;
-      logic [BIN_W-1:0] bin;
-      logic [RESIDUE_W-1:0] bin_index;
+      lock_state_t                 next;
+      logic        [          8:0] half_thr;
+      logic        [          8:0] half_bj;
+      logic        [  COUNT_W-1:0] bj_max;
+      logic                        pl;
+      logic                        detect;
+      logic                        suspect;
+      logic                        fail;
+      logic                        win;
+      logic                        rejump;
+      logic                        clear;
+      logic                        counts;
+      logic                        av_set;
+      logic        [    BIN_W-1:0] bin;
+      logic        [RESIDUE_W-1:0] bin_index;
 
       next       = state_d;
       next.sp    = sp_d;
@@ -440,20 +471,25 @@ module grd_loop_lock
       next.pl    = pl;
 
       // False-lock monitor
-      half_thr = ({1'b0, profile_d.fl_thr} + 9'd1) >> 1;
-      half_bj  = ({1'b0, profile_d.bj_thr} + 9'd1) >> 1;
-      bj_max   = i_bj_early > i_bj_late ? i_bj_early : i_bj_late;
-      detect   = 1'b0;
-      suspect  = 1'b0;
-      next.flc = '0;
+      half_thr   = ({1'b0, profile_d.fl_thr} + 9'd1) >> 1;
+      half_bj    = ({1'b0, profile_d.bj_thr} + 9'd1) >> 1;
+      bj_max     = i_bj_early > i_bj_late ? i_bj_early : i_bj_late;
+      detect     = 1'b0;
+      suspect    = 1'b0;
+      win        = 1'b1;
+      next.flc_e = '0;
+      next.flc_l = '0;
       if (track_d == TRACK_DE) begin
-        next.flc = flc_hit_d;
-        detect   = profile_d.fl_thr != '0 && flc_hit_d >= profile_d.fl_thr && !commit_d
+        next.flc_e = flc_early_d;
+        next.flc_l = flc_late_d;
+        detect     = profile_d.fl_thr != '0 && flc_max_d >= profile_d.fl_thr && !commit_d
             && !i_correction;
-        suspect  = profile_d.fl_thr != '0 && 9'(flc_hit_d) >= half_thr;
+        suspect = profile_d.fl_thr != '0 && 9'(flc_max_d) >= half_thr;
+        win = profile_d.fl_thr == '0 || !(hit_early_d || hit_late_d);
       end else if (track_d == TRACK_BJ) begin
         detect  = i_jump;
         suspect = i_jump || (profile_d.bj_thr != '0 && 9'(bj_max) >= half_bj);
+        win     = profile_d.bj_thr == '0 || !bj_lose_d;
       end
 
       // Re-jump or stop
@@ -462,18 +498,23 @@ module grd_loop_lock
       if (rejump) begin
         next.rj = state_d.rj == '1 ? state_d.rj : state_d.rj + 1'b1;
         if (track_d == TRACK_DE) begin
-          next.flc = '0;
+          next.flc_e = '0;
+          next.flc_l = '0;
         end
       end
 
-      // Ambiguity
+      // Ambiguity, confirmed only by dumps that the prompt wins
       clear  = clear_d || i_jump || i_correction || rejump || suspect;
       av_set = 1'b0;
       if ((track_d == TRACK_CONV && boc_d != '0) || clear) begin
         next.av = 1'b0;
         next.ac = '0;
       end else begin
-        next.ac = state_d.ac == '1 ? state_d.ac : state_d.ac + 1'b1;
+        if (win) begin
+          next.ac = state_d.ac == '1 ? state_d.ac : state_d.ac + 1'b1;
+        end else begin
+          next.ac = state_d.ac == '0 ? state_d.ac : state_d.ac - 1'b1;
+        end
         next.av = state_d.av || next.ac >= {profile_d.confirm, 2'b00};
         av_set  = next.av && !state_d.av;
       end
@@ -501,21 +542,48 @@ module grd_loop_lock
       next.po = ovl_d;
 
       // Results
-      out_r.state     <= next;
-      out_r.word0     <= {next.bs, suspect, next.av, 1'b0, next.cl, pl, cn0_r};
-      out_r.stop      <= fail || loss_r;
-      out_r.loss      <= loss_r;
-      out_r.fail      <= fail;
-      out_r.rejump    <= rejump && track_d == TRACK_DE;
+      out_r.state <= next;
+      out_r.word0 <= {next.bs, suspect, next.av, 1'b0, next.cl, pl, cn0_r};
+      out_r.stop <= fail || loss_r;
+      out_r.loss <= loss_r;
+      out_r.fail <= fail;
+      out_r.rejump <= rejump && track_d == TRACK_DE;
       out_r.code_step <= 64'($signed(jump_ofs_d)) <<< 40;
-      out_r.sc_step   <= 64'($signed(jump_sc_d)) <<< 40;
-      out_r.status    <= {
-        4'd0, rejump, fail, loss_r, next.rj, next.br,
-        next.bs, suspect, next.av, 1'b0, next.cl, pl, cn0_r
+      out_r.sc_step <= 64'($signed(jump_sc_d)) <<< 40;
+      out_r.status <= {
+        4'd0,
+        rejump,
+        fail,
+        loss_r,
+        next.rj,
+        next.br,
+        next.bs,
+        suspect,
+        next.av,
+        1'b0,
+        next.cl,
+        pl,
+        cn0_r
       };
-      out_r.beat      <= {
-        lg_diff_r, lg_d_r, lg_n_r, 11'd0, clear, rejump, detect, loss_r, fail || loss_r,
-        1'b0, next.br, next.ac, next.lc, next.rj, next.flc, next.pf
+      out_r.beat <= {
+        lg_diff_r,
+        lg_d_r,
+        lg_n_r,
+        next.flc_l,
+        2'd0,
+        win,
+        clear,
+        rejump,
+        detect,
+        loss_r,
+        fail || loss_r,
+        1'b0,
+        next.br,
+        next.ac,
+        next.lc,
+        next.rj,
+        next.flc_e,
+        next.pf
       };
     end
   end
@@ -550,6 +618,10 @@ module grd_loop_lock
   a_decide_after_estimates: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start |-> ##[14:STEPS+10] i_decide)
     else $error("%m: lock decisions made before the C/N0 estimate was ready");
+
+  a_side_counters_in_de: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_decide) && track_d != TRACK_DE |-> out_r.state.flc_e == '0 && out_r.state.flc_l == '0)
+    else $error("%m: side-tap counters kept outside the double-estimator mode");
   // verilog_format: on
 
 endmodule

@@ -186,12 +186,13 @@ TAPS = {
     ("boc_cos", TRACK_DE): [(0, 0), (32, 0), (-32, 0), (0, 64), (0, -64), (128, 256), (-128, -256), (64, 128)],
 }
 
-# False-lock trials. In double-estimator mode taps 5 and 6 are the side taps
-# one chip out, where the peak lies when the DLL holds a false lock. In
-# bump-jumping mode every tap moves code and subcarrier together, with the
-# very early and very late taps one sub-chip out. Tap 7 is the noise tap.
+# False-lock trials. In double-estimator mode taps 5 and 6 are the side taps,
+# moved 0.8 chip in code and 1.6 sub-chips in subcarrier together, where the
+# peak lies when the channel holds a false lock. In bump-jumping mode every
+# tap moves code and subcarrier together, with the very early and very late
+# taps one sub-chip out. Tap 7 is the noise tap.
 FALSE_LOCK_TAPS = {
-    TRACK_DE: [(0, 0), (64, 0), (-64, 0), (0, 64), (0, -64), (256, 0), (-256, 0), (768, 0)],
+    TRACK_DE: [(0, 0), (64, 0), (-64, 0), (0, 64), (0, -64), (208, 416), (-208, -416), (768, 0)],
     TRACK_BJ: [(0, 0), (32, 64), (-32, -64), (128, 256), (-128, -256), (256, 512), (-256, -512), (768, 0)],
 }
 
@@ -208,11 +209,13 @@ FALSE_LOCK_CHANNELS = 96
 # Settings of the false-lock trials: DLL and SLL bandwidths in Hz, the
 # DLL-to-SLL correction, the lock supervisor's monitor and the BJ threshold.
 # The DLL is wider than the reference's 1 Hz so that it pulls in from a
-# quarter chip or more within the 200 updates; the other loops are the accuracy cases'.
+# quarter chip or more within the 200 updates, and the SLL is wider than the
+# accuracy cases' so that it settles within them after a correction. The
+# monitor settings were tuned on seeds 2 to 7, not on the measured seed.
 FL_CODE_BW = 10.0
-FL_SC_BW = 2.0
-FL_RATIO = 64
-FL_THR = 20
+FL_SC_BW = 6.0
+FL_RATIO = 48
+FL_THR = 16
 FL_CONFIRM = 5
 FL_RJ_LIMIT = 8
 FL_ALPHA = 1311
