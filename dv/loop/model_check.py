@@ -83,11 +83,11 @@ def lock(p, d, st, t, mags, ns, e_p, correction, jump, bj_thr, handed_over):
     if d["first"] or not hasattr(st, "sp"):
         st.sp = st.sn = st.pf = 0
         st.pl = st.cl = 0
-        st.lc = st.flc = st.rj = st.ac = st.av = 0
+        st.lc = st.flc_e = st.flc_l = st.rj = st.ac = st.av = 0
         st.hist = [0] * 20
         st.bs = st.br = st.pv = st.ps = st.pe = st.po = 0
     elif handed_over:
-        st.flc = st.rj = st.ac = st.av = 0
+        st.flc_e = st.flc_l = st.rj = st.ac = st.av = 0
 
     # C/N0
     power = (t[0][0] ** 2 + t[0][1] ** 2) << (2 * ns)
@@ -124,21 +124,25 @@ def lock(p, d, st, t, mags, ns, e_p, correction, jump, bj_thr, handed_over):
     # false-lock monitor
     detected = suspect = False
     side = 5
+    won = True
     if track == 1:
-        side = 5 if mags[5] >= mags[6] else 6
-        if 64 * mags[side] > fl_ratio * mags[0]:
-            st.flc = min(st.flc + 1, 255)
-        else:
-            st.flc = max(st.flc - 1, 0)
-        detected = fl_thr != 0 and st.flc >= fl_thr and not d["commit"] and not correction
-        suspect = fl_thr != 0 and st.flc >= (fl_thr + 1) >> 1
+        hit_e = 64 * mags[5] > fl_ratio * mags[0]
+        hit_l = 64 * mags[6] > fl_ratio * mags[0]
+        st.flc_e = min(st.flc_e + 1, 255) if hit_e else max(st.flc_e - 1, 0)
+        st.flc_l = min(st.flc_l + 1, 255) if hit_l else max(st.flc_l - 1, 0)
+        m = max(st.flc_e, st.flc_l)
+        side = 5 if st.flc_e >= st.flc_l else 6
+        detected = fl_thr != 0 and m >= fl_thr and not d["commit"] and not correction
+        suspect = fl_thr != 0 and m >= (fl_thr + 1) >> 1
+        won = fl_thr == 0 or not (hit_e or hit_l)
     elif track == 2:
         detected = bool(jump)
         half = (bj_thr + 1) >> 1
         suspect = bool(jump) or (bj_thr != 0 and (st.early >= half or st.late >= half))
-        st.flc = 0
+        won = bj_thr == 0 or not (mags[3] > mags[0] or mags[4] > mags[0])
+        st.flc_e = st.flc_l = 0
     else:
-        st.flc = 0
+        st.flc_e = st.flc_l = 0
 
     # re-jump and stop
     stop = stop_rj = rejump = 0
@@ -151,7 +155,7 @@ def lock(p, d, st, t, mags, ns, e_p, correction, jump, bj_thr, handed_over):
         if track == 1:
             c = max(-2**49, min(2**49, d["ofs"][side] << 40))
             forced = (c & M64, (ratio * c) & M64)
-            st.flc = 0
+            st.flc_e = st.flc_l = 0
     if loss:
         stop = 1
 
@@ -160,7 +164,7 @@ def lock(p, d, st, t, mags, ns, e_p, correction, jump, bj_thr, handed_over):
     if cleared or (track == 0 and ratio != 0):
         st.av = st.ac = 0
     else:
-        st.ac = min(st.ac + 1, 1023)
+        st.ac = min(st.ac + 1, 1023) if won else max(st.ac - 1, 0)
         if st.ac >= 4 * confirm:
             if not st.av:
                 st.rj = 0
@@ -181,9 +185,10 @@ def lock(p, d, st, t, mags, ns, e_p, correction, jump, bj_thr, handed_over):
 
     word0 = cn0 | (st.pl << 10) | (st.cl << 11) | ((1 - st.fll) << 12) | (st.av << 13) | (int(suspect) << 14) | \
         (st.bs << 15)
-    flags = stop | (int(loss) << 1) | (int(detected) << 2) | (rejump << 3) | (int(cleared) << 4)
-    beat = st.pf | (st.flc << 24) | (st.rj << 32) | (st.lc << 36) | (st.ac << 48) | (st.br << 58) | \
-        (flags << 64) | (lg_sn << 80) | (lg_d << 96) | ((dd & 0xFFFF) << 112)
+    flags = stop | (int(loss) << 1) | (int(detected) << 2) | (rejump << 3) | (int(cleared) << 4) | \
+        (int(won) << 5)
+    beat = st.pf | (st.flc_e << 24) | (st.rj << 32) | (st.lc << 36) | (st.ac << 48) | (st.br << 58) | \
+        (flags << 64) | (st.flc_l << 72) | (lg_sn << 80) | (lg_d << 96) | ((dd & 0xFFFF) << 112)
     return word0, beat, stop, forced
 
 
