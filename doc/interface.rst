@@ -1247,7 +1247,9 @@ channel's last dump that closed in a block before ``b_K``, which the loop
 engine has always finished before the pass over ``b_K`` starts. A dump that
 closes inside ``b_K`` counts for the next tic. When the current run has no
 such dump (the channel was started in ``b_K`` or in a block with no dump
-since), ``LOOP`` is clear and the loop fields are 0.
+since), ``LOOP`` is clear and the loop fields are 0. The loop fields are
+taken from each dump record as the loop engine forms it, ahead of its record
+FIFO, so a record that the FIFO or the dump ring drops still counts.
 
 Membership
 ~~~~~~~~~~
@@ -1257,11 +1259,15 @@ first core cycle, at or after the tic is signalled, in which every port that
 is up has ``W[p] > K``. From that cycle on a START with a target at or below
 ``K`` is always rejected as ``LATE``, so the set of members cannot change. A
 channel is a member when, at the membership point, it is running or it has a
-START queued or under way whose target lies in block ``b_K`` or earlier. No
-pass over block ``b_K`` or later starts before the membership point, so every
-member still has its pass over ``b_K`` ahead of it. A port whose sample clock
-stops stays up for at most 2,048 core cycles, so it delays the membership
-point by no more than that.
+START queued or under way whose target lies in block ``b_K`` or earlier.
+Passes over block ``b_K`` and later ones are held back until the membership
+point, so every member still has its pass over ``b_K`` ahead of it. The
+design takes the membership point up to four core cycles after the first
+cycle that meets its rule, so that a START checked just before has reached
+its queue. A port whose sample clock stops stays up for at most 2,048 core
+cycles, so it delays the membership point by no more than that. The running
+channels of a port that holds the membership point back and then goes down
+are members, with ``PORT`` notes.
 
 Every member delivers exactly one token, at the first of these events:
 
@@ -1319,7 +1325,8 @@ Two tics can be open at once. The second one opens only when a tic fires
 while the first still waits for a token, which needs a tic period shorter
 than the time a member can lag (about four block periods) and does not happen
 at the specified tic periods. A third tic fired while two are open is
-skipped.
+skipped. A tic stays open until its closing record has entered the
+assembler's record queue.
 
 Records and order
 ~~~~~~~~~~~~~~~~~
@@ -1332,13 +1339,17 @@ only after the earlier one. Member records of a later tic may come before
 the closing record of an earlier one. The order of the member records within
 a tic is free; software sorts them by channel.
 
-The assembler holds eight member records. A token that finds them all taken
+The assembler holds eight member records. Tokens wait for room there as long
+as the engines' four-entry token queues allow, so the assembler drops member
+records only while the ring's writer takes none (for example while the AXI
+interconnect holds the write channels back). A token that finds them all taken
 is still counted for its tic, and its record is dropped and counted in
 ``RING_DROPS`` of ring 1, like a record that meets a full or disabled ring.
 The closing record is never dropped there; it waits for room. Records are
-written by the measurement ring's writer under the rules of Rings. The closing
-record counts the members, their snapshots and notes and the skipped tics, so
-software can tell a complete tic from one that lost records to a full ring.
+written by the measurement ring's writer under the rules of Rings, except
+that a closing record waits while ring 1 is enabled and ``FULL``, so it is
+never dropped for a full ring. The closing record counts the members, their
+snapshots and notes and the skipped tics, so software can tell a complete tic from one that lost records to a full ring.
 The closing record of a tic is offered to the writer within 64 core cycles of
 its last token, when the ring takes records without waiting.
 
@@ -2668,9 +2679,9 @@ are at the tic's index ``K``.
 
 A note record carries only beat 0 with ``NOTE`` and its reason. The closing
 record carries ``CLOSE`` in beat 0 and in beat 1 [7:0] the number of members,
-[15:8] the snapshots, [23:16] the notes and [31:24] the tics skipped since
-the previous closing record (saturating at 255). The flags ``AV``, ``CL`` and
-``PL`` repeat bits of loop word 0 and are 0 when ``LOOP`` is clear.
+[15:8] the snapshots, [23:16] the notes and [31:24] the tics skipped
+between the previous measured tic and this one (saturating at 255). The flags
+``AV``, ``CL`` and ``PL`` repeat bits of loop word 0 and are 0 when ``LOOP`` is clear.
 
 The combined range in chips is ``C_ext 2^-48 + rho 2^-48 / R`` with the code
 phase of beat 1 extended by the epoch count, as in step 9 of the loop engine.

@@ -11,13 +11,24 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
 
    * - Item
      - Reason
-   * - Tic measurements not built
-     - The specification (section Measurements and the measurement record)
-       and the assembler ``grd_meas`` with its loop-field table
-       ``grd_meas_loop`` exist, but the engine's snapshot at the tic's vector,
-       the membership point, the stop notes and the wiring in ``grd_gnss`` do
-       not. No measurement record is written, and ``top_meas_*`` fail: they
-       find no closing record.
+   * - Tic membership close to the membership point
+     - Channel control takes the membership point up to four cycles after
+       the first cycle in which every port that is up has passed ``K``. A
+       STOP accepted in those cycles makes the channel a non-member, where the
+       exact point could count it. The running channels of a port that goes
+       down are counted as members with ``PORT`` notes even when another port
+       still holds the point back. The model in ``top_meas_*`` treats a
+       channel that stops this close to the point as an optional member, so
+       the tests do not pin these cases down.
+   * - Overrun together with the code-rate stop in the tic's block
+     - When the pass over ``b_K`` both overruns and stops on the code-rate
+       check at or before ``K``, the token is a ``CONFIG`` note (or the
+       snapshot), not the ``OVERRUN`` note of the specification's table.
+   * - Notes of a port that goes down
+     - A port going down turns every member on it into a note at once. Up to
+       twelve notes can then meet the assembler's eight-record queue, and
+       the records beyond it are dropped and counted in ``RING_DROPS`` of
+       ring 1, even with an empty ring. The closing record still counts them.
    * - Bump-jumping false-lock recovery
      - ``make false-lock`` corrects 197 of 200 double-estimator trials
        (98.5%) within 200 updates, which meets the 95% target. Its monitor

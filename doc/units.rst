@@ -122,6 +122,12 @@ start. The engine reports in ``pass_out_t`` the new context, whether it
 dumped, applied the commit or the command, and a stop reason
 (``STOP_OVERRUN`` or ``STOP_CONFIG``). A pass with an overrun gives no dump,
 so the engine holds its dump until the pass's last read has been checked.
+With ``snap_valid``, the pass is the channel's pass over the block of an open
+tic, and ``snap_vec`` is the tic's vector (``K[7:2]``). The engine then
+returns ``snap_valid`` and ``snap_slot`` as given, ``snap_taken`` when the
+channel ran at the vector's first sample, ``snap_late`` when the pass started
+after it, and in ``snap`` the state at that sample as the Measurements section
+of the specification defines it.
 
 Code RAM (``grd_code_ram``)
 ---------------------------
@@ -171,10 +177,43 @@ vector-tracking command port.
      - ``cmd_t``, ``cmd_rsp_t``
      - Commands from the command ring and the acquisition hand-off; the
        verdict follows acceptance
+   * - ``i_meas_open``, ``i_meas_open_slot``, ``i_meas_open_index``
+     - 1, 1, 64
+     - A measured tic opened in a slot, with its index ``K``
+   * - ``o_member_valid``, ``o_member_count``
+     - ``[2]``
+     - Member count of a slot, once per tic, a few cycles after its
+       membership point
+   * - ``o_token_valid``, ``o_token``, ``i_token_room``
+     - ``[E]``, ``meas_token_t``
+     - Tokens of each engine's channels; a pass token is always sent, a note
+       only with room
+   * - ``o_start``
+     - ``[NUM_CHANNELS]``
+     - A channel's START pass was decided
    * - ``o_evt_overrun``, ``o_evt_cfg_error``, ``o_evt_cmd_reject``,
        ``o_evt_frozen_write``
      - 1
      - One-cycle event pulses
+
+Each scheduler keeps, per open tic, one bit per channel for the token it
+still owes. The bits are set at the membership point. A pass over the tic's
+block of a channel that owes a token carries ``snap_valid`` and turns its pass
+end into the token. A stop of a member before that pass, or the loss of the
+queued START that made it a member, turns into a note. Until a tic's
+membership point, passes over its block and later ones are held back.
+
+Measurements (``grd_meas_merge``, ``grd_meas``)
+-----------------------------------------------
+
+``grd_meas_merge`` gives every engine a four-entry token queue, takes one
+token a cycle in round robin and adds the loop fields of snapshots from
+``grd_meas_loop``. That table is written from the dump records as the dump
+ring's writer takes them, and cleared by ``o_start``. ``grd_meas`` opens a
+slot for each measured tic, turns tokens into member records, closes the
+oldest slot when all its members have delivered and offers the records to
+``grd_dma``'s measurement input (``i_meas_valid``, ``o_meas_ready``,
+``i_meas``, ``i_meas_drop``).
 
 Loop engine (``grd_loop``)
 --------------------------
@@ -259,5 +298,4 @@ writes them to their rings and counts the records dropped before it
 ``grd_cmd_reader``, owns the AXI4 master's read channels and passes each
 command it has fetched to ``grd_cmd_src``. That arbiter sits in front of
 ``grd_chan``'s external command port, gives the acquisition hand-off priority
-over the ring, and routes each verdict back to its source. The measurement
-record input is tied off until the measurement path is built.
+over the ring, and routes each verdict back to its source.

@@ -7,5 +7,6 @@ rtl/grd_pkg.sv
 -f rtl/loop/files.f
 -f rtl/acq/files.f
 -f rtl/host/files.f
+-f rtl/meas/files.f
 -f rtl/top/files.f
 rtl/top/grd_gnss_large.sv

@@ -328,6 +328,24 @@ package grd_pkg;
     logic               stop;
   } loop_upd_t;
 
+  // Measurement snapshot of a channel at a tic: the NCO state at the tic's
+  // sample and the configuration in use there
+  localparam int MEAS_VEC_W = 6;
+
+  typedef struct packed {
+    logic [1:0]           cfg_ver;
+    track_mode_e          track;
+    logic [CHIP_W-1:0]    code_chip;
+    logic [PHASE_W-1:0]   code_phase;
+    logic [EPOCH_W-1:0]   epoch;
+    logic [OVL_IDX_W-1:0] ovl_idx;
+    logic [SUBCHIP_W-1:0] sc_count;
+    logic [PHASE_W-1:0]   sc_phase;
+    logic [CYCLE_W-1:0]   carr_cycles;
+    logic [PHASE_W-1:0]   carr_phase;
+    logic [PHASE_W-1:0]   carr_rate;
+  } meas_snap_t;
+
   // One pass as handed to an engine
   typedef struct packed {
     logic [CH_W-1:0]          ch;
@@ -342,6 +360,9 @@ package grd_pkg;
     cmd_t                     cmd;
     logic                     upd_valid;
     loop_upd_t                upd;
+    logic                     snap_valid;
+    logic                     snap_slot;
+    logic [MEAS_VEC_W-1:0]    snap_vec;
   } pass_in_t;
 
   // Result of one pass
@@ -352,6 +373,11 @@ package grd_pkg;
     logic             commit_applied;
     logic             cmd_applied;
     stop_reason_e     stop;
+    logic             snap_valid;
+    logic             snap_slot;
+    logic             snap_taken;
+    logic             snap_late;
+    meas_snap_t       snap;
   } pass_out_t;
 
   // Dump as it leaves an engine
@@ -547,27 +573,18 @@ package grd_pkg;
   localparam logic [CH_W-1:0] MEAS_CLOSE_CH = '1;
   localparam int MEAS_OPEN = 2;
   localparam int MEAS_COUNT_W = 8;
+  localparam int MEAS_FREE_W = 4;
 
   // One token of a tic member: its snapshot at the tic, or a note
   typedef struct packed {
-    logic                 slot;
-    logic [CH_W-1:0]      ch;
-    logic                 snap;
-    logic [2:0]           reason;
-    logic [1:0]           cfg_ver;
-    track_mode_e          track;
-    logic [CHIP_W-1:0]    code_chip;
-    logic [PHASE_W-1:0]   code_phase;
-    logic [EPOCH_W-1:0]   epoch;
-    logic [OVL_IDX_W-1:0] ovl_idx;
-    logic [SUBCHIP_W-1:0] sc_count;
-    logic [PHASE_W-1:0]   sc_phase;
-    logic [CYCLE_W-1:0]   carr_cycles;
-    logic [PHASE_W-1:0]   carr_phase;
-    logic [PHASE_W-1:0]   carr_rate;
-    logic                 loop_valid;
-    logic [15:0]          loop_word0;
-    logic [63:0]          rho;
+    logic            slot;
+    logic [CH_W-1:0] ch;
+    logic            snap;
+    logic [2:0]      reason;
+    meas_snap_t      state;
+    logic            loop_valid;
+    logic [15:0]     loop_word0;
+    logic [63:0]     rho;
   } meas_token_t;
 
 endpackage

@@ -36,6 +36,8 @@ module tb_loop;
   logic                 rec_ready = 1'b1;
   dump_rec_t            rec;
   logic                 rec_drop;
+  logic                 done_valid;
+  dump_rec_t            done_rec;
   reg_req_t             reg_req = '0;
   reg_rsp_t             reg_rsp;
 
@@ -57,6 +59,8 @@ module tb_loop;
       .i_rec_ready  (rec_ready),
       .o_rec        (rec),
       .o_rec_drop   (rec_drop),
+      .o_done_valid (done_valid),
+      .o_done_rec   (done_rec),
       .i_reg_req    (reg_req),
       .o_reg_rsp    (reg_rsp)
   );

@@ -1,6 +1,4 @@
-// Measurement tics at the top: snapshots against the channel model with commands, starts, stops and
-// a commit around the tic, a port reset and a stopped sample clock during an open tic, a full
-// measurement ring, and the large build; +CASE=<name> picks the case
+// Measurement tics at the top level against the channel and measurement models; +CASE=<name> picks the case
 module tb_top_meas;
   `include "grd_top_harness.svh"
   `include "grd_e2e.svh"
@@ -22,7 +20,14 @@ module tb_top_meas;
   grd_tic_plan_t   plan[$];
   longint unsigned stop_issued[NC];
   bit              consuming = 1;
+  bit              consumer_running = 0;
   string           test_case;
+  // Ring 1 error: AW number of the failing burst (-1 for none) and the cycle ENABLE was set again
+  int              meas_err_num = -1;
+  longint unsigned meas_reenable_cycle = 0;
+  // Bursts logged before a core reset belong to the old ring
+  int              meas_burst_from = 0;
+  bit [31:0]       meas_drops;
 
   // Command queues of the check model hold every accepted target; those far behind the write
   // index have reached their passes
@@ -83,6 +88,7 @@ module tb_top_meas;
     bit              pending;
     bit              stopping;
     bit              has_cmd;
+    bit              was_running;
     pass_in_t        pin;
     grd_meas_rec     rec;
     int unsigned     reason;
@@ -91,6 +97,11 @@ module tb_top_meas;
     b = t.index >> 8;
     on_down = down_port >= 0 && cfgs[ch].port == down_port && down_block <= b;
     last = on_down ? down_block - 1 : b - 1;
+    was_running = 0;
+    if (last >= 1) begin
+      r.run(fe.ports, last - 1);
+      was_running = r.running;
+    end
     r.run(fe.ports, last);
     if (r.cmds.size() == 0) return;
     has_cmd  = r.cmd_next < r.cmds.size() && (r.cmds[r.cmd_next].cmd.target >> 8) <= b;
@@ -101,8 +112,19 @@ module tb_top_meas;
       if ((r.running && !stopping) || pending) t.add_note(ch, STOP_PORT);
       return;
     end
+    // A stop in the pass before the tic's block, or a STOP written in the block period before the
+    // tic, may take effect before or after the membership point. The last pass of the 24 on an
+    // engine ends within a block period.
     if (!pending) begin
-      if (!r.running) return;
+      if (!r.running) begin
+        if (r.stop_valid && r.stop_block < last) begin
+          if (stop_issued[ch] > t.index) t.add_note(ch, STOP_HOST);
+          else if (stop_issued[ch] + 256 > t.index) t.add_optional(ch, STOP_HOST);
+        end else if (was_running) begin
+          t.add_optional(ch, r.upd_next.stop ? STOP_LOCK : STOP_CONFIG);
+        end
+        return;
+      end
       if (stopping) begin
         if (stop_issued[ch] > t.index) t.add_note(ch, STOP_HOST);
         return;
@@ -253,7 +275,7 @@ module tb_top_meas;
   endfunction
 
   // Expected records of every tic, the dump records of every channel, then the measurement ring
-  task automatic check_all(int complete_from = 0);
+  task automatic check_all(int complete_from = 0, int close_from = 0);
     longint unsigned now;
     longint unsigned w_end[NP];
     bit [31:0] value;
@@ -284,8 +306,13 @@ module tb_top_meas;
         else notes++;
         if (t.members[ch].flags[MFLAG_LOOP]) loops++;
       end
-      note($sformatf("model: tic %0d (#%0d): %0d members, %0d snapshots (%0d with loop fields), %0d notes, %0d skipped",
-                     t.index, t.count, t.members.num(), snaps, loops, notes, t.skipped));
+      note($sformatf("model: tic %0d (#%0d): %0d members, %0d snapshots (%0d with loop fields), %0d notes, %0d skipped, %0d optional",
+                     t.index, t.count, t.members.num(), snaps, loops, notes, t.skipped, t.optional.num()));
+      foreach (t.members[ch])
+        if (!t.members[ch].flags[MFLAG_SNAP]) note($sformatf("model: tic %0d channel %0d note %0d", t.index, ch,
+                                                            t.members[ch].reason));
+      foreach (t.optional[ch]) note($sformatf("model: tic %0d channel %0d optional note %0d", t.index, ch,
+                                              t.optional[ch].reason));
     end
 
     run_models(w_end);
@@ -313,31 +340,54 @@ module tb_top_meas;
       end
     note($sformatf("%0d snapshots checked against start plus increments", checked));
 
-    rd_expect(REG_TIC_COUNT, meas.fired_count, "TIC_COUNT");
-    rd(ring_reg(RING_MEAS, REG_RING_DROPS), drops);
-    meas.check_stream(meas_got, drops, faults, complete_from);
-    foreach (faults[k]) fail($sformatf("measurement ring: %s", faults[k]));
-    note($sformatf("%0d measurement records read, %0d dropped, %0d tics measured of %0d", meas_got.size(), drops,
-                   meas.tics.size(), meas.fired_count));
+    // Bursts of ring 1: one record each, in ring order from the base. After an error response the
+    // bursts already issued go on at the following slots, and once ENABLE is set again the writer
+    // starts over at the failing slot.
+    begin
+      int k;
+      int lost;
+      bit failing;
+      longint unsigned ptr;
+      longint unsigned fail_ptr;
+      k = 0;
+      lost = 0;
+      failing = 0;
+      ptr = 0;
+      fail_ptr = 0;
+      foreach (mem_bursts[b]) begin
+        if (b < meas_burst_from || mem_bursts[b].id != RING_MEAS) continue;
+        if (failing && mem_bursts[b].cycle > meas_reenable_cycle) begin
+          failing = 0;
+          ptr = fail_ptr;
+        end
+        check(mem_bursts[b].addr == meas_ring.base + 32'(ptr % (1 << meas_ring.size_log2)) &&
+              mem_bursts[b].beats == MEAS_BEATS,
+              $sformatf("measurement burst %0d at 0x%h with %0d beats, expected at offset 0x%h", k, mem_bursts[b].addr,
+                        mem_bursts[b].beats, ptr % (1 << meas_ring.size_log2)));
+        if (int'(mem_bursts[b].num) == meas_err_num) begin
+          failing = 1;
+          fail_ptr = ptr;
+        end
+        if (failing) lost++;
+        ptr += 16 * MEAS_BEATS;
+        k++;
+      end
+      check(meas_err_num < 0 || lost > 0, "testbench: the failing measurement burst is not in the log");
+      check(k == meas_got.size() + lost,
+            $sformatf("%0d measurement bursts for %0d records read and %0d lost to the error", k, meas_got.size(),
+                      lost));
+
+      rd_expect(REG_TIC_COUNT, meas.fired_count, "TIC_COUNT");
+      rd(ring_reg(RING_MEAS, REG_RING_DROPS), drops);
+      meas_drops = drops;
+      meas.check_stream(meas_got, drops, faults, complete_from, close_from, lost);
+      foreach (faults[k]) fail($sformatf("measurement ring: %s", faults[k]));
+      note($sformatf("%0d measurement records read, %0d dropped, %0d lost, %0d tics measured of %0d", meas_got.size(),
+                     drops, lost, meas.tics.size(), meas.fired_count));
+    end
     foreach (meas_got[k]) if (k < 4 || meas_got[k].is_close()) note($sformatf("record %0d: %s", k, meas_got[k].show()));
     rd(ring_reg(RING_MEAS, REG_RING_STATUS), value);
     check(value[0] == 0, $sformatf("measurement ring status 0x%h", value));
-
-    // Bursts of ring 1: one record each, in ring order from the base
-    begin
-      int k;
-      k = 0;
-      foreach (mem_bursts[b]) begin
-        if (mem_bursts[b].id == RING_MEAS) begin
-          check(mem_bursts[b].addr == meas_ring.base + 32'((16 * MEAS_BEATS * k) % (1 << meas_ring.size_log2)) &&
-                mem_bursts[b].beats == MEAS_BEATS,
-                $sformatf("measurement burst %0d at 0x%h with %0d beats", k, mem_bursts[b].addr,
-                          mem_bursts[b].beats));
-          k++;
-        end
-      end
-      check(k == meas_got.size(), $sformatf("%0d measurement bursts for %0d records", k, meas_got.size()));
-    end
 
     // Where a record's loop fields differ, say whether they follow the design's own dump record
     foreach (meas_got[k])
@@ -371,10 +421,15 @@ module tb_top_meas;
     foreach (stop_issued[ch]) stop_issued[ch] = 0;
     anchor_ports();
     base = (anchor_w[0] + 3) & ~64'd3;
+    consuming = 1;
+    consumer_running = 1;
     fork
-      while (consuming) begin
-        repeat (3000) @(posedge clk);
-        if (consuming) ring_consume();
+      begin
+        while (consuming) begin
+          repeat (3000) @(posedge clk);
+          if (consuming) ring_consume();
+        end
+        consumer_running = 0;
       end
     join_none
   endtask
@@ -529,6 +584,8 @@ module tb_top_meas;
       check(down_index < 256 * (b1 + 1) - 40, $sformatf("testbench: port reset at %0d comes too late", down_index));
       wait_samples(0, 100);
     end
+    // The notes of the port's channels come together and may overflow the assembler's eight
+    // records, so the tic may lose member records but never its closing record
     plan.push_back('{k1, 1, 1, down_index >> 8});
     note($sformatf("%s on port 1 at index %0d, tic at %0d", what, down_index, k1));
 
@@ -556,7 +613,7 @@ module tb_top_meas;
     read_tb_now(now);
     fire_tic(((now + 2500) & ~64'hFF) + 64, 1);
     wait_index(plan[plan.size()-1].index + 2000);
-    check_all();
+    check_all(1, 0);
   endtask
 
   // The tic with a port down closes while the port is still down
@@ -592,7 +649,7 @@ module tb_top_meas;
     meas_ring_consume();
     fire_tic(256 * (b1 + 12) + 64, 1);
     wait_index(256 * (b1 + 17));
-    check_all(3);
+    check_all(3, 3);
   endtask
 
   // All 96 channels of the large build on one tic in mid-block and one on a block start
@@ -626,6 +683,352 @@ module tb_top_meas;
     check_all();
   endtask
 
+  // Rate in use of channel ch for the pass over block b, from the runner run through b - 1
+  function automatic bit [47:0] loop_code_term(int ch, longint unsigned b);
+    grd_chan_runner r;
+    r = runners[ch];
+    r.run(fe.ports, b - 1);
+    scratch.load_ctx(r.ctx, r.cfg);
+    if (r.upd_pending) scratch.apply_update(r.upd_next);
+    scratch.hold_vector_loop();
+    return scratch.code_rate_loop;
+  endfunction
+
+  // RATE at the tic, four samples before and four after, with and without steps, STARTs on either
+  // side of the tic, and code rates in use that the pass over the tic's block stops on, before
+  // and after the tic
+  task automatic case_steps();
+    longint unsigned base;
+    longint unsigned now;
+    longint unsigned b1;
+    longint unsigned k1;
+    bit skip[NC];
+    int stopped[$];
+    grd_cmd_words_t words;
+
+    // Channels 9 to 13 close the DLL through profile 1, so that their loop code term is nonzero
+    begin
+      bit [31:0] profile[LOOP_PROFILE_WORDS];
+      foreach (profile[w]) profile[w] = 0;
+      profile[6] = 32'h0000_0001;
+      write_profile(1, profile);
+    end
+    for (int ch = 9; ch <= 13; ch++) begin
+      cfgs[ch].ctrl = CTRL_SCALAR;
+      cfgs[ch].loop[0] = 1;
+      write_shadow(ch, cfgs[ch]);
+      cmds.shadow[ch] = to_shadow(cfgs[ch]);
+    end
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    k1 = 256 * b1 + 132;
+    foreach (skip[ch]) skip[ch] = ch >= 20 && ch <= 21;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+
+    wait_index(k1 - 1500);
+    words = make_cmd(OP_RATE, 2, k1, 48'h0000_0200_0000, rate_word(sat_rho[2] + 0.0005), 48'h0000_0001_0000_0000,
+                     48'h5000_0000_0000, 64'h0000_C000_0000_0001, 64'h0000_3000_0000_0000, 4'b0111);
+    send_cmd(words, "RATE with steps at the tic on channel 2");
+    words = make_cmd(OP_RATE, 3, k1 - 4, 48'hFFFF_FE00_0000, rate_word(sat_rho[3] - 0.0005), 0, 48'hA000_0000_0001,
+                     -64'sh0001_8000_0000_0003, 0, 4'b0011);
+    send_cmd(words, "RATE with steps four samples before the tic on channel 3");
+    words = make_cmd(OP_RATE, 4, k1 + 4, 48'h0000_0000_0100, rate_word(sat_rho[4]), 0, 48'h0000_0000_1000,
+                     64'h0001_FFFF_FFFF_FFFF, 0, 4'b0011);
+    send_cmd(words, "RATE with steps four samples after the tic on channel 4");
+    words = make_cmd(OP_RATE, 5, k1 - 4, 48'h0000_0300_0000, rate_word(sat_rho[5] + 0.001), 0, 0, 0, 0, 4'b0000);
+    send_cmd(words, "RATE without steps four samples before the tic on channel 5");
+    words = make_cmd(OP_RATE, 6, k1 + 4, 48'hFFFF_FD00_0000, rate_word(sat_rho[6] - 0.001), 0, 0, 0, 0, 4'b0000);
+    send_cmd(words, "RATE without steps four samples after the tic on channel 6");
+    words = make_cmd(OP_RATE, 8, k1 - 4, 48'h0000_0010_0000, rate_word(sat_rho[0]), 0, 48'h0800_0000_0000,
+                     64'h0000_0800_0000_0000, 0, 4'b0011);
+    send_cmd(words, "RATE with steps four samples before the tic on channel 8");
+    words = make_cmd(OP_RATE, 8, 256 * (b1 + 1) + 4, 48'h0000_0020_0000, rate_word(sat_rho[0]), 0,
+                     48'h0400_0000_0000, -64'sh0000_0800_0000_0000, 0, 4'b0011);
+    send_cmd(words, "second RATE with steps in the block after the tic on channel 8");
+    send_cmd(start_words(20, k1 - 4, 0.0), "START four samples before the tic on channel 20");
+    send_cmd(start_words(21, k1 + 4, 0.0), "START four samples after the tic on channel 21");
+    cmds.running[20] = 1;
+    cmds.running[21] = 1;
+    tic_at(k1);
+
+    // Code rates that stop a channel: the loop term for the tic's block is known once block
+    // b1 - 1 is complete, and the command rate is chosen to push the rate in use past half a chip
+    wait_index(256 * b1 + 8);
+    for (int p = 0; p < NP; p++) feed_upto(p, smp_edges[p]);
+    for (int ch = 9; ch < NC && stopped.size() < 2; ch++) begin
+      bit [47:0] term;
+      if ((ch >= 20 && ch <= 21) || cfgs[ch].ctrl == CTRL_VECTOR) continue;
+      term = loop_code_term(ch, b1);
+      if (term == 0 || !runners[ch].running || runners[ch].cmd_next < runners[ch].cmds.size()) continue;
+      words = make_cmd(OP_RATE, ch, (stopped.size() == 0) ? k1 - 8 : k1 + 8, 0,
+                       term[47] ? 48'h0 : 48'h7FFF_FFFF_FFFF, 0, 0, 0, 0, 4'b0000);
+      send_cmd(words, $sformatf("RATE with a code rate in use past half a chip %s the tic on channel %0d",
+                                (stopped.size() == 0) ? "before" : "after", ch));
+      stopped.push_back(ch);
+    end
+    check(stopped.size() == 2, $sformatf("testbench: %0d channels with a loop code term for the CONFIG stops",
+                                         stopped.size()));
+    read_tb_now(now);
+    check(now + 8 < k1, $sformatf("testbench: the CONFIG commands end at %0d, too close to the tic", now));
+
+    fire_tic(k1, 1);
+    fire_tic(256 * (b1 + 3) + 64, 1);
+    wait_index(256 * (b1 + 9));
+    check_all();
+  endtask
+
+  // A tic late in a block, the next one on the following block start while the first is
+  // open, a third fired while both are open, and a late one. The third fires within 100 samples
+  // of the first tic's block completing, while at most 100 of the 24 passes over that block
+  // (64 streaming cycles each at four samples per clock) can have ended, so the first tic is
+  // still open.
+  task automatic case_two_open();
+    longint unsigned base;
+    longint unsigned now;
+    longint unsigned b1;
+    longint unsigned k3;
+    bit skip[NC];
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+    wait_index(256 * b1 - 1500);
+    fire_tic(256 * b1 + 200, 1);
+    read_tb_now(now);
+    check(now + 8 < 256 * (b1 + 1), $sformatf("testbench: second tic written at %0d, too late", now));
+    fire_tic(256 * (b1 + 1), 1);
+    read_tb_now(now);
+    k3 = (now + 40) & ~64'd3;
+    check(k3 <= 256 * (b1 + 1) + 100, $sformatf("testbench: third tic at %0d comes too late", k3));
+    fire_tic(k3, 0);
+    late_tic();
+    fire_tic(256 * (b1 + 5) + 64, 1);
+    wait_index(256 * (b1 + 10));
+    check_all();
+  endtask
+
+  // Measurements off: with TIC_EN clear no tic fires, with ring 1 disabled tics fire and are
+  // skipped; neither offers a record, and the channels' dumps match the model throughout
+  task automatic case_meas_off();
+    longint unsigned base;
+    longint unsigned now;
+    longint unsigned b1;
+    bit skip[NC];
+    bit [31:0] value;
+    int bursts;
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 0);
+    wr(REG_IRQ_STATUS, 32'h3FFF);
+
+    // TIC_EN clear
+    wait_index(256 * b1 - 1500);
+    tic_at(256 * b1 + 64);
+    wait_index(256 * (b1 + 3));
+    rd_expect(REG_TIC_COUNT, 0, "TIC_COUNT with TIC_EN clear");
+    rd(REG_IRQ_STATUS, value);
+    check(value[3] == 0, $sformatf("IRQ_TIC set with TIC_EN clear (IRQ_STATUS 0x%h)", value));
+
+    // Ring 1 disabled
+    read_tb_now(now);
+    tic_at((now + 400) & ~64'd3);
+    wr(REG_TB_CTRL, 32'h10);
+    plan.push_back('{(now + 400) & ~64'd3, 0, -1, 0});
+    wait_tic_count(1);
+    fire_tic(256 * (b1 + 6) + 128, 0);
+    wait_index(256 * (b1 + 9));
+    rd(REG_IRQ_STATUS, value);
+    check(value[3] == 1, $sformatf("IRQ_TIC not set by the tics with ring 1 disabled (IRQ_STATUS 0x%h)", value));
+    rd_expect(ring_reg(RING_MEAS, REG_RING_WPTR), 0, "RING_WPTR of ring 1 while disabled");
+    rd_expect(ring_reg(RING_MEAS, REG_RING_DROPS), 0, "RING_DROPS of ring 1 while disabled");
+    rd_expect(ring_reg(RING_MEAS, REG_RING_STATUS), 0, "RING_STATUS of ring 1 while disabled");
+    bursts = 0;
+    foreach (mem_bursts[b]) if (mem_bursts[b].id == RING_MEAS) bursts++;
+    check(bursts == 0, $sformatf("%0d bursts on ring 1 with measurements off", bursts));
+
+    // On again: the next closing record counts both skipped tics
+    meas_ring_enable(1);
+    fire_tic(256 * (b1 + 11) + 40, 1);
+    wait_index(256 * (b1 + 15));
+    check_all();
+  endtask
+
+  // An error response on the fifth burst of ring 1: the ring stops with ERROR, the response and
+  // IRQ_AXI_ERROR, the tic fired while it is disabled is skipped, and once ENABLE is set again the
+  // writer goes on from the failing slot
+  task automatic case_axi_error();
+    longint unsigned base;
+    longint unsigned b1;
+    bit skip[NC];
+    bit [31:0] value;
+    int irq_before;
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+    wr(REG_IRQ_STATUS, 32'h3FFF);
+    wr(REG_IRQ_ENABLE, 32'd1 << 9);
+    irq_before = irq_rise.size();
+
+    // The failing AW is the fifth with awid 1; its number is the AW count when it is presented
+    fork
+      begin
+        int seen;
+        int pending;
+        seen = 0;
+        pending = -1;
+        while (meas_err_num < 0) begin
+          @(negedge clk);
+          if (rst_n && m_awvalid === 1'b1 && m_awid == AXI_ID_W'(RING_MEAS) && int'(mem_aw_count) != pending) begin
+            pending = int'(mem_aw_count);
+            seen++;
+            if (seen == 5) begin
+              mem_err_burst[mem_aw_count] = AXI_RESP_SLVERR;
+              meas_err_num = int'(mem_aw_count);
+            end
+          end
+        end
+      end
+    join_none
+
+    fire_tic(256 * b1 + 96, 1);
+    wait_index(256 * (b1 + 3));
+    repeat (2000) @(posedge clk);
+    check(meas_err_num >= 0, "testbench: no fifth burst on ring 1");
+    rd(ring_reg(RING_MEAS, REG_RING_STATUS), value);
+    check(value[0] == 1 && value[3:2] == AXI_RESP_SLVERR,
+          $sformatf("ring 1 status 0x%h after SLVERR, expected ERROR with response 2", value));
+    rd(ring_reg(RING_MEAS, REG_RING_CTRL), value);
+    check(value[0] == 0, $sformatf("ring 1 still enabled after SLVERR (RING_CTRL 0x%h)", value));
+    rd(ring_reg(RING_MEAS, REG_RING_WPTR), value);
+    check(value == 4 * 16 * MEAS_BEATS, $sformatf("ring 1 WPTR 0x%h after an error on its fifth record", value));
+    rd(REG_IRQ_STATUS, value);
+    check(value[9] == 1, $sformatf("IRQ_AXI_ERROR not set (IRQ_STATUS 0x%h)", value));
+    check(irq_rise.size() > irq_before && irq === 1'b1, "o_irq not raised by the ring 1 error");
+    rd(ring_reg(RING_DUMP, REG_RING_STATUS), value);
+    check(value[0] == 0, $sformatf("dump ring status 0x%h after the ring 1 error", value));
+
+    // A tic while ring 1 is stopped is skipped
+    fire_tic(256 * (b1 + 5) + 16, 0);
+    wait_index(256 * (b1 + 8));
+    wr(REG_IRQ_STATUS, 32'd1 << 9);
+    repeat (4) @(posedge clk);
+    check(irq === 1'b0, "o_irq still high after IRQ_AXI_ERROR was cleared");
+    meas_ring.enable = 1;
+    meas_reenable_cycle = cycle;
+    wr(ring_reg(RING_MEAS, REG_RING_CTRL), (32'(meas_ring.size_log2) << 8) | 32'h1);
+    rd(ring_reg(RING_MEAS, REG_RING_STATUS), value);
+    check(value[0] == 0, $sformatf("ERROR of ring 1 not cleared by ENABLE (RING_STATUS 0x%h)", value));
+
+    fire_tic(256 * (b1 + 9) + 200, 1);
+    wait_index(256 * (b1 + 14));
+    check_all(1, 1);
+  endtask
+
+  // Ring 1 held by the memory while every token of a tic arrives: the assembler keeps eight
+  // member records and drops the rest, the closing record waits and counts every member
+  task automatic case_queue_full();
+    longint unsigned base;
+    longint unsigned b1;
+    bit skip[NC];
+    int members;
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+    fire_tic(256 * b1 + 128, 1);
+    wait_index(256 * (b1 + 1) - 8);
+    mem_stall = 1;
+    repeat (3500) @(posedge clk);
+    mem_stall = 0;
+    fire_tic(256 * (b1 + 5) + 64, 1);
+    wait_index(256 * (b1 + 10));
+    check_all(1, 0);
+
+    // The assembler keeps its eight records; how many more the writer holds in front of the bus
+    // is not specified, so only a drop is required of the rest
+    members = meas.tics[0].members.num();
+    check(meas_drops > 0 && int'(meas_drops) <= members - 8,
+          $sformatf("%0d records dropped with %0d member records held back, expected 1 to %0d", meas_drops, members,
+                    members - 8));
+  endtask
+
+  // Core reset while a tic is open: no closing record for it, and the block measures again
+  task automatic case_core_reset();
+    longint unsigned base;
+    longint unsigned b1;
+    longint unsigned k1;
+    bit skip[NC];
+    bit [31:0] value;
+    int old_records;
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    k1 = 256 * b1 + 128;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+    fire_tic(k1, 1);
+    wait_index(256 * (b1 + 1) - 260);
+    consuming = 0;
+    wait (!consumer_running);
+    wait_index(256 * (b1 + 1) + 30);
+    first_cycle_access(32'h5EA5_0001);
+    rd_expect(REG_TIC_COUNT, 0, "TIC_COUNT after core reset");
+    rd_expect(ring_reg(RING_MEAS, REG_RING_CTRL), 0, "ring 1 RING_CTRL after core reset");
+    rd_expect(ring_reg(RING_MEAS, REG_RING_WPTR), 0, "ring 1 RING_WPTR after core reset");
+
+    // Records of the open tic that reached memory are member records only
+    old_records = 0;
+    foreach (mem_bursts[b])
+      if (mem_bursts[b].id == RING_MEAS) begin
+        grd_beat_t beats[MEAS_BEATS];
+        grd_meas_rec rec;
+        for (int k = 0; k < MEAS_BEATS; k++) beats[k] = mem_data[(mem_bursts[b].addr >> 4) + 32'(k)];
+        rec = new();
+        rec.unpack(beats);
+        check(rec.tic == k1 && !rec.is_close(), $sformatf("record before the core reset: %s", rec.show()));
+        old_records++;
+      end
+    note($sformatf("core reset with tic %0d open, %0d of its member records written", k1, old_records));
+    meas_burst_from = mem_bursts.size();
+
+    // Everything again from the reset state
+    models_after_core_reset();
+    for (int p = 0; p < NP; p++) wait_port_up(p);
+    setup_ring();
+    for (int ch = 0; ch < NC; ch++) write_shadow(ch, cfgs[ch]);
+    wait_samples(0, 100);
+    plan.delete();
+    meas_got.delete();
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+    fire_tic(256 * b1 + 160, 1);
+    wait_index(256 * (b1 + 5));
+    rd(ring_reg(RING_MEAS, REG_RING_STATUS), value);
+    check(value == 0, $sformatf("ring 1 status 0x%h after the core reset", value));
+    check_all();
+  endtask
+
   initial begin
     watchdog_cycles = 600_000;
     if (!$value$plusargs("CASE=%s", test_case)) test_case = "snap";
@@ -637,6 +1040,12 @@ module tb_top_meas;
       "stopped_clock": case_port_down(1);
       "ring_full": case_ring_full();
       "large": case_large();
+      "steps": case_steps();
+      "two_open": case_two_open();
+      "meas_off": case_meas_off();
+      "axi_error": case_axi_error();
+      "queue_full": case_queue_full();
+      "core_reset": case_core_reset();
       default: fail($sformatf("unknown case %s", test_case));
     endcase
     finish_test();

@@ -43,6 +43,17 @@ module grd_chan
     input  cmd_t     i_ext_cmd,
     output cmd_rsp_t o_ext_cmd_rsp,
 
+    // Measurements: tics opened, membership, tokens and runs started
+    input  logic                                             i_meas_open,
+    input  logic                                             i_meas_open_slot,
+    input  logic        [   SMP_IDX_W-1:0]                   i_meas_open_index,
+    output logic        [   MEAS_OPEN-1:0]                   o_member_valid,
+    output logic        [   MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] o_member_count,
+    output logic        [ NUM_ENGINES-1:0]                   o_token_valid,
+    output meas_token_t [ NUM_ENGINES-1:0]                   o_token,
+    input  logic        [ NUM_ENGINES-1:0]                   i_token_room,
+    output logic        [NUM_CHANNELS-1:0]                   o_start,
+
     // Events
     output logic o_evt_overrun,
     output logic o_evt_cfg_error,
@@ -62,66 +73,84 @@ module grd_chan
   localparam int STATE_OVERRUN_BIT = 10;
 
   // Register routing
-  reg_req_t                                     vtrk_req;
-  reg_req_t                                     cfg_req;
-  reg_rsp_t                                     vtrk_rsp;
-  reg_rsp_t                                     cfg_rsp;
-  reg_rsp_t                                     local_rsp_r;
-  logic                                         req_status;
-  logic      [    CH_IDX_W-1:0]                 status_ch;
-  logic                                         status_ch_ok;
-  logic      [NUM_CHANNELS-1:0]                 overrun_clr;
+  reg_req_t                                                         vtrk_req;
+  reg_req_t                                                         cfg_req;
+  reg_rsp_t                                                         vtrk_rsp;
+  reg_rsp_t                                                         cfg_rsp;
+  reg_rsp_t                                                         local_rsp_r;
+  logic                                                             req_status;
+  logic      [    CH_IDX_W-1:0]                                     status_ch;
+  logic                                                             status_ch_ok;
+  logic      [NUM_CHANNELS-1:0]                                     overrun_clr;
 
   // Channel-indexed state
-  logic      [NUM_CHANNELS-1:0]                 run;
-  logic      [NUM_CHANNELS-1:0]                 run_view;
-  logic      [NUM_CHANNELS-1:0]                 stopped;
-  logic      [NUM_CHANNELS-1:0][    PORT_W-1:0] run_port;
-  logic      [NUM_CHANNELS-1:0][           2:0] stop_reason;
-  logic      [NUM_CHANNELS-1:0]                 overrun;
-  logic      [NUM_CHANNELS-1:0][           1:0] cfg_ver;
-  logic      [NUM_CHANNELS-1:0][   EPOCH_W-1:0] epoch;
-  logic      [NUM_CHANNELS-1:0][          31:0] dumps;
-  logic      [NUM_CHANNELS-1:0][          31:0] block_lo;
-  logic      [NUM_CHANNELS-1:0]                 flush;
-  logic      [NUM_CHANNELS-1:0]                 armed;
-  logic      [NUM_CHANNELS-1:0]                 frozen;
-  logic      [NUM_CHANNELS-1:0]                 copy_pend;
-  logic      [NUM_CHANNELS-1:0][ SMP_IDX_W-1:0] commit_tic;
-  logic      [NUM_CHANNELS-1:0]                 shadow_valid;
-  logic      [NUM_CHANNELS-1:0][    PORT_W-1:0] shadow_port;
-  logic      [NUM_CHANNELS-1:0][CODE_LEN_W-1:0] shadow_len;
-  logic      [NUM_CHANNELS-1:0]                 stop_cfg;
-  logic      [NUM_CHANNELS-1:0][           1:0] queue_count;
-  logic      [NUM_CHANNELS-1:0]                 queue_head_start;
-  logic      [NUM_CHANNELS-1:0][ BLK_IDX_W-1:0] queue_head_blk;
-  logic      [NUM_CHANNELS-1:0]                 stop_host;
+  logic      [NUM_CHANNELS-1:0]                                     run;
+  logic      [NUM_CHANNELS-1:0]                                     run_view;
+  logic      [NUM_CHANNELS-1:0]                                     stopped;
+  logic      [NUM_CHANNELS-1:0][      PORT_W-1:0]                   run_port;
+  logic      [NUM_CHANNELS-1:0][             2:0]                   stop_reason;
+  logic      [NUM_CHANNELS-1:0]                                     overrun;
+  logic      [NUM_CHANNELS-1:0][             1:0]                   cfg_ver;
+  logic      [NUM_CHANNELS-1:0][     EPOCH_W-1:0]                   epoch;
+  logic      [NUM_CHANNELS-1:0][            31:0]                   dumps;
+  logic      [NUM_CHANNELS-1:0][            31:0]                   block_lo;
+  logic      [NUM_CHANNELS-1:0]                                     flush;
+  logic      [NUM_CHANNELS-1:0]                                     armed;
+  logic      [NUM_CHANNELS-1:0]                                     frozen;
+  logic      [NUM_CHANNELS-1:0]                                     copy_pend;
+  logic      [NUM_CHANNELS-1:0][   SMP_IDX_W-1:0]                   commit_tic;
+  logic      [NUM_CHANNELS-1:0]                                     shadow_valid;
+  logic      [NUM_CHANNELS-1:0][      PORT_W-1:0]                   shadow_port;
+  logic      [NUM_CHANNELS-1:0][  CODE_LEN_W-1:0]                   shadow_len;
+  logic      [NUM_CHANNELS-1:0]                                     stop_cfg;
+  logic      [NUM_CHANNELS-1:0][             1:0]                   queue_count;
+  logic      [NUM_CHANNELS-1:0]                                     queue_head_start;
+  logic      [NUM_CHANNELS-1:0][   BLK_IDX_W-1:0]                   queue_head_blk;
+  logic      [NUM_CHANNELS-1:0]                                     stop_host;
 
   // Engine-indexed ports
-  logic      [ NUM_ENGINES-1:0]                 active_rd_req;
-  logic      [ NUM_ENGINES-1:0][   LOCAL_W-1:0] active_rd_ch;
-  logic      [ NUM_ENGINES-1:0]                 active_rd_gnt;
-  chan_cfg_t [ NUM_ENGINES-1:0]                 active_rdata;
-  logic      [ NUM_ENGINES-1:0]                 active_wr_req;
-  logic      [ NUM_ENGINES-1:0][   LOCAL_W-1:0] active_wr_ch;
-  chan_cfg_t [ NUM_ENGINES-1:0]                 active_wdata;
-  logic      [ NUM_ENGINES-1:0]                 active_wr_gnt;
-  logic      [ NUM_ENGINES-1:0]                 shadow_rd_req;
-  logic      [ NUM_ENGINES-1:0][   LOCAL_W-1:0] shadow_rd_ch;
-  logic      [ NUM_ENGINES-1:0]                 shadow_rd_gnt;
-  chan_cfg_t [ NUM_ENGINES-1:0]                 shadow_rdata;
-  logic      [ NUM_ENGINES-1:0]                 copy_req;
-  logic      [ NUM_ENGINES-1:0][   LOCAL_W-1:0] copy_ch;
-  logic      [ NUM_ENGINES-1:0]                 queue_rd;
-  logic      [ NUM_ENGINES-1:0][   LOCAL_W-1:0] queue_rd_ch;
-  cmd_t      [ NUM_ENGINES-1:0]                 queue_rdata;
-  logic      [ NUM_ENGINES-1:0]                 evt_overrun;
-  logic      [ NUM_ENGINES-1:0]                 evt_cfg_error;
-  logic                                         cfg_evt_cfg_error;
-  logic                                         upd_ok;
-  logic      [        CH_W-1:0]                 upd_ch;
-  logic      [       ENG_W-1:0]                 upd_bank;
-  logic      [     LOCAL_W-1:0]                 upd_local;
+  logic      [ NUM_ENGINES-1:0]                                     active_rd_req;
+  logic      [ NUM_ENGINES-1:0][     LOCAL_W-1:0]                   active_rd_ch;
+  logic      [ NUM_ENGINES-1:0]                                     active_rd_gnt;
+  chan_cfg_t [ NUM_ENGINES-1:0]                                     active_rdata;
+  logic      [ NUM_ENGINES-1:0]                                     active_wr_req;
+  logic      [ NUM_ENGINES-1:0][     LOCAL_W-1:0]                   active_wr_ch;
+  chan_cfg_t [ NUM_ENGINES-1:0]                                     active_wdata;
+  logic      [ NUM_ENGINES-1:0]                                     active_wr_gnt;
+  logic      [ NUM_ENGINES-1:0]                                     shadow_rd_req;
+  logic      [ NUM_ENGINES-1:0][     LOCAL_W-1:0]                   shadow_rd_ch;
+  logic      [ NUM_ENGINES-1:0]                                     shadow_rd_gnt;
+  chan_cfg_t [ NUM_ENGINES-1:0]                                     shadow_rdata;
+  logic      [ NUM_ENGINES-1:0]                                     copy_req;
+  logic      [ NUM_ENGINES-1:0][     LOCAL_W-1:0]                   copy_ch;
+  logic      [ NUM_ENGINES-1:0]                                     queue_rd;
+  logic      [ NUM_ENGINES-1:0][     LOCAL_W-1:0]                   queue_rd_ch;
+  cmd_t      [ NUM_ENGINES-1:0]                                     queue_rdata;
+  logic      [ NUM_ENGINES-1:0]                                     evt_overrun;
+  logic      [ NUM_ENGINES-1:0]                                     evt_cfg_error;
+  logic                                                             cfg_evt_cfg_error;
+  logic                                                             upd_ok;
+  logic      [        CH_W-1:0]                                     upd_ch;
+  logic      [       ENG_W-1:0]                                     upd_bank;
+  logic      [     LOCAL_W-1:0]                                     upd_local;
+
+  // Tic membership
+  logic      [   MEAS_OPEN-1:0]                                     pending_r;
+  logic      [   MEAS_OPEN-1:0]                                     pending_nxt;
+  logic      [   MEAS_OPEN-1:0][   SMP_IDX_W-1:0]                   tic_index_r;
+  logic      [   MEAS_OPEN-1:0][   BLK_IDX_W-1:0]                   snap_blk;
+  logic      [   MEAS_OPEN-1:0][  MEAS_VEC_W-1:0]                   snap_vec;
+  logic      [   MEAS_OPEN-1:0][   NUM_PORTS-1:0]                   above_r;
+  logic      [   MEAS_OPEN-1:0][             1:0]                   wait_r;
+  logic      [   MEAS_OPEN-1:0]                                     written;
+  logic      [   MEAS_OPEN-1:0]                                     member_point;
+  logic      [   MEAS_OPEN-1:0][   NUM_PORTS-1:0]                   port_block;
+  logic                                                             gate_valid_r;
+  logic      [   BLK_IDX_W-1:0]                                     gate_blk_r;
+  logic      [ NUM_ENGINES-1:0][   MEAS_OPEN-1:0]                   member_valid_eng;
+  logic      [ NUM_ENGINES-1:0][   MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] member_count_eng;
+  logic      [   MEAS_OPEN-1:0]                                     member_valid_r;
+  logic      [   MEAS_OPEN-1:0][MEAS_COUNT_W-1:0]                   member_count_r;
 
   // Register pages
   assign req_status = i_reg_req.valid && i_reg_req.addr[11:10] == 2'b01;
@@ -189,6 +218,89 @@ module grd_chan
   assign upd_ch    = i_upd.ch;
   assign upd_bank  = ENG_W'(upd_ch & CH_W'(NUM_ENGINES - 1));
   assign upd_local = LOCAL_W'(upd_ch >> ENG_SHIFT);
+
+  // Membership point of each open tic: every port that is up has written
+  // past the tic's sample. We wait three more cycles, because a START checked
+  // against the last write index at or below the tic reaches its queue up to
+  // two cycles after the check.
+  always_comb begin
+    for (int t = 0; t < MEAS_OPEN; t++) begin
+      snap_blk[t] = tic_index_r[t][SMP_IDX_W-1:8];
+      snap_vec[t] = tic_index_r[t][7:2];
+      written[t] = &(above_r[t] | ~i_port_up);
+      port_block[t] = pending_r[t] ? ~above_r[t] : '0;
+      member_point[t] = pending_r[t] && written[t] && wait_r[t] == 2'd3;
+      pending_nxt[t]  = (pending_r[t] && !member_point[t]) ||
+          (i_meas_open && i_meas_open_slot == 1'(t));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r    <= '0;
+      tic_index_r  <= '0;
+      above_r      <= '0;
+      wait_r       <= '0;
+      gate_valid_r <= 1'b0;
+      gate_blk_r   <= '0;
+    end else begin
+      pending_r <= pending_nxt;
+      for (int t = 0; t < MEAS_OPEN; t++) begin
+        if (i_meas_open && i_meas_open_slot == 1'(t)) begin
+          tic_index_r[t] <= i_meas_open_index;
+          above_r[t]     <= '0;
+          wait_r[t]      <= '0;
+        end else begin
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            above_r[t][p] <= i_wr_index[p] > tic_index_r[t];
+          end
+          if (!written[t]) begin
+            wait_r[t] <= '0;
+          end else if (wait_r[t] != 2'd3) begin
+            wait_r[t] <= wait_r[t] + 1'b1;
+          end
+        end
+      end
+
+      // Passes over the block of the oldest tic that waits for its
+      // membership point are held back. A newer tic never lowers the gate.
+      gate_valid_r <= |pending_nxt;
+      if (i_meas_open && !(|(pending_r & ~member_point))) begin
+        gate_blk_r <= i_meas_open_index[SMP_IDX_W-1:8];
+      end else if (|member_point) begin
+        for (int t = 0; t < MEAS_OPEN; t++) begin
+          if (pending_r[t] && !member_point[t]) begin
+            gate_blk_r <= snap_blk[t];
+          end
+        end
+      end
+    end
+  end
+
+  // Members of each tic over all engines
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      member_valid_r <= '0;
+      member_count_r <= '0;
+    end else begin
+      member_valid_r <= member_valid_eng[0];
+      for (int t = 0; t < MEAS_OPEN; t++) begin
+        logic [MEAS_COUNT_W-1:0] total;
+        total = '0;
+        for (int e = 0; e < NUM_ENGINES; e++) begin
+          total = total + member_count_eng[e][t];
+        end
+        member_count_r[t] <= total;
+      end
+    end
+  end
+
+  assign o_member_valid = member_valid_r;
+
+  // Every engine reports its members in the same cycle
+  logic unused_member_valid;
+  assign unused_member_valid = ^member_valid_eng;
+  assign o_member_count = member_count_r;
 
   // Command port
   grd_vtrk #(
@@ -299,6 +411,7 @@ module grd_chan
     logic      [    CPE-1:0][  EPOCH_W-1:0] epoch_eng;
     logic      [    CPE-1:0][         31:0] dumps_eng;
     logic      [    CPE-1:0][         31:0] block_lo_eng;
+    logic      [    CPE-1:0]                start_eng;
 
     for (genvar l = 0; l < CPE; l++) begin : g_chan
       localparam int C = (l << ENG_SHIFT) | e;
@@ -323,6 +436,7 @@ module grd_chan
       assign epoch[C]                = epoch_eng[l];
       assign dumps[C]                = dumps_eng[l];
       assign block_lo[C]             = block_lo_eng[l];
+      assign o_start[C]              = start_eng[l];
     end
 
     assign upd_wr = i_upd_valid && upd_ok && upd_bank == ENG_W'(e);
@@ -396,6 +510,18 @@ module grd_chan
         .o_epoch           (epoch_eng),
         .o_dumps           (dumps_eng),
         .o_block_lo        (block_lo_eng),
+        .i_gate_valid      (gate_valid_r),
+        .i_gate_blk        (gate_blk_r),
+        .i_port_block      (port_block),
+        .i_member_point    (member_point),
+        .i_snap_blk        (snap_blk),
+        .i_snap_vec        (snap_vec),
+        .o_member_valid    (member_valid_eng[e]),
+        .o_member_count    (member_count_eng[e]),
+        .o_token_valid     (o_token_valid[e]),
+        .o_token           (o_token[e]),
+        .i_token_room      (i_token_room[e]),
+        .o_start           (start_eng),
         .o_evt_overrun     (evt_overrun[e]),
         .o_evt_cfg_error   (evt_cfg_error[e])
     );
@@ -434,6 +560,14 @@ module grd_chan
   a_one_response: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(local_rsp_r.valid) + 32'(vtrk_rsp.valid) + 32'(cfg_rsp.valid) <= 1)
     else $error("%m: two register responses in one cycle");
+  for (genvar e = 1; e < NUM_ENGINES; e++) begin : g_member_check
+    a_member_together: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        member_valid_eng[e] == member_valid_eng[0])
+      else $error("%m: engines reported their members in different cycles");
+  end
+  a_open_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_meas_open |-> !pending_r[i_meas_open_slot])
+    else $error("%m: tic opened in a slot that waits for its membership point");
   a_upd_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_upd_valid |-> 32'(i_upd.ch) < NUM_CHANNELS)
     else $error("%m: loop update for a channel past NUM_CHANNELS");

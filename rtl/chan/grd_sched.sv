@@ -5,7 +5,8 @@
 // A channel is held back while it is in flight from its pick until its
 // write-back, for a few cycles after that, while its loop update is
 // outstanding, a configuration copy is pending or a stop waits for its pass.
-// Here we keep each channel's run state, its next block and its stop reason.
+// Here we keep each channel's run state, its next block and its stop reason,
+// and the tokens it owes to the open tics.
 module grd_sched
   import grd_pkg::*;
   import grd_chan_pkg::*;
@@ -95,6 +96,20 @@ module grd_sched
     output logic [CPE-1:0][       31:0] o_dumps,
     output logic [CPE-1:0][       31:0] o_block_lo,
 
+    // Tic membership and tokens
+    input  logic                                          i_gate_valid,
+    input  logic        [BLK_IDX_W-1:0]                   i_gate_blk,
+    input  logic        [MEAS_OPEN-1:0][   NUM_PORTS-1:0] i_port_block,
+    input  logic        [MEAS_OPEN-1:0]                   i_member_point,
+    input  logic        [MEAS_OPEN-1:0][   BLK_IDX_W-1:0] i_snap_blk,
+    input  logic        [MEAS_OPEN-1:0][  MEAS_VEC_W-1:0] i_snap_vec,
+    output logic        [MEAS_OPEN-1:0]                   o_member_valid,
+    output logic        [MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] o_member_count,
+    output logic                                          o_token_valid,
+    output meas_token_t                                   o_token,
+    input  logic                                          i_token_room,
+    output logic        [      CPE-1:0]                   o_start,
+
     // Events
     output logic o_evt_overrun,
     output logic o_evt_cfg_error
@@ -109,57 +124,82 @@ module grd_sched
     stop_reason_e       stop;
     logic [1:0]         cfg_ver;
     logic [EPOCH_W-1:0] epoch;
+    logic               snap_valid;
+    logic               snap_slot;
+    logic               snap_taken;
+    logic               snap_late;
+    meas_snap_t         snap;
   } done_info_t;
 
   // Per-channel state
-  logic         [      CPE-1:0]                run_r;
-  stop_reason_e [      CPE-1:0]                reason_r;
-  logic         [      CPE-1:0]                overrun_r;
-  logic         [      CPE-1:0][BLK_IDX_W-1:0] next_blk_r;
-  logic         [      CPE-1:0][   PORT_W-1:0] run_port_r;
-  logic         [      CPE-1:0][          1:0] cfg_ver_r;
-  logic         [      CPE-1:0][  EPOCH_W-1:0] epoch_r;
-  logic         [      CPE-1:0][         31:0] dumps_r;
-  logic         [      CPE-1:0]                inflight_r;
-  logic         [      CPE-1:0]                upd_out_r;
-  logic         [      CPE-1:0]                upd_pend_r;
-  logic         [      CPE-1:0]                stop_pend_r;
-  stop_reason_e [      CPE-1:0]                stop_pend_reason_r;
-  logic         [      CPE-1:0]                start_pass_r;
-  logic         [      CPE-1:0][   PORT_W-1:0] pass_port_r;
-  logic         [      CPE-1:0][          1:0] settle_r;
-  logic         [      CPE-1:0]                stopped_r;
-  logic                                        evt_overrun_r;
-  logic                                        evt_cfg_error_r;
+  logic         [      CPE-1:0]                   run_r;
+  stop_reason_e [      CPE-1:0]                   reason_r;
+  logic         [      CPE-1:0]                   overrun_r;
+  logic         [      CPE-1:0][   BLK_IDX_W-1:0] next_blk_r;
+  logic         [      CPE-1:0][      PORT_W-1:0] run_port_r;
+  logic         [      CPE-1:0][             1:0] cfg_ver_r;
+  logic         [      CPE-1:0][     EPOCH_W-1:0] epoch_r;
+  logic         [      CPE-1:0][            31:0] dumps_r;
+  logic         [      CPE-1:0]                   inflight_r;
+  logic         [      CPE-1:0]                   upd_out_r;
+  logic         [      CPE-1:0]                   upd_pend_r;
+  logic         [      CPE-1:0]                   stop_pend_r;
+  stop_reason_e [      CPE-1:0]                   stop_pend_reason_r;
+  logic         [      CPE-1:0]                   start_pass_r;
+  logic         [      CPE-1:0][      PORT_W-1:0] pass_port_r;
+  logic         [      CPE-1:0][             1:0] settle_r;
+  logic         [      CPE-1:0]                   stopped_r;
+  logic                                           evt_overrun_r;
+  logic                                           evt_cfg_error_r;
 
   // Per-channel events of this cycle
-  logic         [      CPE-1:0]                hold;
-  logic         [      CPE-1:0]                done_hit;
-  logic         [      CPE-1:0]                abort_hit;
-  logic         [      CPE-1:0]                pick_hit;
-  logic         [      CPE-1:0]                decide_hit;
-  logic         [      CPE-1:0]                upd_hit;
-  logic         [      CPE-1:0]                stop_req;
-  stop_reason_e [      CPE-1:0]                stop_req_reason;
-  logic         [      CPE-1:0]                stop_req_flush;
+  logic         [      CPE-1:0]                   hold;
+  logic         [      CPE-1:0]                   done_hit;
+  logic         [      CPE-1:0]                   abort_hit;
+  logic         [      CPE-1:0]                   pick_hit;
+  logic         [      CPE-1:0]                   decide_hit;
+  logic         [      CPE-1:0]                   upd_hit;
+  logic         [      CPE-1:0]                   stop_req;
+  stop_reason_e [      CPE-1:0]                   stop_req_reason;
+  logic         [      CPE-1:0]                   stop_req_flush;
 
   // Pick and pass build
-  logic                                        build_idle;
-  logic                                        pick_valid;
-  logic         [  LOCAL_W-1:0]                pick_local;
-  logic         [NUM_PORTS-1:0][BLK_IDX_W-1:0] lim_blk;
-  logic         [  LOCAL_W-1:0]                cur;
-  logic                                        decided;
-  logic                                        aborted;
-  logic                                        hdr_start;
-  logic         [   PORT_W-1:0]                hdr_port;
-  logic         [BLK_IDX_W-1:0]                next_blk_after;
+  logic                                           build_idle;
+  logic                                           pick_valid;
+  logic         [  LOCAL_W-1:0]                   pick_local;
+  logic         [NUM_PORTS-1:0][   BLK_IDX_W-1:0] lim_blk;
+  logic         [  LOCAL_W-1:0]                   cur;
+  logic                                           decided;
+  logic                                           aborted;
+  logic                                           hdr_start;
+  logic         [   PORT_W-1:0]                   hdr_port;
+  logic         [BLK_IDX_W-1:0]                   next_blk_after;
+
+  // Tic membership: tokens owed per open tic, and notes waiting to leave
+  logic         [MEAS_OPEN-1:0][         CPE-1:0] owed_r;
+  logic         [MEAS_OPEN-1:0][         CPE-1:0] head_le_r;
+  logic         [MEAS_OPEN-1:0][         CPE-1:0] member;
+  logic         [MEAS_OPEN-1:0][         CPE-1:0] lost;
+  logic         [MEAS_OPEN-1:0][         CPE-1:0] note_pend_r;
+  logic         [MEAS_OPEN-1:0][         CPE-1:0] port_gone_r;
+  stop_reason_e [MEAS_OPEN-1:0][         CPE-1:0] note_reason_r;
+  logic                                           note_slot;
+  logic         [      CPE-1:0]                   note_pick;
+  logic         [  LOCAL_W-1:0]                   note_local;
+  stop_reason_e                                   note_reason;
+  logic                                           note_take;
+  logic                                           pass_token;
+  logic         [      CPE-1:0]                   start_up;
+  logic         [MEAS_OPEN-1:0]                   member_valid_r;
+  logic         [MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] member_count_r;
+  logic                                           token_valid_r;
+  meas_token_t                                    token_r;
 
   // Write-back
-  logic         [  LOCAL_W-1:0]                done_local;
-  logic         [  LOCAL_W-1:0]                done_local_r;
-  logic                                        done_valid_r;
-  done_info_t                                  done_info_r;
+  logic         [  LOCAL_W-1:0]                   done_local;
+  logic         [  LOCAL_W-1:0]                   done_local_r;
+  logic                                           done_valid_r;
+  done_info_t                                     done_info_r;
 
   // A channel waits while it is in flight, after its pass end until its
   // eligibility has caught up, and for its update, copy or stop
@@ -178,6 +218,8 @@ module grd_sched
       .i_rst_n           (i_rst_n),
       .i_wr_index        (i_wr_index),
       .i_time            (i_time),
+      .i_gate_valid      (i_gate_valid),
+      .i_gate_blk        (i_gate_blk),
       .i_run             (run_r),
       .i_next_blk        (next_blk_r),
       .i_run_port        (run_port_r),
@@ -217,6 +259,9 @@ module grd_sched
       .i_shadow_port     (i_shadow_port),
       .i_frozen          (i_frozen),
       .i_commit_tic      (i_commit_tic),
+      .i_owed            (owed_r),
+      .i_snap_blk        (i_snap_blk),
+      .i_snap_vec        (i_snap_vec),
       .o_cur             (cur),
       .o_decided         (decided),
       .o_aborted         (aborted),
@@ -276,6 +321,11 @@ module grd_sched
         done_info_r.stop           <= i_done.stop;
         done_info_r.cfg_ver        <= i_done.ctx.cfg_ver;
         done_info_r.epoch          <= i_done.ctx.epoch;
+        done_info_r.snap_valid     <= i_done.snap_valid;
+        done_info_r.snap_slot      <= i_done.snap_slot;
+        done_info_r.snap_taken     <= i_done.snap_taken;
+        done_info_r.snap_late      <= i_done.snap_late;
+        done_info_r.snap           <= i_done.snap;
       end
     end
   end
@@ -419,6 +469,169 @@ module grd_sched
     end
   end
 
+  // Tic membership. At the membership point a channel is a member when it
+  // runs, its START is in flight, or a queued START targets the tic's block or
+  // an earlier one. The queue compare is registered, which is safe because the
+  // membership point comes a few cycles after the last START that can pass
+  // the late check.
+  always_comb begin
+    for (int l = 0; l < CPE; l++) begin
+      start_up[l] = port_bit(MAX_PORTS'(i_port_up), i_shadow_port[l], NUM_PORTS);
+    end
+    for (int s = 0; s < MEAS_OPEN; s++) begin
+      for (int l = 0; l < CPE; l++) begin
+        logic queued;
+        queued = i_queue_count[l] != 2'd0 && i_queue_head_start[l] && head_le_r[s][l];
+        member[s][l] = run_r[l] || start_pass_r[l] || queued || port_gone_r[s][l];
+
+        // A member that neither runs nor has its START queued or in flight
+        // has lost its START (flushed, or its port went down)
+        lost[s][l] = owed_r[s][l] && !run_r[l] && !inflight_r[l] && !stopped_r[l] &&
+            !(queued && start_up[l]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < MEAS_OPEN; s++) begin
+      for (int l = 0; l < CPE; l++) begin
+        head_le_r[s][l] <= i_queue_head_blk[l] <= i_snap_blk[s];
+      end
+    end
+  end
+
+  // A port that holds the membership point back and then goes down releases
+  // it, and its channels count as running at that point. They stop before
+  // our membership point is taken, so we keep them here and give them their
+  // port notes there.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_gone_r <= '0;
+    end else begin
+      for (int s = 0; s < MEAS_OPEN; s++) begin
+        for (int l = 0; l < CPE; l++) begin
+          if (i_member_point[s]) begin
+            port_gone_r[s][l] <= 1'b0;
+          end else if (stopped_r[l] && reason_r[l] == STOP_PORT && 32'(run_port_r[l]) < NUM_PORTS &&
+                       port_bit(
+                  MAX_PORTS'(i_port_block[s]), run_port_r[l], NUM_PORTS
+              )) begin
+            port_gone_r[s][l] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // The pass over the tic's block hands in its snapshot or note
+  assign pass_token = done_valid_r && done_info_r.snap_valid &&
+      ((owed_r[done_info_r.snap_slot] >> done_local_r) & CPE'(1)) != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r         <= '0;
+      note_pend_r    <= '0;
+      note_reason_r  <= {(MEAS_OPEN * CPE) {STOP_NONE}};
+      member_valid_r <= '0;
+      member_count_r <= '0;
+    end else begin
+      member_valid_r <= i_member_point;
+      for (int s = 0; s < MEAS_OPEN; s++) begin
+        if (i_member_point[s]) begin
+          owed_r[s]         <= member[s] & ~port_gone_r[s];
+          member_count_r[s] <= MEAS_COUNT_W'($countones(member[s]));
+          for (int l = 0; l < CPE; l++) begin
+            if (port_gone_r[s][l]) begin
+              note_pend_r[s][l]   <= 1'b1;
+              note_reason_r[s][l] <= STOP_PORT;
+            end
+          end
+        end else begin
+          for (int l = 0; l < CPE; l++) begin
+            // A stop of a member before its pass, with the stop reason
+            if (owed_r[s][l] && stopped_r[l]) begin
+              owed_r[s][l]        <= 1'b0;
+              note_pend_r[s][l]   <= 1'b1;
+              note_reason_r[s][l] <= reason_r[l];
+            end
+            if (lost[s][l]) begin
+              owed_r[s][l] <= 1'b0;
+              note_pend_r[s][l] <= 1'b1;
+              note_reason_r[s][l] <= i_queue_count[l] != 2'd0 && i_queue_head_start[l] &&
+                  head_le_r[s][l] ? STOP_PORT : STOP_HOST;
+            end
+          end
+        end
+      end
+      if (pass_token) begin
+        owed_r[done_info_r.snap_slot][done_local_r] <= 1'b0;
+      end
+      if (note_take) begin
+        note_pend_r[note_slot][note_local] <= 1'b0;
+      end
+    end
+  end
+
+  // Notes leave one a cycle, the first tic's first, behind pass tokens and
+  // while the merge has room
+  assign note_slot = !(|note_pend_r[0]);
+  assign note_pick = note_pend_r[note_slot] & (~note_pend_r[note_slot] + 1'b1);
+  assign note_take = |note_pend_r && !pass_token && i_token_room;
+
+  always_comb begin
+    note_local  = '0;
+    note_reason = STOP_NONE;
+    for (int l = 0; l < CPE; l++) begin
+      if (note_pick[l]) begin
+        note_local  = note_local | LOCAL_W'(l);
+        note_reason = note_reason_r[note_slot][l];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      token_valid_r <= 1'b0;
+    end else begin
+      token_valid_r <= pass_token || note_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pass_token) begin
+      token_r       <= '0;
+      token_r.slot  <= done_info_r.snap_slot;
+      token_r.ch    <= CH_W'((32'(done_local_r) << ENG_SHIFT) | ENGINE);
+      token_r.state <= done_info_r.snap;
+      if (done_info_r.stop == STOP_OVERRUN) begin
+        token_r.reason <= 3'(STOP_OVERRUN);
+      end else if (done_info_r.snap_taken) begin
+        token_r.snap <= 1'b1;
+      end else if (done_info_r.snap_late) begin
+        token_r.reason <= MEAS_NOTE_START;
+      end else begin
+        token_r.reason <= 3'(STOP_CONFIG);
+      end
+    end else if (note_take) begin
+      token_r        <= '0;
+      token_r.slot   <= note_slot;
+      token_r.ch     <= CH_W'((32'(note_local) << ENG_SHIFT) | ENGINE);
+      token_r.reason <= 3'(note_reason);
+    end
+  end
+
+  assign o_token_valid  = token_valid_r;
+  assign o_token        = token_r;
+  assign o_member_valid = member_valid_r;
+  assign o_member_count = member_count_r;
+
+  // Runs started, for the loop fields of the measurements
+  always_comb begin
+    for (int l = 0; l < CPE; l++) begin
+      o_start[l] = decide_hit[l] && hdr_start;
+    end
+  end
+
   // Outputs
   //
   // The queue is flushed in the cycle the stop is decided, so a START taken in
@@ -460,6 +673,16 @@ module grd_sched
   a_upd_expected: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_upd_valid |-> ((upd_out_r >> i_upd_ch) & CPE'(1)) != '0)
     else $error("%m: loop update for a channel with none outstanding");
+  a_pass_token_owed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_valid_r && done_info_r.snap_valid |-> pass_token)
+    else $error("%m: snapshot pass of a channel that owes no token");
+  a_pass_token_reason: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass_token && done_info_r.stop != STOP_OVERRUN && !done_info_r.snap_taken &&
+          !done_info_r.snap_late |-> done_info_r.stop == STOP_CONFIG)
+    else $error("%m: snapshot missing from a pass that ran at the tic");
+  a_token_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass_token |-> !note_take)
+    else $error("%m: note and pass token in one cycle");
   for (genvar l = 0; l < CPE; l++) begin : g_check
     a_block_step: assert property (@(posedge i_clk) disable iff (!i_rst_n)
         decide_hit[l] |=> next_blk_r[l] == $past(o_pass.block) + 1'b1)

@@ -41,6 +41,11 @@ module grd_sched_build
     input logic [CPE-1:0]                i_frozen,
     input logic [CPE-1:0][SMP_IDX_W-1:0] i_commit_tic,
 
+    // Open tics: tokens owed, and the block and vector of each tic
+    input logic [MEAS_OPEN-1:0][       CPE-1:0] i_owed,
+    input logic [MEAS_OPEN-1:0][ BLK_IDX_W-1:0] i_snap_blk,
+    input logic [MEAS_OPEN-1:0][MEAS_VEC_W-1:0] i_snap_vec,
+
     // Decision, to the channel state
     output logic [  LOCAL_W-1:0] o_cur,
     output logic                 o_decided,
@@ -111,6 +116,10 @@ module grd_sched_build
   logic                                        cmp_in_block_r;
   logic                                        cmp_run_complete_r;
   logic                                        cmp_start_complete_r;
+  logic         [MEAS_OPEN-1:0]                cmp_snap_r;
+  logic         [MEAS_OPEN-1:0]                cur_owed;
+  logic                                        decide_snap;
+  logic                                        decide_snap_slot;
 
   // Decision
   logic         [BLK_IDX_W-1:0]                decide_blk;
@@ -130,6 +139,8 @@ module grd_sched_build
   logic                                        hdr_start_r;
   logic                                        hdr_commit_r;
   logic                                        hdr_upd_r;
+  logic                                        hdr_snap_r;
+  logic                                        hdr_snap_slot_r;
   logic         [   PORT_W-1:0]                hdr_port_r;
   logic                                        need_ctx_r;
   logic                                        need_upd_r;
@@ -210,6 +221,16 @@ module grd_sched_build
   assign decide_commit = cur_frozen && !decide_start;
   assign decide_upd = cur_upd_pend && !decide_start;
 
+  // A pass over the block of an open tic takes the snapshot of a member
+  always_comb begin
+    for (int t = 0; t < MEAS_OPEN; t++) begin
+      cur_owed[t] = ((i_owed[t] >> cur_r) & CPE'(1)) != '0;
+    end
+  end
+
+  assign decide_snap = |(cmp_snap_r & cur_owed);
+  assign decide_snap_slot = !(cmp_snap_r[0] && cur_owed[0]);
+
   assign pass_take = o_pass_valid && i_pass_ready;
   assign build_end = (taken_r || pass_take) && !(need_active_wr_r && !i_active_wr_gnt);
 
@@ -231,6 +252,9 @@ module grd_sched_build
       sel_shadow_wr_blk_r  <= '0;
       cmp_run_complete_r   <= 1'b0;
       cmp_start_complete_r <= 1'b0;
+      cmp_snap_r           <= '0;
+      hdr_snap_r           <= 1'b0;
+      hdr_snap_slot_r      <= 1'b0;
       hdr_blk_r            <= '0;
       next_blk_lo_r        <= '0;
       next_blk_carry_r     <= 1'b0;
@@ -289,7 +313,10 @@ module grd_sched_build
           cmp_in_block_r       <= sel_queued_r && sel_head_blk_r == decide_blk;
           cmp_run_complete_r   <= run_complete;
           cmp_start_complete_r <= start_complete;
-          state_r              <= BUILD_DECIDE;
+          for (int t = 0; t < MEAS_OPEN; t++) begin
+            cmp_snap_r[t] <= decide_blk == i_snap_blk[t];
+          end
+          state_r <= BUILD_DECIDE;
         end
         BUILD_DECIDE: begin
           if (decide_ok) begin
@@ -299,6 +326,8 @@ module grd_sched_build
             hdr_start_r                       <= decide_start;
             hdr_commit_r                      <= decide_commit;
             hdr_upd_r                         <= decide_upd;
+            hdr_snap_r                        <= decide_snap;
+            hdr_snap_slot_r                   <= decide_snap_slot;
             hdr_port_r                        <= decide_port;
             need_ctx_r                        <= !decide_start;
             need_upd_r                        <= decide_upd;
@@ -393,6 +422,11 @@ module grd_sched_build
     if (hdr_upd_r) begin
       o_pass.upd_valid = 1'b1;
       o_pass.upd       = i_upd_rdata;
+    end
+    if (hdr_snap_r) begin
+      o_pass.snap_valid = 1'b1;
+      o_pass.snap_slot  = hdr_snap_slot_r;
+      o_pass.snap_vec   = i_snap_vec[hdr_snap_slot_r];
     end
   end
 

@@ -21,6 +21,10 @@ module grd_sched_pick
     input logic [NUM_PORTS-1:0][SMP_IDX_W-1:0] i_wr_index,
     input logic [SMP_IDX_W-1:0]                i_time,
 
+    // Block held back until a tic's membership point
+    input logic                 i_gate_valid,
+    input logic [BLK_IDX_W-1:0] i_gate_blk,
+
     // Channel state and queue heads
     input logic [CPE-1:0]                i_run,
     input logic [CPE-1:0][BLK_IDX_W-1:0] i_next_blk,
@@ -43,6 +47,7 @@ module grd_sched_pick
 
   logic [NUM_PORTS-1:0][BLK_IDX_W-1:0] wr_blk_r;
   logic [BLK_IDX_W-1:0]                time_blk_r;
+  logic [BLK_IDX_W-1:0]                time_gate_r;
   logic [NUM_PORTS-1:0][BLK_IDX_W-1:0] lim_blk_r;
   logic [MAX_PORTS-1:0][BLK_IDX_W-1:0] lim_all;
 
@@ -69,20 +74,25 @@ module grd_sched_pick
   logic                                unused_time;
   assign unused_time = ^i_time[7:0];
 
-  // Blocks a pass may take: complete on the port, and passed by the time base.
-  // A block is never started before the time base has passed it, so a tic
-  // inside it has fired and frozen its commits before the pass is decided,
-  // even when the channel's port runs ahead of the reference port.
+  // Blocks a pass may take: complete on the port, passed by the time base and
+  // below the block of a tic whose membership is still open. A block is never
+  // started before the time base has passed it, so a tic inside it has fired
+  // and frozen its commits before the pass is decided, even when the
+  // channel's port runs ahead of the reference port. The tic gate arrives a
+  // cycle after the tic and meets the time base a stage later, so it is in
+  // force before the time base can have passed the tic's block.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_blk_r   <= '0;
-      time_blk_r <= '0;
-      lim_blk_r  <= '0;
+      wr_blk_r    <= '0;
+      time_blk_r  <= '0;
+      time_gate_r <= '0;
+      lim_blk_r   <= '0;
     end else begin
-      time_blk_r <= i_time[SMP_IDX_W-1:8];
+      time_blk_r  <= i_time[SMP_IDX_W-1:8];
+      time_gate_r <= i_gate_valid && i_gate_blk < time_blk_r ? i_gate_blk : time_blk_r;
       for (int p = 0; p < NUM_PORTS; p++) begin
         wr_blk_r[p]  <= i_wr_index[p][SMP_IDX_W-1:8];
-        lim_blk_r[p] <= wr_blk_r[p] < time_blk_r ? wr_blk_r[p] : time_blk_r;
+        lim_blk_r[p] <= wr_blk_r[p] < time_gate_r ? wr_blk_r[p] : time_gate_r;
       end
     end
   end

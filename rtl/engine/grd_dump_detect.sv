@@ -16,7 +16,9 @@ module grd_dump_detect
     input  eng_bank_t   [1:0] i_bank,
     output det_vec_t          o_vec,
     output dump_state_t [1:0] o_dump_state,
-    output end_state_t  [1:0] o_end_state
+    output end_state_t  [1:0] o_end_state,
+    output snap_state_t [1:0] o_snap_state,
+    output logic        [1:0] o_snap_hit
 );
 
   eng_bank_t                                    bank;
@@ -40,6 +42,10 @@ module grd_dump_detect
   end_state_t                                   end_nxt;
   dump_state_t [            1:0]                dump_state_r;
   end_state_t  [            1:0]                end_state_r;
+  logic                                         snap_hit;
+  snap_state_t                                  snap_nxt;
+  snap_state_t [            1:0]                snap_state_r;
+  logic        [            1:0]                snap_hit_r;
 
   assign bank = i_bank[i_vec.hdr.bank];
   assign dump_epoch = i_vec.hdr.first ? bank.dump_epoch : dump_epoch_r;
@@ -192,6 +198,43 @@ module grd_dump_detect
     end
   end
 
+  // NCO state at the tic's sample, the first of its vector. The vector's
+  // first sample never carries a cycle step of its own.
+  assign snap_hit = i_vec.hdr.snap && i_vec.live;
+
+  always_comb begin
+    snap_nxt             = '0;
+    snap_nxt.epoch       = i_vec.epoch[0];
+    snap_nxt.code_chip   = i_vec.chip[0];
+    snap_nxt.code_phase  = i_vec.code_phase[0];
+    snap_nxt.carr_cycles = i_vec.carr_cycles;
+    snap_nxt.carr_phase  = i_vec.carr_phase[0];
+    snap_nxt.ovl_idx     = ovl_idx[0];
+    snap_nxt.carr_rate   = i_vec.hdr.rate_b ? bank.carr_rate_b : bank.carr_rate_a;
+    snap_nxt.new_cfg     = close.new_cfg[0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_hit_r <= '0;
+    end else if (i_run && i_vec.hdr.valid) begin
+      if (i_vec.hdr.first) begin
+        snap_hit_r[i_vec.hdr.bank] <= snap_hit;
+      end else if (snap_hit) begin
+        snap_hit_r[i_vec.hdr.bank] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_run && i_vec.hdr.valid && snap_hit) begin
+      snap_state_r[i_vec.hdr.bank] <= snap_nxt;
+    end
+  end
+
+  assign o_snap_state = snap_state_r;
+  assign o_snap_hit   = snap_hit_r;
+
   // Only the pass's own fields of the shared bank are read here
   logic unused_bank;
   assign unused_bank = ^bank;
@@ -207,6 +250,9 @@ module grd_dump_detect
   a_first_not_tail: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_vec.hdr.valid |-> !(i_vec.hdr.first && i_vec.hdr.tail))
     else $error("%m: pass without samples");
+  a_snap_no_cycle_step: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_vec.hdr.valid && snap_hit |-> i_vec.carr_delta[0] == '0)
+    else $error("%m: cycle step on the first sample of the tic's vector");
   a_one_close: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_vec.hdr.valid && any_close |-> !closed)
     else $error("%m: second integration closed in one pass");

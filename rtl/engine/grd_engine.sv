@@ -104,6 +104,7 @@ module grd_engine
   logic                                                                  issue_next_r;
   logic                                                                  issue_rate_b_r;
   logic                                                                  issue_rate_next_r;
+  logic                                                                  issue_snap_r;
   nco_issue_t                                                            issue_ops_r;
   logic                                                                  issue_start;
   vec_hdr_t                                                              issue_hdr;
@@ -118,6 +119,9 @@ module grd_engine
   end_state_t   [             1:0]                                       end_state;
   logic         [             1:0][       SC_W-1:0]                      sc_dump;
   logic         [             1:0][       SC_W-1:0]                      sc_end;
+  snap_state_t  [             1:0]                                       snap_state;
+  logic         [             1:0]                                       snap_hit;
+  logic         [             1:0][       SC_W-1:0]                      sc_snap;
   vec_hdr_t                                                              end_hdr;
   logic         [             1:0][       TAPS-1:0][1:0][     ACC_W-1:0] dump_taps;
   logic         [             1:0]                                       dump_sat;
@@ -318,6 +322,7 @@ module grd_engine
     issue_hdr.vec       = issue_vec_r;
     issue_hdr.rate_b    = issue_rate_b_r;
     issue_hdr.rate_next = issue_rate_next_r;
+    issue_hdr.snap      = issue_snap_r && !issue_tail_r;
     issue_hdr.valid     = issue_active_r && (issue_tail_r || word_valid);
     issue_smp           = word_data[issue_vec_r[1:0]*VEC_BITS+:VEC_BITS];
   end
@@ -351,8 +356,8 @@ module grd_engine
     end
   end
 
-  // RATE target flags and NCO operands of the vector being issued, a cycle
-  // ahead of their use. The tail keeps those of the last vector.
+  // RATE target and tic flags and NCO operands of the vector being issued, a
+  // cycle ahead of their use. The tail keeps those of the last vector.
   always_ff @(posedge i_clk) begin
     logic                        bank;
     logic [VEC_W-1:0]            vec;
@@ -371,6 +376,7 @@ module grd_engine
     if (issue_start || (run && issue_hdr.valid && !issue_tail_r && issue_vec_r != LAST_VEC)) begin
       issue_rate_b_r    <= rate_b;
       issue_rate_next_r <= rate_next;
+      issue_snap_r      <= bank_r[bank].snap_en && vec == {1'b0, bank_r[bank].snap_vec};
       for (int k = 0; k < 3; k++) begin
         issue_ops_r.carr_mul[k] <= carr_mul[k][MUL_LO_W-1:0];
         issue_ops_r.code_mul[k] <= code_mul[k][MUL_LO_W-1:0];
@@ -404,7 +410,9 @@ module grd_engine
       .i_bank      (bank_r),
       .o_vec       (det_vec),
       .o_dump_state(dump_state),
-      .o_end_state (end_state)
+      .o_end_state (end_state),
+      .o_snap_state(snap_state),
+      .o_snap_hit  (snap_hit)
   );
 
   grd_replica u_replica (
@@ -416,7 +424,8 @@ module grd_engine
       .i_window (window),
       .o_vec    (rep_vec),
       .o_sc_dump(sc_dump),
-      .o_sc_end (sc_end)
+      .o_sc_end (sc_end),
+      .o_sc_snap(sc_snap)
   );
 
   grd_correlator u_correlator (
@@ -522,6 +531,27 @@ module grd_engine
     o_done.dumped             = end_state[end_bank].dumped && !stale_r[end_bank];
     o_done.commit_applied     = state.switched || (end_pass.is_start && end_pass.commit_valid);
     o_done.cmd_applied        = end_pass.cmd_applied;
+
+    // Snapshot at the tic's sample, when the pass was asked for one
+    if (end_pass.snap_en) begin
+      o_done.snap_valid = 1'b1;
+      o_done.snap_slot = end_pass.snap_slot;
+      o_done.snap_taken = snap_hit[end_bank];
+      o_done.snap_late = end_pass.first_vec > end_pass.snap_vec;
+      o_done.snap.cfg_ver = end_pass.cfg_ver + 2'(snap_state[end_bank].new_cfg);
+      o_done.snap.track       = snap_state[end_bank].new_cfg ? end_pass.cfg_new.track :
+          end_pass.cfg_old.track;
+      o_done.snap.code_chip = snap_state[end_bank].code_chip;
+      o_done.snap.code_phase = snap_state[end_bank].code_phase;
+      o_done.snap.epoch = snap_state[end_bank].epoch;
+      o_done.snap.ovl_idx = snap_state[end_bank].ovl_idx;
+      o_done.snap.sc_count = sc_snap[end_bank][SC_W-1:PHASE_W];
+      o_done.snap.sc_phase = sc_snap[end_bank][PHASE_W-1:0];
+      o_done.snap.carr_cycles = snap_state[end_bank].carr_cycles;
+      o_done.snap.carr_phase = snap_state[end_bank].carr_phase;
+      o_done.snap.carr_rate = snap_state[end_bank].carr_rate;
+    end
+
     if (state.config_error) begin
       o_done.stop = STOP_CONFIG;
     end else if (stale_r[end_bank]) begin

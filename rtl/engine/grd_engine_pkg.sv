@@ -53,6 +53,9 @@ package grd_engine_pkg;
     logic [VEC_W-1:0]     rate_vec;
     logic [VEC_W-1:0]     stop_vec;
     logic                 sc_step_en;
+    logic                 snap_en;
+    logic                 snap_slot;
+    logic [VEC_IDX_W-1:0] snap_vec;
     chan_cfg_t            cfg_old;
     chan_cfg_t            cfg_new;
 
@@ -126,7 +129,8 @@ package grd_engine_pkg;
   } eng_window_t;
 
   // Vector header carried down the pipeline, with the vector's place against
-  // the RATE target: at or after it, or just before it
+  // the RATE target (at or after it, or just before it) and whether its first
+  // sample is the tic's
   typedef struct packed {
     logic                 valid;
     logic                 first;
@@ -135,6 +139,7 @@ package grd_engine_pkg;
     logic [VEC_IDX_W-1:0] vec;
     logic                 rate_b;
     logic                 rate_next;
+    logic                 snap;
   } vec_hdr_t;
 
   // Low halves of the issue stage's NCO operands, picked from the bank a
@@ -213,6 +218,18 @@ package grd_engine_pkg;
     logic                 short_dump;
     logic                 commit;
   } dump_state_t;
+
+  // Code and carrier state at the tic's sample, and the configuration there
+  typedef struct packed {
+    logic [EPOCH_W-1:0]   epoch;
+    logic [CHIP_W-1:0]    code_chip;
+    logic [PHASE_W-1:0]   code_phase;
+    logic [CYCLE_W-1:0]   carr_cycles;
+    logic [PHASE_W-1:0]   carr_phase;
+    logic [OVL_IDX_W-1:0] ovl_idx;
+    logic [PHASE_W-1:0]   carr_rate;
+    logic                 new_cfg;
+  } snap_state_t;
 
   // End-of-pass code and carrier state
   typedef struct packed {

@@ -323,6 +323,9 @@ module grd_pass_setup
         bank_r.commit_valid <= pass_r.commit_valid && !is_start;
         bank_r.rate_vec     <= is_rate ? {1'b0, vec_of(pass_r.cmd.target[OFS_W-1:0])} : VEC_NONE;
         bank_r.sc_step_en   <= is_rate && pass_r.cmd.sc_step_en;
+        bank_r.snap_en      <= pass_r.snap_valid;
+        bank_r.snap_slot    <= pass_r.snap_slot;
+        bank_r.snap_vec     <= pass_r.snap_vec;
         bank_r.cfg_old      <= pass_r.cfg;
         bank_r.cfg_new      <= pass_r.cfg_new;
 

@@ -19,7 +19,8 @@ module grd_replica
     input  eng_window_t [1:0]           i_window,
     output rep_vec_t                    o_vec,
     output logic        [1:0][SC_W-1:0] o_sc_dump,
-    output logic        [1:0][SC_W-1:0] o_sc_end
+    output logic        [1:0][SC_W-1:0] o_sc_end,
+    output logic        [1:0][SC_W-1:0] o_sc_snap
 );
 
   // The slaved product is taken in four 16-bit parts, each with a short carry
@@ -137,6 +138,7 @@ module grd_replica
   logic        [      SC_LO-1:0]                             close_lo_r;
   logic        [       SC_W-1:0]                             close_slaved_r;
   logic        [            1:0][      SC_W-1:0]             sc_end_r;
+  logic        [            1:0][      SC_W-1:0]             sc_snap_r;
 
   // Index stage: tap chip indexes, overlay bit and the slaved product halves
   assign bank4 = i_bank[i_vec.hdr.bank];
@@ -417,6 +419,16 @@ module grd_replica
       sc_end_r[n7_hdr_r.bank] <= n7_de_mode_r[0] ? {anchor_hi, n7_anchor_lo_r} : n7_slaved_first_r;
     end
   end
+
+  // Subcarrier phase at the tic's sample, the first of its vector, which
+  // likewise never takes a step
+  always_ff @(posedge i_clk) begin
+    if (i_run && n7_hdr_r.valid && n7_hdr_r.snap) begin
+      sc_snap_r[n7_hdr_r.bank] <= n7_de_mode_r[0] ? {anchor_hi, n7_anchor_lo_r} : n7_slaved_first_r;
+    end
+  end
+
+  assign o_sc_snap = sc_snap_r;
 
   // The closing sample's high half is added a cycle later from its operands,
   // to keep the add out of the closing sample's select. The dump reads it

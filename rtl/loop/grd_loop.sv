@@ -42,6 +42,10 @@ module grd_loop
     output dump_rec_t o_rec,
     output logic      o_rec_drop,
 
+    // Every completed record as it is formed, also one that the FIFO drops
+    output logic      o_done_valid,
+    output dump_rec_t o_done_rec,
+
     // Loop profile window
     input  reg_req_t i_reg_req,
     output reg_rsp_t o_reg_rsp
@@ -175,6 +179,9 @@ module grd_loop
       .o_rec      (o_rec),
       .o_rec_drop (o_rec_drop)
   );
+
+  assign o_done_valid = done;
+  assign o_done_rec   = record;
 
   // Loop profiles
   loop_profile_t [LOOP_PROFILES-1:0] profile;

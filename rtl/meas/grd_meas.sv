@@ -5,6 +5,7 @@
 // which is formatted into a record and queued for the measurement ring. The
 // oldest slot closes once all its members have delivered, and its closing
 // record goes through the same queue, so it always follows its member records.
+// A closing record is held back while the ring is full, where it would be lost.
 module grd_meas
   import grd_pkg::*;
 #(
@@ -19,57 +20,65 @@ module grd_meas
     input logic [         31:0] i_tic_count,
     input logic [SMP_IDX_W-1:0] i_time,
     input logic                 i_ring_enable,
+    input logic                 i_ring_full,
 
-    // Open slots, as channel control needs them for membership
+    // Tics opened, as channel control needs them for membership
+    output logic                                o_open_now,
+    output logic                                o_open_slot,
     output logic [MEAS_OPEN-1:0]                o_open,
     output logic [MEAS_OPEN-1:0][SMP_IDX_W-1:0] o_open_index,
 
     // Membership and tokens from channel control
-    input logic                    i_member_valid,
-    input logic                    i_member_slot,
-    input logic [MEAS_COUNT_W-1:0] i_member_count,
-    input logic                    i_token_valid,
-    input meas_token_t             i_token,
+    input logic        [MEAS_OPEN-1:0]                   i_member_valid,
+    input logic        [MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] i_member_count,
+    input logic                                          i_token_valid,
+    input meas_token_t                                   i_token,
 
     // Records to the measurement ring's writer
-    output logic                                  o_rec_valid,
-    input  logic                                  i_rec_ready,
-    output logic [MEAS_BEATS-1:0][AXI_DATA_W-1:0] o_rec,
-    output logic                                  o_rec_drop
+    output logic                                   o_rec_valid,
+    input  logic                                   i_rec_ready,
+    output logic [ MEAS_BEATS-1:0][AXI_DATA_W-1:0] o_rec,
+    output logic                                   o_rec_drop,
+    output logic [MEAS_FREE_W-1:0]                 o_free
 );
 
   localparam int REC_W = MEAS_BEATS * AXI_DATA_W;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
   // Slots
-  logic [MEAS_OPEN-1:0]                   open_r;
-  logic [MEAS_OPEN-1:0][   SMP_IDX_W-1:0] index_r;
-  logic [MEAS_OPEN-1:0][            31:0] count_r;
-  logic [MEAS_OPEN-1:0]                   known_r;
-  logic [MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] members_r;
-  logic [MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] snaps_r;
-  logic [MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] notes_r;
-  logic                                   head_r;
-  logic                                   tail_r;
-  logic [MEAS_COUNT_W-1:0]                skipped_r;
+  logic [    MEAS_OPEN-1:0]                   open_r;
+  logic [    MEAS_OPEN-1:0][   SMP_IDX_W-1:0] index_r;
+  logic [    MEAS_OPEN-1:0][            31:0] count_r;
+  logic [    MEAS_OPEN-1:0]                   known_r;
+  logic [    MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] members_r;
+  logic [    MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] snaps_r;
+  logic [    MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] notes_r;
+  logic                                       head_r;
+  logic                                       tail_r;
+  logic [ MEAS_COUNT_W-1:0]                   skipped_r;
+  logic [    MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] skipped_slot_r;
 
   // Tic intake and closing
-  logic                                   block_done;
-  logic                                   measure;
-  logic                                   skip;
-  logic [MEAS_COUNT_W-1:0]                delivered;
-  logic                                   close_due;
-  logic                                   close_push;
-  logic                                   token_push;
+  logic                                       block_done;
+  logic                                       measure;
+  logic                                       skip;
+  logic [ MEAS_COUNT_W-1:0]                   delivered;
+  logic                                       close_due;
+  logic                                       close_push;
+  logic                                       token_push;
 
   // Record queue
-  logic [MEAS_BEATS-1:0][AXI_DATA_W-1:0]  token_rec;
-  logic [MEAS_BEATS-1:0][AXI_DATA_W-1:0]  close_rec;
-  logic                                   queue_valid;
-  logic                                   queue_ready;
-  logic [      REC_W-1:0]                 queue_data;
-  logic [      REC_W-1:0]                 queue_out;
-  logic [QUEUE_COUNT_W-1:0]               queue_count;
+  logic [   MEAS_BEATS-1:0][  AXI_DATA_W-1:0] token_rec;
+  logic [   MEAS_BEATS-1:0][  AXI_DATA_W-1:0] close_rec;
+  logic                                       queue_valid;
+  logic                                       queue_ready;
+  logic [        REC_W-1:0]                   queue_data;
+  logic [        REC_W-1:0]                   queue_out;
+  logic [QUEUE_COUNT_W-1:0]                   queue_count;
+  logic                                       queue_head_valid;
+  logic                                       queue_take;
+  logic                                       close_head;
+  logic                                       shown_r;
 
   // A tic is measured only while its block is still ahead of every channel
   assign block_done = i_time[SMP_IDX_W-1:8] > i_tic_index[SMP_IDX_W-1:8];
@@ -90,6 +99,7 @@ module grd_meas
       head_r    <= 1'b0;
       tail_r    <= 1'b0;
       skipped_r <= '0;
+      skipped_slot_r <= '0;
     end else begin
       if (measure) begin
         open_r[tail_r]    <= 1'b1;
@@ -101,9 +111,19 @@ module grd_meas
         count_r[tail_r]   <= i_tic_count;
         tail_r            <= !tail_r;
       end
-      if (i_member_valid) begin
-        known_r[i_member_slot]   <= 1'b1;
-        members_r[i_member_slot] <= i_member_count;
+
+      // Skipped tics belong to the next measured tic
+      if (measure) begin
+        skipped_slot_r[tail_r] <= skipped_r;
+        skipped_r              <= '0;
+      end else if (skip && skipped_r != '1) begin
+        skipped_r <= skipped_r + 1'b1;
+      end
+      for (int t = 0; t < MEAS_OPEN; t++) begin
+        if (i_member_valid[t]) begin
+          known_r[t]   <= 1'b1;
+          members_r[t] <= i_member_count[t];
+        end
       end
       if (i_token_valid) begin
         if (i_token.snap) begin
@@ -115,11 +135,6 @@ module grd_meas
       if (close_push) begin
         open_r[head_r] <= 1'b0;
         head_r         <= !head_r;
-      end
-      if (close_push) begin
-        skipped_r <= MEAS_COUNT_W'(skip);
-      end else if (skip && skipped_r != '1) begin
-        skipped_r <= skipped_r + 1'b1;
       end
     end
   end
@@ -140,16 +155,16 @@ module grd_meas
       token_rec[0][104+MFLAG_AV]   = token.loop_valid && token.loop_word0[13];
       token_rec[0][104+MFLAG_CL]   = token.loop_valid && token.loop_word0[11];
       token_rec[0][104+MFLAG_PL]   = token.loop_valid && token.loop_word0[10];
-      token_rec[0][117:116]        = token.cfg_ver;
-      token_rec[0][119:118]        = token.track;
-      token_rec[1][61:0]           = {token.code_chip, token.code_phase};
-      token_rec[1][95:64]          = token.epoch;
-      token_rec[1][109:96]         = token.ovl_idx;
-      token_rec[1][127:112]        = token.sc_count;
-      token_rec[2][47:0]           = token.carr_phase;
-      token_rec[2][79:48]          = token.carr_cycles;
-      token_rec[2][127:80]         = token.carr_rate;
-      token_rec[3][47:0]           = token.sc_phase;
+      token_rec[0][117:116]        = token.state.cfg_ver;
+      token_rec[0][119:118]        = token.state.track;
+      token_rec[1][61:0]           = {token.state.code_chip, token.state.code_phase};
+      token_rec[1][95:64]          = token.state.epoch;
+      token_rec[1][109:96]         = token.state.ovl_idx;
+      token_rec[1][127:112]        = token.state.sc_count;
+      token_rec[2][47:0]           = token.state.carr_phase;
+      token_rec[2][79:48]          = token.state.carr_cycles;
+      token_rec[2][127:80]         = token.state.carr_rate;
+      token_rec[3][47:0]           = token.state.sc_phase;
       if (token.loop_valid) begin
         token_rec[3][63:48]  = token.loop_word0;
         token_rec[3][127:64] = token.rho;
@@ -167,7 +182,7 @@ module grd_meas
     close_rec[1][7:0] = members_r[head_r];
     close_rec[1][15:8] = snaps_r[head_r];
     close_rec[1][23:16] = notes_r[head_r];
-    close_rec[1][31:24] = skipped_r;
+    close_rec[1][31:24] = skipped_slot_r[head_r];
   end
 
   // Record queue; a member record that finds it full is dropped and counted
@@ -183,14 +198,31 @@ module grd_meas
       .i_valid(queue_valid),
       .o_ready(queue_ready),
       .i_data (queue_data),
-      .o_valid(o_rec_valid),
-      .i_ready(i_rec_ready),
+      .o_valid(queue_head_valid),
+      .i_ready(queue_take),
       .o_data (queue_out),
       .o_count(queue_count)
   );
 
+  // A closing record waits while the enabled ring is full, so that software
+  // can always tell whether a tic is complete. Once offered it stays offered.
+  assign close_head = queue_out[104+MFLAG_CLOSE];
+  assign o_rec_valid = queue_head_valid && (shown_r || !(close_head && i_ring_full && i_ring_enable));
+  assign queue_take = o_rec_valid && i_rec_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shown_r <= 1'b0;
+    end else begin
+      shown_r <= o_rec_valid && !i_rec_ready;
+    end
+  end
+
   assign o_rec = queue_out;
+  assign o_free = MEAS_FREE_W'(QUEUE_DEPTH) - MEAS_FREE_W'(queue_count);
   assign o_rec_drop = i_rst_n && i_token_valid && !queue_ready;
+  assign o_open_now = measure;
+  assign o_open_slot = tail_r;
   assign o_open = open_r;
   assign o_open_index = index_r;
 
@@ -203,9 +235,11 @@ module grd_meas
   a_token_open: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_token_valid |-> open_r[i_token.slot])
     else $error("%m: token for a tic that is not open");
-  a_member_open: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_member_valid |-> open_r[i_member_slot] && !known_r[i_member_slot])
-    else $error("%m: membership for a closed or known tic");
+  for (genvar t = 0; t < MEAS_OPEN; t++) begin : g_member_check
+    a_member_open: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_member_valid[t] |-> open_r[t] && !known_r[t])
+      else $error("%m: membership for a closed or known tic");
+  end
   a_token_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_token_valid && known_r[i_token.slot] |->
       snaps_r[i_token.slot] + notes_r[i_token.slot] < members_r[i_token.slot])

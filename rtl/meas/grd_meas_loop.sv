@@ -19,9 +19,8 @@ module grd_meas_loop
     input logic      i_rec_valid,
     input dump_rec_t i_rec,
 
-    // Runs started
-    input logic            i_start_valid,
-    input logic [CH_W-1:0] i_start_ch,
+    // Runs started, one bit per channel
+    input logic [NUM_CHANNELS-1:0] i_start,
 
     // Lookup for a snapshot in tic block b_K, answered two cycles later
     input  logic                 i_look_valid,
@@ -33,12 +32,15 @@ module grd_meas_loop
     output logic [         63:0] o_rho
 );
 
-  localparam int ENTRY_W = BLK_IDX_W + 16 + 64;
+  // Blocks are kept modulo 2^32 and compared as a signed distance, which
+  // holds for any two dumps of one run less than 2^31 blocks apart
+  localparam int ENTRY_BLK_W = 32;
+  localparam int ENTRY_W = ENTRY_BLK_W + 16 + 64;
 
   typedef struct packed {
-    logic [BLK_IDX_W-1:0] block;
-    logic [15:0]          word0;
-    logic [63:0]          rho;
+    logic [ENTRY_BLK_W-1:0] block;
+    logic [15:0]            word0;
+    logic [63:0]            rho;
   } entry_t;
 
   // Per-channel state
@@ -55,23 +57,47 @@ module grd_meas_loop
 
   // Lookup
   logic   [      ADDR_W-1:0]      look_addr;
+  logic                           rec_wait;
+  logic                           rec_start;
+  logic                           rec_newest;
+  logic   [             1:0]      look_filled;
+  logic                           look_newest;
   logic                           look_r;
-  logic   [   BLK_IDX_W-1:0]      look_block_r;
+  logic   [ ENTRY_BLK_W-1:0]      look_block_r;
   logic   [             1:0]      look_filled_r;
   logic                           look_newest_r;
   entry_t [             1:0]      look_entry;
   logic   [             1:0]      older;
   logic                           pick;
 
-  assign rec_addr = ADDR_W'(i_rec.dump.ch);
+  assign rec_addr  = ADDR_W'(i_rec.dump.ch);
   assign rec_first = i_rec.dump.flags[DFLAG_FIRST];
-  assign rec_take = i_rec_valid && (rec_first || !wait_first_r[rec_addr]) &&
-      !(i_start_valid && i_start_ch == i_rec.dump.ch);
-  assign rec_bank = !newest_r[rec_addr];
+  assign rec_take  = i_rec_valid && (rec_first || !rec_wait) && !rec_start;
+  assign rec_bank  = !rec_newest;
+
+  // Per-channel state of the record's channel and of the looked-up one
+  always_comb begin
+    rec_wait    = 1'b0;
+    rec_start   = 1'b0;
+    rec_newest  = 1'b0;
+    look_filled = '0;
+    look_newest = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (rec_addr == ADDR_W'(c)) begin
+        rec_wait   = wait_first_r[c];
+        rec_start  = i_start[c];
+        rec_newest = newest_r[c];
+      end
+      if (look_addr == ADDR_W'(c)) begin
+        look_filled = filled_r[c];
+        look_newest = newest_r[c];
+      end
+    end
+  end
 
   always_comb begin
     rec_entry       = '0;
-    rec_entry.block = i_rec.dump.index[SMP_IDX_W-1-:BLK_IDX_W];
+    rec_entry.block = i_rec.dump.index[8+:ENTRY_BLK_W];
     rec_entry.word0 = i_rec.dump.loop_word0[15:0];
     rec_entry.rho   = i_rec.loop.range;
   end
@@ -90,9 +116,11 @@ module grd_meas_loop
           filled_r[rec_addr][!rec_bank] <= 1'b0;
         end
       end
-      if (i_start_valid) begin
-        filled_r[ADDR_W'(i_start_ch)]     <= 2'b00;
-        wait_first_r[ADDR_W'(i_start_ch)] <= 1'b1;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (i_start[c]) begin
+          filled_r[c]     <= 2'b00;
+          wait_first_r[c] <= 1'b1;
+        end
       end
     end
   end
@@ -125,16 +153,18 @@ module grd_meas_loop
 
   always_ff @(posedge i_clk) begin
     if (i_look_valid) begin
-      look_block_r  <= i_look_block;
-      look_filled_r <= filled_r[look_addr];
-      look_newest_r <= newest_r[look_addr];
+      look_block_r  <= i_look_block[ENTRY_BLK_W-1:0];
+      look_filled_r <= look_filled;
+      look_newest_r <= look_newest;
     end
   end
 
   // Newer entry that closed before the tic block
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      older[b] = look_filled_r[b] && look_entry[b].block < look_block_r;
+      logic [ENTRY_BLK_W-1:0] distance;
+      distance = look_block_r - look_entry[b].block;
+      older[b] = look_filled_r[b] && distance != '0 && !distance[ENTRY_BLK_W-1];
     end
     pick = older[look_newest_r] ? look_newest_r : !look_newest_r;
   end
@@ -155,6 +185,10 @@ module grd_meas_loop
     end
   end
 
+  // Only the low block bits are kept
+  logic unused_block;
+  assign unused_block = ^i_look_block[BLK_IDX_W-1:ENTRY_BLK_W];
+
   // Table checks
   // verilog_format: off
   a_rec_channel: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -163,11 +197,8 @@ module grd_meas_loop
   a_look_channel: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_look_valid |-> int'(i_look_ch) < NUM_CHANNELS)
     else $error("%m: lookup of a channel past NUM_CHANNELS");
-  a_start_channel: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start_valid |-> int'(i_start_ch) < NUM_CHANNELS)
-    else $error("%m: START of a channel past NUM_CHANNELS");
   a_newest_filled: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_look_valid && filled_r[look_addr] != 2'b00 |-> filled_r[look_addr][newest_r[look_addr]])
+      i_look_valid && look_filled != 2'b00 |-> look_filled[look_newest])
     else $error("%m: newest entry of a channel not filled");
   // verilog_format: on
 

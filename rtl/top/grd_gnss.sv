@@ -93,92 +93,109 @@ module grd_gnss
   localparam int ACQ_CLIENT = NUM_ENGINES;
 
   // Front end to the rest
-  port_cfg_t      [   NUM_PORTS-1:0]                                 port_cfg;
-  tb_cfg_t                                                           tb_cfg;
-  port_status_t   [   NUM_PORTS-1:0]                                 port_status;
-  logic           [   NUM_PORTS-1:0][ HIST_BINS-1:0][HIST_CNT_W-1:0] hist;
-  tb_status_t                                                        tb_status;
-  logic           [   NUM_PORTS-1:0][ SMP_IDX_W-1:0]                 wr_index;
-  logic           [   NUM_PORTS-1:0]                                 port_up;
-  logic           [   NUM_PORTS-1:0]                                 port_down;
-  logic                                                              tic;
-  logic           [   SMP_IDX_W-1:0]                                 tic_index;
-  logic           [   NUM_PORTS-1:0]                                 evt_overflow;
-  logic                                                              evt_mark;
-  logic           [             1:0]                                 slot;
+  port_cfg_t      [   NUM_PORTS-1:0]                                   port_cfg;
+  tb_cfg_t                                                             tb_cfg;
+  port_status_t   [   NUM_PORTS-1:0]                                   port_status;
+  logic           [   NUM_PORTS-1:0][   HIST_BINS-1:0][HIST_CNT_W-1:0] hist;
+  tb_status_t                                                          tb_status;
+  logic           [   NUM_PORTS-1:0][   SMP_IDX_W-1:0]                 wr_index;
+  logic           [   NUM_PORTS-1:0]                                   port_up;
+  logic           [   NUM_PORTS-1:0]                                   port_down;
+  logic                                                                tic;
+  logic           [   SMP_IDX_W-1:0]                                   tic_index;
+  logic           [   NUM_PORTS-1:0]                                   evt_overflow;
+  logic                                                                evt_mark;
+  logic           [             1:0]                                   slot;
 
   // Engines
-  sbuf_rd_req_t   [ NUM_ENGINES-1:0]                                 sbuf_req;
-  sbuf_rd_rsp_t   [ NUM_ENGINES-1:0]                                 sbuf_rsp;
-  logic           [ NUM_ENGINES-1:0]                                 pass_valid;
-  logic           [ NUM_ENGINES-1:0]                                 pass_ready;
-  pass_in_t       [ NUM_ENGINES-1:0]                                 pass;
-  logic           [ NUM_ENGINES-1:0]                                 done_valid;
-  pass_out_t      [ NUM_ENGINES-1:0]                                 done;
-  logic           [ NUM_ENGINES-1:0]                                 dump_valid;
-  logic           [ NUM_ENGINES-1:0]                                 dump_ready;
-  dump_t          [ NUM_ENGINES-1:0]                                 dump;
-  logic           [ NUM_ENGINES-1:0][          31:0]                 stall_count;
+  sbuf_rd_req_t   [ NUM_ENGINES-1:0]                                   sbuf_req;
+  sbuf_rd_rsp_t   [ NUM_ENGINES-1:0]                                   sbuf_rsp;
+  logic           [ NUM_ENGINES-1:0]                                   pass_valid;
+  logic           [ NUM_ENGINES-1:0]                                   pass_ready;
+  pass_in_t       [ NUM_ENGINES-1:0]                                   pass;
+  logic           [ NUM_ENGINES-1:0]                                   done_valid;
+  pass_out_t      [ NUM_ENGINES-1:0]                                   done;
+  logic           [ NUM_ENGINES-1:0]                                   dump_valid;
+  logic           [ NUM_ENGINES-1:0]                                   dump_ready;
+  dump_t          [ NUM_ENGINES-1:0]                                   dump;
+  logic           [ NUM_ENGINES-1:0][            31:0]                 stall_count;
 
   // Code RAM clients
-  code_rd_req_t   [CODE_CLIENTS-1:0]                                 code_req;
-  logic           [CODE_CLIENTS-1:0]                                 code_gnt;
-  code_rd_rsp_t   [CODE_CLIENTS-1:0]                                 code_rsp;
-  code_host_req_t                                                    code_host_req;
-  reg_rsp_t                                                          code_host_rsp;
+  code_rd_req_t   [CODE_CLIENTS-1:0]                                   code_req;
+  logic           [CODE_CLIENTS-1:0]                                   code_gnt;
+  code_rd_rsp_t   [CODE_CLIENTS-1:0]                                   code_rsp;
+  code_host_req_t                                                      code_host_req;
+  reg_rsp_t                                                            code_host_rsp;
 
   // Channel control
-  reg_req_t                                                          chan_reg_req;
-  reg_rsp_t                                                          chan_reg_rsp;
-  logic                                                              upd_valid;
-  loop_upd_t                                                         upd;
-  logic                                                              ext_cmd_valid;
-  logic                                                              ext_cmd_ready;
-  cmd_t                                                              ext_cmd;
-  cmd_rsp_t                                                          ext_cmd_rsp;
-  logic                                                              ring_cmd_valid;
-  logic                                                              ring_cmd_ready;
-  cmd_t                                                              ring_cmd;
-  cmd_rsp_t                                                          ring_cmd_rsp;
-  logic                                                              handoff_ready;
-  cmd_rsp_t                                                          handoff_rsp;
-  logic                                                              evt_overrun;
-  logic                                                              evt_cfg_error;
-  logic                                                              evt_cmd_reject;
-  logic                                                              evt_frozen_write;
+  reg_req_t                                                            chan_reg_req;
+  reg_rsp_t                                                            chan_reg_rsp;
+  logic                                                                upd_valid;
+  loop_upd_t                                                           upd;
+  logic                                                                ext_cmd_valid;
+  logic                                                                ext_cmd_ready;
+  cmd_t                                                                ext_cmd;
+  cmd_rsp_t                                                            ext_cmd_rsp;
+  logic                                                                ring_cmd_valid;
+  logic                                                                ring_cmd_ready;
+  cmd_t                                                                ring_cmd;
+  cmd_rsp_t                                                            ring_cmd_rsp;
+  logic                                                                handoff_ready;
+  cmd_rsp_t                                                            handoff_rsp;
+  logic                                                                evt_overrun;
+  logic                                                                evt_cfg_error;
+  logic                                                                evt_cmd_reject;
+  logic                                                                evt_frozen_write;
 
   // Rings
-  ring_cfg_t      [             3:0]                                 ring_cfg;
-  logic           [             3:0]                                 ring_clear;
-  ring_status_t   [             3:0]                                 ring_status;
-  logic           [             3:0]                                 ring_full;
-  logic           [             3:0][           1:0]                 ring_resp;
-  logic           [             2:0]                                 evt_ring_thresh;
-  logic           [             3:0]                                 ring_stop;
-  logic           [  MEAS_BEATS-1:0][AXI_DATA_W-1:0]                 meas_rec;
-  logic           [   ACQ_BEATS-1:0][AXI_DATA_W-1:0]                 acq_rec;
-  logic                                                              meas_ready;
-  logic                                                              acq_ready;
-  logic                                                              acq_valid;
+  ring_cfg_t      [             3:0]                                   ring_cfg;
+  logic           [             3:0]                                   ring_clear;
+  ring_status_t   [             3:0]                                   ring_status;
+  logic           [             3:0]                                   ring_full;
+  logic           [             3:0][             1:0]                 ring_resp;
+  logic           [             2:0]                                   evt_ring_thresh;
+  logic           [             3:0]                                   ring_stop;
+  logic           [  MEAS_BEATS-1:0][  AXI_DATA_W-1:0]                 meas_rec;
+  logic           [   ACQ_BEATS-1:0][  AXI_DATA_W-1:0]                 acq_rec;
+  logic                                                                meas_ready;
+  logic                                                                meas_valid;
+  logic                                                                meas_drop;
+
+  // Measurements
+  logic                                                                meas_open_now;
+  logic                                                                meas_open_slot;
+  logic           [   MEAS_OPEN-1:0]                                   meas_open;
+  logic           [   MEAS_OPEN-1:0][   SMP_IDX_W-1:0]                 meas_open_index;
+  logic           [   MEAS_OPEN-1:0]                                   member_valid;
+  logic           [   MEAS_OPEN-1:0][MEAS_COUNT_W-1:0]                 member_count;
+  logic           [ NUM_ENGINES-1:0]                                   chan_token_valid;
+  meas_token_t    [ NUM_ENGINES-1:0]                                   chan_token;
+  logic           [ NUM_ENGINES-1:0]                                   chan_token_room;
+  logic           [NUM_CHANNELS-1:0]                                   chan_start;
+  logic                                                                token_valid;
+  meas_token_t                                                         token;
+  logic           [ MEAS_FREE_W-1:0]                                   meas_free;
+  logic                                                                acq_ready;
+  logic                                                                acq_valid;
 
   // Acquisition engine
-  reg_req_t                                                          acq_reg_req;
-  reg_rsp_t                                                          acq_reg_rsp;
-  logic                                                              acq_smp_valid;
-  logic           [      PORT_W-1:0]                                 acq_smp_port;
-  smp_t                                                              acq_smp;
-  logic           [   SMP_IDX_W-1:0]                                 acq_smp_index;
-  logic                                                              handoff_valid;
-  cmd_t                                                              handoff_cmd;
-  logic                                                              evt_acq_done;
-  logic                                                              evt_reacq;
+  reg_req_t                                                            acq_reg_req;
+  reg_rsp_t                                                            acq_reg_rsp;
+  logic                                                                acq_smp_valid;
+  logic           [      PORT_W-1:0]                                   acq_smp_port;
+  smp_t                                                                acq_smp;
+  logic           [   SMP_IDX_W-1:0]                                   acq_smp_index;
+  logic                                                                handoff_valid;
+  cmd_t                                                                handoff_cmd;
+  logic                                                                evt_acq_done;
+  logic                                                                evt_reacq;
 
   // Reacquisition requests of the lock supervisor. They name only a channel,
   // so the acquisition engine's queue, which needs the channel's port and
   // code, does not take them yet and the host serves them.
-  logic                                                              lock_reacq_valid;
-  logic           [        CH_W-1:0]                                 lock_reacq_ch;
-  acq_reacq_t                                                        lock_reacq;
+  logic                                                                lock_reacq_valid;
+  logic           [        CH_W-1:0]                                   lock_reacq_ch;
+  acq_reacq_t                                                          lock_reacq;
 
   // Front end
   grd_frontend #(
@@ -312,6 +329,15 @@ module grd_gnss
       .o_ext_cmd_ready   (ext_cmd_ready),
       .i_ext_cmd         (ext_cmd),
       .o_ext_cmd_rsp     (ext_cmd_rsp),
+      .i_meas_open       (meas_open_now),
+      .i_meas_open_slot  (meas_open_slot),
+      .i_meas_open_index (tic_index),
+      .o_member_valid    (member_valid),
+      .o_member_count    (member_count),
+      .o_token_valid     (chan_token_valid),
+      .o_token           (chan_token),
+      .i_token_room      (chan_token_room),
+      .o_start           (chan_start),
       .o_evt_overrun     (evt_overrun),
       .o_evt_cfg_error   (evt_cfg_error),
       .o_evt_cmd_reject  (evt_cmd_reject),
@@ -342,6 +368,8 @@ module grd_gnss
   logic      rec_ready;
   dump_rec_t rec;
   logic      rec_drop;
+  logic      loop_done_valid;
+  dump_rec_t loop_done_rec;
   reg_req_t  loop_reg_req;
   reg_rsp_t  loop_reg_rsp;
 
@@ -363,6 +391,8 @@ module grd_gnss
       .i_rec_ready  (rec_ready),
       .o_rec        (rec),
       .o_rec_drop   (rec_drop),
+      .o_done_valid (loop_done_valid),
+      .o_done_rec   (loop_done_rec),
       .i_reg_req    (loop_reg_req),
       .o_reg_rsp    (loop_reg_rsp)
   );
@@ -429,8 +459,50 @@ module grd_gnss
       .o_irq             (o_irq)
   );
 
-  // The measurement assembler is not built, so its ring gets no records
-  assign meas_rec = '0;
+  // Tic measurements. The loop fields are taken from the dump records as the
+  // loop engine forms them, so a record that the dump ring drops or has not
+  // written yet still counts.
+  grd_meas_merge #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ENGINES (NUM_ENGINES)
+  ) u_meas_merge (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_token_valid(chan_token_valid),
+      .i_token      (chan_token),
+      .o_token_room (chan_token_room),
+      .i_open_index (meas_open_index),
+      .i_rec_valid  (loop_done_valid),
+      .i_rec        (loop_done_rec),
+      .i_start      (chan_start),
+      .o_token_valid(token_valid),
+      .o_token      (token),
+      .i_free       (meas_free)
+  );
+
+  grd_meas u_meas (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tic         (tic),
+      .i_tic_index   (tic_index),
+      .i_tic_count   (tb_status.tic_count),
+      .i_time        (tb_status.now),
+      .i_ring_enable (ring_cfg[RING_MEAS].enable),
+      .i_ring_full   (ring_full[RING_MEAS]),
+      .o_open_now    (meas_open_now),
+      .o_open_slot   (meas_open_slot),
+      .o_open        (meas_open),
+      .o_open_index  (meas_open_index),
+      .i_member_valid(member_valid),
+      .i_member_count(member_count),
+      .i_token_valid (token_valid),
+      .i_token       (token),
+      .o_rec_valid   (meas_valid),
+      .i_rec_ready   (meas_ready),
+      .o_rec         (meas_rec),
+      .o_rec_drop    (meas_drop),
+      .o_free        (meas_free)
+  );
 
   // DMA
   grd_dma u_dma (
@@ -440,10 +512,10 @@ module grd_gnss
       .o_dump_ready (rec_ready),
       .i_dump       (rec),
       .i_dump_drop  (rec_drop),
-      .i_meas_valid (1'b0),
+      .i_meas_valid (meas_valid),
       .o_meas_ready (meas_ready),
       .i_meas       (meas_rec),
-      .i_meas_drop  (1'b0),
+      .i_meas_drop  (meas_drop),
       .i_acq_valid  (acq_valid),
       .o_acq_ready  (acq_ready),
       .i_acq        (acq_rec),
@@ -493,9 +565,9 @@ module grd_gnss
       .i_m_rlast    (i_m_rlast)
   );
 
-  // Outputs that nothing reads yet: the measurement assembler is not built
+  // Outputs that nothing reads yet
   logic unused_outputs;
-  assign unused_outputs = ^{meas_ready, lock_reacq_ch};
+  assign unused_outputs = ^{meas_open, lock_reacq_ch};
 
   // Dump path and reset checks
   // verilog_format: off
