@@ -86,10 +86,13 @@ Units
      - ``grd_acq``
      - Decimator, capture, FFT code search with cached code spectra, peak
        search and hand-off
+   * - Measurements
+     - ``grd_meas_merge``, ``grd_meas``
+     - Tic tokens from the engines, the loop fields of each channel, and the
+       assembler of each tic's record set
 
-The measurement assembler (``grd_meas``) is specified and partly built, but
-not yet part of the block. The loop engine, the command path and the
-acquisition engine are described at the end.
+The loop engine, the command path, the acquisition engine and the
+measurements are described at the end.
 
 Dataflow
 --------
@@ -438,11 +441,15 @@ as the ratio of prompt power to the power of a noise correlator on tap 7
 ("SoC-Based Real-Time Vector Tracking GPS Receiver", section 4.5), keeps
 phase- and code-lock indicators with hysteresis, finds the data bit edge from
 a histogram of prompt sign changes, and watches the double estimator for a
-false lock on side taps 5 and 6. A suspected false lock forces a re-jump.
+false lock on side taps 5 and 6, which sit about 0.8 chip early and late in
+code and subcarrier together. Each side tap has its own hit counter, and a
+detected false lock forces a re-jump towards the side with more hits.
 Repeated failed re-jumps or a loss of lock end the channel with reason
-``LOCK`` and raise a reacquisition request. The ambiguity-valid flag is set
-only after a programmed period without a jump, correction or suspicion,
-because a range one subcarrier cycle wrong must never be taken for a good one.
+``LOCK`` and raise a reacquisition request. The ambiguity-valid flag needs
+positive evidence: the prompt must beat both monitor taps on a programmed
+number of dumps more than it loses, with no jump, correction or suspicion in
+between, because a range one subcarrier cycle wrong must never be taken for a
+good one.
 
 Command path
 ------------
@@ -476,10 +483,14 @@ hand-off source.
 Measurements
 ------------
 
-The tic snapshots are not built yet, and the measurement assembler
-(``grd_meas``) is not yet part of the block. At each tic
-every running channel will deliver exactly one token, its snapshot or a note
-that it stopped before the tic, and the assembler will write the record set
-when all have arrived. Since an accepted START is never in the past, the set
-of channels running at a tic is fixed once the time base has passed it, so
-every tic closes and all its snapshots share one sample index.
+At each tic every member channel delivers exactly one token, its snapshot or
+a note that says why it has none, and the assembler (``grd_meas``) writes the
+record set when all have arrived. Channel control fixes the members at the
+membership point, the first cycle in which every port that is up has passed
+the tic's index. Since an accepted START is never in the past, the set cannot
+change after that, and passes over the tic's block are held until then. The
+engine takes the snapshot in the channel's own pass over that block, at the
+first sample of the tic's vector, so all snapshots of a tic share one sample
+index whatever order the engines reach it in. ``grd_meas_merge`` queues the
+tokens of each engine, adds the loop fields of the channel's last dump before
+the tic's block, and feeds the assembler one token a cycle.

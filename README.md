@@ -11,8 +11,9 @@ for BOC signals and a lock supervisor. A processor can instead steer the
 channels through NCO commands with target sample indexes, from registers or a
 command ring in memory. An FFT acquisition engine searches code phase and
 Doppler and can start a channel itself. Records go to memory rings through an
-AXI4 master, and the registers sit behind an AXI4-Lite slave. The tic
-measurements are specified but not built yet.
+AXI4 master, and the registers sit behind an AXI4-Lite slave. At every tic
+each running channel is snapshot at the tic's sample index, and the tic's
+record set goes to a measurement ring.
 
 ```
  4 x (i_smp_clk, 4-bit I/Q)       i_time_mark          o_pps
@@ -63,7 +64,7 @@ measurements are specified but not built yet.
 | Command ring reader and command sources (registers, acquisition hand-off, ring) | built |
 | FFT acquisition engine with cached code spectra, hand-off and reacquisition queue | built |
 | AXI4-Lite registers and interrupts, dump and acquisition rings | built |
-| Tic measurements and the measurement ring | specified; only the assembler is written, and it is not in the block |
+| Tic measurements: snapshots at the tic's sample index, membership in sample time, stop notes, assembler and measurement ring | built |
 
 ## Running
 
@@ -93,7 +94,7 @@ The tools that run each step, with their versions, are listed in
 | Post-correlation SNR loss, 200 random dumps of 512 samples to 20 ms | 0.011 dB (limit 0.15 dB) | `make snr` |
 | Code jitter against double precision, 35, 40 and 45 dB-Hz, 20,000 updates | within 0.022 dB in every case (limit 0.5 dB) | `make loop-accuracy` |
 | Double-estimator bias without multipath | at most 0.00028 chips (limit 0.002) | `make loop-accuracy` |
-| False-lock recovery, BOCs(1,1), 200 trials | 71.0% corrected within 200 updates (target 95%, missed) | `make false-lock` |
+| False-lock recovery, BOCs(1,1), 200 trials, double estimator | 98.5% corrected within 200 updates (target 95%); bump-jumping 74.5% | `make false-lock` |
 | Large build, 96 channels for 10 ms with the loops closed | no overrun, no drop, worst wait for a pass 1,505 cycles (budget 3,620) | `make test T=perf_loop_10ms` |
 | CW tone on one port, notch at radius 6 | 37.9 dB down, as the double-precision model | `make test T=top_notch_one` |
 | Acquisition search time, C/A-like code | 199,913 cycles small, 107,059 large, inside the specification's formula | `make test T=top_acq_time,top_acq_time_large` |
