@@ -141,7 +141,7 @@ package grd_host_pkg;
         end
         15: begin
           m[63] = 0;
-          m[79:69] = '0;
+          m[71:70] = '0;
         end
         default: ;
       endcase
