@@ -17,14 +17,23 @@ list=${LIST:-rtl/$unit/files.f}
 [[ -f $list ]] || { echo "draw.sh: no file list $list" >&2; exit 2; }
 [[ -f $table ]] || { echo "draw.sh: no table $table" >&2; exit 2; }
 
-# Candidate lines as FILE:LINE, assertion sections cut off at the first assertion
+# Candidate lines as FILE:LINE. The assertion section is cut off at its first
+# assertion, together with the comments and generate loop headers just above it.
 candidates=$(grep -v '^[[:space:]]*-' "$list" | grep '\.sv$' | while read -r file; do
   awk -v f="$file" '
-    /assert property|^ *a_[a-z0-9_]+ *:/ { stop = 1 }
-    stop || /^[[:space:]]*$/ || /^[[:space:]]*\/\// || /\$(error|fatal|warning|info|display)/ { next }
+    NR == FNR {
+      if (!first && /assert property|^ *a_[a-z0-9_]+ *:/) first = FNR
+      text[FNR] = $0
+      next
+    }
+    FNR == 1 && first {
+      cut = first
+      while (cut > 1 && text[cut - 1] ~ /^[[:space:]]*(\/\/.*|for \(genvar .*begin.*|generate)?$/) cut--
+    }
+    (cut && FNR >= cut) || /^[[:space:]]*$/ || /^[[:space:]]*\/\// || /\$(error|fatal|warning|info|display)/ { next }
     /^[[:space:]]*['"'"'{}0-9, ]+;?$/ { next }
     /^[[:space:]]*(input|output|logic|wire|bit|int|longint|genvar|localparam|parameter|typedef|import|module|endmodule|end|begin|else|endcase|endfunction|endpackage|package|function|\) *;|\)|#\()/ { next }
-    { print f ":" NR }' "$file"
+    { print f ":" FNR }' "$file" "$file"
 done)
 
 stream() { python3 -c "import random,sys; sys.stdout.buffer.write(random.Random($seed).randbytes(1 << 20))"; }

@@ -4,21 +4,24 @@
 # usage: equiv.sh ID [PARAM=VALUE ...]
 # The row's file is mutated in a copy and compared with the original as its own
 # top module, at the parameters given (small sizes keep the proof short). RAM
-# macros are black boxes on both sides. Exit 0 only when eqy proves every
-# partition equivalent.
+# macros are black boxes on both sides. The file is copied first, so that an
+# edit of the tree during a proof does not reach it. Exit 0 only when eqy
+# proves every partition equivalent.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 root=$PWD
 id=$1
 shift
-IFS=$'\t' read -r _ _ file line _ new _ < <(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/mutants.tsv)
+IFS=$'\t' read -r _ _ file line old new _ < <(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/mutants.tsv)
 [[ -n ${file:-} ]] || { echo "equiv.sh: no row $id" >&2; exit 2; }
+[[ $(sed -n "${line}p" "$file") == "$old" ]] || { echo "equiv.sh: $id: line $line of $file has moved" >&2; exit 2; }
 top=$(basename "$file" .sv)
-work=$root/build/mutants/equiv/$id
+work=$root/${BUILD:-build}/mutants/equiv/$id
 rm -rf "$work"
 mkdir -p "$work"
-NEW=$new LINE=$line perl -pe '$_ = "$ENV{NEW}\n" if $. == $ENV{LINE}' "$file" > "$work/gate.sv"
+cp "$file" "$work/gold.sv"
+NEW=$new LINE=$line perl -pe '$_ = "$ENV{NEW}\n" if $. == $ENV{LINE}' "$work/gold.sv" > "$work/gate.sv"
 
 sources=$(grep -h '\.sv$' rtl/grd_gnss_small.f rtl/*/files.f rtl/sim_macros.f | sort -u |
   grep -v -e "^$file\$" -e '^rtl/top/' | sed "s#^#$root/#" | tr '\n' ' ')
@@ -31,10 +34,15 @@ read_side() { # extra file
 }
 {
   echo "[gold]"
-  read_side "$root/$file"
+  read_side "$work/gold.sv"
   echo
   echo "[gate]"
   read_side "$work/gate.sv"
+  echo
+  # Every net is proved whole. Partitions of single bits run to thousands of
+  # solver calls on a datapath module such as the carrier loop.
+  echo "[collect *]"
+  echo "join *"
   echo
   echo "[strategy sby]"
   echo "use sby"
