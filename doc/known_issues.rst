@@ -89,12 +89,6 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
      - The engine ignores the subcarrier rate terms in the slaved modes, so
        software must keep the subcarrier command rate at ``BOC_RATIO`` times
        the code command rate for a commit into ``TRACK_DE``.
-   * - Mutant rows M34, M43 and M55 survive
-     - M34 looks equivalent (it changes an absolute value only at zero), but
-       eqy did not finish within 25 minutes. M43 changes the side-peak test
-       only for a best peak within one lag of the last usable lag, which no
-       search places there. M55 drops bit 63 of a ring command's target, and
-       no test sends such a target. Each is marked known in the table.
    * - Line and branch coverage and formal proofs not run
      - They join the checks once every unit runs at the top level, which
        waits for the measurements.

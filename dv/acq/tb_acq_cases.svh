@@ -97,6 +97,58 @@ task automatic case_boc();
   check(res != null && res.side_made, "BOC cosine: side-peak test not made");
 endtask
 
+// Start of a search, moved in steps of 4 samples (half a lag) until a code period of the signal
+// begins at the given lag of a window
+function automatic bit place_period(grd_acq_req r, grd_sat sat, real lag, output real tau_true);
+  search_t probe;
+  int unsigned lags;
+  lags = POINTS / 2;
+  probe = new();
+  probe.sat = sat;
+  for (int k = 0; k < 4 * int'(lags); k++) begin
+    real offset;
+    truth(probe, r);
+    tau_true = probe.tau_true;
+    offset = probe.tau_true - lag;
+    offset = offset - real'(lags) * $floor(offset / real'(lags) + 0.5);
+    if (offset >= -0.25 && offset <= 0.25) return 1;
+    r.start += 4;
+  end
+  return 0;
+endfunction
+
+// BOC(1,1) with the best peak on the last lag of its window that still has a side lag after it.
+// A first search finds where the model puts the best peak against the signal's code period, and
+// the second moves its start by that much.
+task automatic case_side_edge();
+  grd_sat sat0;
+  grd_acq_req r;
+  grd_acq_result res;
+  int unsigned lags;
+  int unsigned edge_lag;
+  real tau_true;
+  real bias;
+  sat0 = add_signal(0, 7, 1280, 0.25, 1.5 * BIN_HZ, 2, 0);
+  start_ports();
+  r = base_request(0, sat0, 2, 1, 1, 1, 2, 1, soon(0));
+  r.handoff_en = 1;
+  lags = POINTS / 2;
+  edge_lag = lags - 1 - (1 << r.spc_log2) / r.boc_ratio;
+
+  check(place_period(r, sat0, real'(edge_lag), tau_true), "testbench: no start for the first search");
+  search(r, "BOC(1,1) near the edge lag", sat0, res, 1);
+  if (res == null) return;
+  bias = real'(res.peak_tau[0]) - tau_true;
+  bias = bias - real'(r.period()) * $floor(bias / real'(r.period()) + 0.5);
+
+  r.start = soon(0);
+  check(place_period(r, sat0, real'(edge_lag) - $floor(bias + 0.5), tau_true),
+        "testbench: no start for the second search");
+  search(r, "BOC(1,1) best peak on the edge lag", sat0, res, 1);
+  check(res != null && res.peak_tau[0] % lags == edge_lag && res.side_made,
+        $sformatf("testbench: best peak not on lag %0d of its window or side-peak test not made", edge_lag));
+endtask
+
 // The true Galileo E1 length in the small build: 16 segments, 12 recomputed each group
 task automatic case_e1();
   grd_sat sat0;
@@ -631,6 +683,7 @@ task automatic run_case();
     "bins": case_bins();
     "boc": case_boc();
     "e1": case_e1();
+    "side_edge": case_side_edge();
     "noise": case_noise();
     "requests": case_requests();
     "reacq": case_reacq();

@@ -261,6 +261,31 @@ module tb_top_cmd_ring_axi;
           "refetch after the disable does not start at RPTR");
     check_counts("enabled after the disable");
 
+    // Targets with bit 63 set lie in the far future on every port. Their low bits are put
+    // below the write index, so a target that lost bit 63 would be late.
+    note("targets with bit 63 set");
+    begin
+      localparam longint unsigned FAR = 64'h8000_0000_0000_0000;
+      int ch;
+      ch = FIRST_IDLE;
+      refresh_now();
+      ring_one(make_cmd(OP_START, ch, FAR | al(now[ch % 2] - 2000), 0, 48'h100, 0, 0, 0, 0),
+               "ring START with target bit 63 set");
+      ring_one(make_cmd(OP_RATE, ch, FAR | al(now[ch % 2] - 3000), 0, 48'h100, 0, 0, 0, 0),
+               "ring RATE behind the far START");
+      ring_one(make_cmd(OP_RATE, ch, FAR | (64'd1 << 62) | al(now[ch % 2] - 3000), 0, 48'h100, 0, 0, 0, 0),
+               "ring RATE after the far START");
+      wait_samples(ch % 2, 3000);
+      rd(ch_reg(ch, REG_CH_STATE), value);
+      check(value[0] == 0 && value[9:8] == 2,
+            $sformatf("CH_STATE 0x%h with a far START and RATE queued, expected not running and 2 queued", value));
+      ring_one(make_cmd(OP_STOP, ch, 0, 0, 0, 0, 0, 0, 0), "ring STOP of the far START");
+      cmds.running[ch] = 0;
+      rd(ch_reg(ch, REG_CH_STATE), value);
+      check(value[0] == 0 && value[9:8] == 0,
+            $sformatf("CH_STATE 0x%h after the STOP, expected an empty queue", value));
+    end
+
     check(mem_ar_max_outstanding <= 4, $sformatf("%0d read bursts outstanding", mem_ar_max_outstanding));
     rd(ring_reg(RING_DUMP, REG_RING_STATUS), value);
     check(value[0] == 0, "dump ring error");
