@@ -98,8 +98,8 @@ The tools that run each step, with their versions, are listed in
 | Large build, 96 channels for 10 ms with the loops closed | no overrun, no drop, worst wait for a pass 1,505 cycles (budget 3,620) | `make test T=perf_loop_10ms` |
 | CW tone on one port, notch at radius 6 | 37.9 dB down, as the double-precision model | `make test T=top_notch_one` |
 | Acquisition search time, C/A-like code | 199,913 cycles small, 107,059 large, inside the specification's formula | `make test T=top_acq_time,top_acq_time_large` |
-| Worst setup slack at 2.5 ns before layout, small top | +8.8 ps, no failing endpoint | `make synth UNIT=grd_gnss_small SIZE=small` |
-| Worst setup slack at 2.5 ns before layout, large top | +13.0 ps, no failing endpoint | `make synth UNIT=grd_gnss_large SIZE=large` |
+| Worst setup slack at 2.5 ns before layout, small top | +82.9 ps, no failing endpoint | `make synth UNIT=grd_gnss_small SIZE=small` |
+| Worst setup slack at 2.5 ns before layout, large top | +24.3 ps, no failing endpoint | `make synth UNIT=grd_gnss_large SIZE=large` |
 | Mutants (deliberate test bugs) | 47 rows: 38 killed, 4 proved equivalent, 2 waived, 3 known survivors | `make mutants` |
 
 The targets, the make target that measures each one and its result are in
