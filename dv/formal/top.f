@@ -1,0 +1,13 @@
+-f dv/top/tb_top_acq.f
+dv/formal/grd_fifo_props.sv
+dv/formal/grd_fifo_bind.sv
+dv/formal/grd_async_fifo_props.sv
+dv/formal/grd_async_fifo_bind.sv
+dv/formal/grd_cmd_src_props.sv
+dv/formal/grd_cmd_src_bind.sv
+dv/formal/grd_ring_writer_props.sv
+dv/formal/grd_ring_writer_bind.sv
+dv/formal/grd_dma_props.sv
+dv/formal/grd_dma_bind.sv
+dv/formal/grd_sched_pick_props.sv
+dv/formal/grd_sched_pick_bind.sv
