@@ -89,9 +89,13 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
      - The engine ignores the subcarrier rate terms in the slaved modes, so
        software must keep the subcarrier command rate at ``BOC_RATIO`` times
        the code command rate for a commit into ``TRACK_DE``.
-   * - Line and branch coverage and formal proofs not run
-     - They join the checks once every unit runs at the top level, which
-       waits for the measurements.
+   * - Formal proofs that are bounded, missing or simulation only
+     - ``make formal`` proves the asynchronous FIFO's order only to 44
+       steps, which covers a few entries through one reset session. The ring
+       writer's ``a_room`` (no record written over unread ones) settled
+       neither by PDR nor by BMC and runs in simulation only. The
+       measurement assembler, the rule of one pass at a time per channel and
+       the DMA arbiter's progress have no proof.
    * - ``make pnr``, equivalence of routed netlists and gate-level simulation
        not run
      - Both tops meet 2.5 ns before layout (``make synth``), but no layout

@@ -93,14 +93,12 @@ module tb_cmd_src;
     cmd_rsp.reject <= cmd_reject_e'($urandom_range(6));
     cmd_ready <= (!owed || answer) && $urandom_range(99) < 60;
 
-    // Resets of two or three cycles in mid-traffic. The design's own hold
-    // check on o_cmd_valid reads the reset through disable iff, which misses
-    // a reset of a single cycle.
+    // Resets of one to three cycles in mid-traffic
     if (reset_cycles > 0) begin
       reset_cycles--;
       rst_n <= reset_cycles == 0;
     end else if ($urandom_range(1999) == 0) begin
-      reset_cycles = $urandom_range(3, 2);
+      reset_cycles = $urandom_range(3, 1);
       rst_n <= 1'b0;
       resets++;
     end

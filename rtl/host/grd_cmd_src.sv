@@ -91,7 +91,7 @@ module grd_cmd_src
   // Handshakes and verdict routing
   // verilog_format: off
   a_cmd_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cmd_valid && !i_cmd_ready |=> o_cmd_valid && $stable(o_cmd))
+      i_rst_n && o_cmd_valid && !i_cmd_ready |=> !i_rst_n || o_cmd_valid && $stable(o_cmd))
     else $error("%m: command withdrawn or changed before the checks took it");
   a_handoff_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_handoff_valid && o_handoff_ready |-> !take_ring)
