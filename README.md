@@ -100,7 +100,7 @@ The tools that run each step, with their versions, are listed in
 | Acquisition search time, C/A-like code | 199,913 cycles small, 107,059 large, inside the specification's formula | `make test T=top_acq_time,top_acq_time_large` |
 | Worst setup slack at 2.5 ns before layout, small top | +82.9 ps, no failing endpoint | `make synth UNIT=grd_gnss_small SIZE=small` |
 | Worst setup slack at 2.5 ns before layout, large top | +24.3 ps, no failing endpoint | `make synth UNIT=grd_gnss_large SIZE=large` |
-| Mutants (deliberate test bugs) | 47 rows: 38 killed, 4 proved equivalent, 2 waived, 3 known survivors | `make mutants` |
+| Mutants (deliberate test bugs) | 51 rows: 43 killed, 6 proved equivalent, 2 waived, no survivor | `make mutants` |
 
 The targets, the make target that measures each one and its result are in
 [doc/verification.rst](doc/verification.rst). Missing features and unmet
