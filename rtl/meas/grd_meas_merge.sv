@@ -139,7 +139,7 @@ module grd_meas_merge
       .i_rec_valid (i_rec_valid),
       .i_rec       (i_rec),
       .i_start     (i_start),
-      .i_look_valid(stage_valid_r[0] && stage_token_r[0].snap),
+      .i_look_valid(i_rst_n && stage_valid_r[0] && stage_token_r[0].snap),
       .i_look_ch   (stage_token_r[0].ch),
       .i_look_block(i_open_index[stage_token_r[0].slot][SMP_IDX_W-1:8]),
       .o_look_valid(look_valid),
