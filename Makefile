@@ -1,4 +1,4 @@
-# Gridley-GNSS: lint, tests, synthesis lint and mutants
+# Gridley-GNSS: lint, tests, synthesis lint, formal proofs and mutants
 
 include tools/flow.mk
 
@@ -11,7 +11,7 @@ TIMEOUT ?= 1800
 
 TEST_OUT = $(BUILD)/test/$(SIM)
 
-.PHONY: all ci lint test test-verilator snr loop-accuracy false-lock elab mutants tools-check build-lists clean
+.PHONY: all ci lint test test-verilator snr loop-accuracy false-lock elab formal mutants tools-check build-lists clean
 
 all: ci
 
@@ -20,7 +20,7 @@ all: ci
 ci:
 	@status=0; \
 	rm -f $(BUILD)/test/*/summary.txt; \
-	for step in lint test test-verilator elab mutants; do \
+	for step in lint test test-verilator elab formal mutants; do \
 	  $(MAKE) --no-print-directory $$step || status=1; \
 	done; \
 	cat $(BUILD)/test/*/summary.txt 2> /dev/null | \
@@ -30,10 +30,14 @@ ci:
 
 # The same tests on Verilator, which also starts every run from a random state.
 # Tests of the large top are left to the simulator: Verilator takes about ten
-# minutes to build it.
+# minutes to build it. So are the measurement tests, whose testbench Verilator
+# turns into one function of over 200,000 lines that takes more than half an
+# hour to compile.
+VERILATOR_SKIP = perf_large perf_large_10ms perf_loop perf_loop_10ms top_commit_race_large \
+	top_large_range top_acq_time_large $(shell awk '/^top_meas_/ { print $$1 }' dv/top/tests.list)
+
 test-verilator:
-	@$(MAKE) --no-print-directory test SIM=verilator \
-	  X=perf_large,perf_large_10ms,perf_loop,perf_loop_10ms,top_commit_race_large,top_large_range,top_acq_time_large,top_meas_large
+	@$(MAKE) --no-print-directory test SIM=verilator X=$$(echo $(VERILATOR_SKIP) | tr ' ' ,)
 
 tools-check:
 	@for tool in $(FLOW_TOOLS); do \
@@ -76,6 +80,10 @@ loop-accuracy:
 false-lock:
 	@status=0; $(MAKE) --no-print-directory test T=false_lock || status=1; \
 	  cat $(TEST_OUT)/false_lock/seed_1.log; exit $$status
+
+# SymbiYosys proofs of the properties in dv/formal, one line per proof
+formal:
+	@dv/formal/run.sh -o $(BUILD)/formal -j $(J)
 
 mutants:
 	@SIM_BUILD='$(SIM_BUILD)' SIM_ELAB='$(SIM_ELAB)' SIM_RUN='$(SIM_RUN)' TEST_TIMEOUT=$(TIMEOUT) \
