@@ -72,14 +72,15 @@ record set goes to a measurement ring.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make test` | Self-checking unit and top-level tests on the simulator, with the loop and false-lock targets |
-| `make test-verilator` | The same tests on Verilator, from a random initial state (large-top tests excluded) |
+| `make test-verilator` | The same tests on Verilator, from a random initial state (large-top and measurement tests excluded) |
 | `make elab` | Synthesis reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
+| `make formal` | SymbiYosys proofs of ordering, loss, ownership and progress in the FIFOs, command sources, ring writer, DMA and scheduler |
 | `make mutants` | Deliberate one-line RTL faults run against the tests that must catch them |
 | `make snr` | Correlator SNR loss against a double-precision NumPy correlation |
 | `make loop-accuracy` | Loop jitter and bias on the correlation-level plant against the same loops in double precision |
 | `make false-lock` | False-lock recovery on the correlation-level plant, 200 seeded trials |
 | `make synth UNIT=<module> SIZE=small\|large` | Synthesis and timing at 2.5 ns on ASAP7 |
-| `make ci` | `make lint`, both test targets, `make elab` and `make mutants`, as run by CI |
+| `make ci` | `make lint`, both test targets, `make elab`, `make formal` and `make mutants`, as run by CI |
 
 CI runs `bash .ci/run`, which installs what the checks use and runs `make ci`.
 
@@ -100,6 +101,7 @@ The tools that run each step, with their versions, are listed in
 | Acquisition search time, C/A-like code | 199,913 cycles small, 107,059 large, inside the specification's formula | `make test T=top_acq_time,top_acq_time_large` |
 | Worst setup slack at 2.5 ns before layout, small top | +82.9 ps, no failing endpoint | `make synth UNIT=grd_gnss_small SIZE=small` |
 | Worst setup slack at 2.5 ns before layout, large top | +24.3 ps, no failing endpoint | `make synth UNIT=grd_gnss_large SIZE=large` |
+| Formal proofs at small sizes | 6 full proofs and 1 bounded to 44 steps, all cover points reached | `make formal` |
 | Mutants (deliberate test bugs) | 51 rows: 43 killed, 6 proved equivalent, 2 waived, no survivor | `make mutants` |
 
 The targets, the make target that measures each one and its result are in
