@@ -23,6 +23,14 @@ VERILATOR_BUILD = verilator --binary --timing --assert -j 2 --timescale 1ns/1ps 
 	-f @FILELIST@ --top-module @TOP@ --Mdir @DIR@/obj -o sim
 VERILATOR_RUN = @DIR@/obj/sim +verilator+seed+@SEED@ +verilator+rand+reset+2 +seed=@SEED@
 
+# Coverage builds (COVERAGE=1) add line and branch points and the cover points
+# bound in from dv/coverage. Tests share builds, so a run finds its own test
+# folder from its log, which the runner opens as the run's standard output,
+# and writes its coverage file beside the log.
+VERILATOR_COV_BUILD = $(VERILATOR_BUILD) --coverage-line --coverage-user dv/coverage/grd_cover.sv
+VERILATOR_COV_RUN = $(VERILATOR_RUN) \
+	+verilator+coverage+file+$$(dirname $$(readlink /proc/$$$$/fd/1))/seed_@SEED@.dat
+
 # Elaboration alone, for mutant rows that may not build
 POPPY_ELAB = poppy sim --lint-only --timescale 1ns/1ps -f @FILELIST@ --top @TOP@
 
@@ -31,9 +39,9 @@ SIM_BUILD =
 SIM_ELAB = $(POPPY_ELAB)
 SIM_RUN = $(POPPY_RUN)
 else ifeq ($(SIM),verilator)
-SIM_BUILD = $(VERILATOR_BUILD)
+SIM_BUILD = $(if $(COVERAGE),$(VERILATOR_COV_BUILD),$(VERILATOR_BUILD))
 SIM_ELAB = $(VERILATOR_BUILD)
-SIM_RUN = $(VERILATOR_RUN)
+SIM_RUN = $(if $(COVERAGE),$(VERILATOR_COV_RUN),$(VERILATOR_RUN))
 else
 $(error SIM must be poppy or verilator, not '$(SIM)')
 endif
