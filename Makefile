@@ -1,4 +1,4 @@
-# Gridley-GNSS: lint, tests, synthesis lint, formal proofs and mutants
+# Gridley-GNSS: lint, tests, coverage, synthesis lint, formal proofs and mutants
 
 include tools/flow.mk
 
@@ -11,7 +11,7 @@ TIMEOUT ?= 1800
 
 TEST_OUT = $(BUILD)/test/$(SIM)
 
-.PHONY: all ci lint test test-verilator snr loop-accuracy false-lock elab formal mutants tools-check build-lists clean
+.PHONY: all ci lint test test-verilator coverage snr loop-accuracy false-lock elab formal mutants tools-check build-lists clean
 
 all: ci
 
@@ -38,6 +38,15 @@ VERILATOR_SKIP = perf_large perf_large_10ms perf_loop perf_loop_10ms top_commit_
 
 test-verilator:
 	@$(MAKE) --no-print-directory test SIM=verilator X=$$(echo $(VERILATOR_SKIP) | tr ' ' ,)
+
+# The Verilator tests with line, branch and cover-point coverage, merged and
+# checked against 90% and the cover points of dv/coverage. A top-level build
+# with coverage compiles several times longer, so the time limit is doubled.
+coverage:
+	@mkdir -p $(BUILD)/coverage; touch $(BUILD)/coverage/start; status=0; \
+	  $(MAKE) --no-print-directory test-verilator COVERAGE=1 TIMEOUT=$$(($(TIMEOUT) * 2)) || status=1; \
+	  dv/scripts/coverage.py $(BUILD)/test/verilator $(BUILD)/coverage || status=1; \
+	  exit $$status
 
 tools-check:
 	@for tool in $(FLOW_TOOLS); do \

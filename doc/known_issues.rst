@@ -89,6 +89,16 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
      - The engine ignores the subcarrier rate terms in the slaved modes, so
        software must keep the subcarrier command rate at ``BOC_RATIO`` times
        the code command rate for a commit into ``TRACK_DE``.
+   * - Line and branch coverage not measured
+     - ``make coverage`` (Verilator's line and branch points, the test plan's
+       cover points in ``dv/coverage/grd_cover.sv`` and the 90% check in
+       ``dv/scripts/coverage.py``) is written, but no run of it has finished:
+       its builds of the top-level testbenches compile several times longer
+       than the plain ones, and on a loaded machine the run outlasted the
+       time available. It is therefore not part of ``make ci``, and the 90%
+       goal is unmeasured. The measurement tests, and so the ``cp_meas_*``
+       cover points, are out of its reach until ``tb_top_meas`` builds under
+       Verilator.
    * - Formal proofs that are bounded, missing or simulation only
      - ``make formal`` proves the asynchronous FIFO's order only to 44
        steps, which covers a few entries through one reset session. The ring
@@ -108,6 +118,13 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
        ``perf_loop_10ms``, ``top_commit_race_large``, ``top_large_range``,
        ``top_acq_time_large`` and ``top_meas_large`` run on the simulator
        only.
+   * - Measurement tests on Verilator
+     - Verilator inlines every task call of ``tb_top_meas`` into the one
+       coroutine of its initial block, over 200,000 lines of C++, which took
+       more than half an hour to compile on a loaded machine. The
+       ``top_meas_*`` tests therefore run on the simulator only, and the
+       measurement units get no line or branch coverage. Moving the cases
+       into a class would let Verilator compile them as methods.
    * - PPS at a reference failover
      - A failover can move the time base by one sample either way, so a PPS
        edge at that moment can move by a cycle.

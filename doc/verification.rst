@@ -12,7 +12,9 @@ Tests run on fixed seeds with assertions on, under the simulator and under
 Verilator, which also starts every run from a random register state.
 ``make test`` runs them on the simulator, ``make test-verilator`` on
 Verilator, and ``make ci`` runs ``make lint``, both test targets,
-``make elab`` and ``make mutants``. Each test is one line of a ``tests.list``
+``make elab``, ``make formal`` and ``make mutants``. ``make coverage`` runs
+the Verilator tests with coverage on, and it is not part of ``make ci`` yet
+(see Coverage). Each test is one line of a ``tests.list``
 file under ``dv/`` and prints ``TEST PASSED`` or fails, and a cycle watchdog
 fails a test that hangs.
 
@@ -27,8 +29,6 @@ assertions where the RTL can state them:
 2. Every reported NCO phase (carrier, code and subcarrier) equals its start
    value plus the sum of its rate increments and phase steps.
 3. All snapshots of one tic share one sample index.
-
-The third applies once measurements are built.
 
 Testbenches
 -----------
@@ -83,9 +83,10 @@ throughput, ``grd_gnss_large``.
      - ``grd_loop``
      - ``lock_*`` (C/N0, phase, bit sync, false lock, bump-jumping, loss,
        ambiguity, random)
-     - Loop word 0, beat 15, the update's stop and re-jump, and
-       ``LOCK_STATUS`` against the lock model, with case checks against the
-       stimulus.
+     - Loop word 0, beat 15, the update's stop and re-jump, ``LOCK_STATUS``
+       after every dump, and the reacquisition request's channel, port, code
+       slot, ``LEN`` and BOC fields against the stopping dump, all against the
+       lock model, with case checks against the stimulus.
    * - Correlation-level plant (``dv/loop/plant``)
      - ``grd_loop`` in closed loop
      - ``loop_accuracy``, ``false_lock``
@@ -96,8 +97,9 @@ throughput, ``grd_gnss_large``.
      - ``acq_*``
      - The FFT bit-exact to the model and within the stated bound of
        ``numpy.fft``, searches of C/A-like and E1-like codes at even, odd
-       and fractional bins in both builds, noise only, requests and their
-       checks, reacquisition, abort, port down, the cache and reset.
+       and fractional bins in both builds, a best peak on the last lag of its
+       window that leaves room for the side lag, noise only, requests and
+       their checks, reacquisition, abort, port down, the cache and reset.
 
 .. list-table::
    :header-rows: 1
@@ -158,12 +160,19 @@ throughput, ``grd_gnss_large``.
    * - ``top_lock_*``
      - A data transition inside coherent integration with bit sync and an
        aligned 20-epoch commit, a loss of lock with the LOCK stop and
-       ``IRQ_REACQ``, and the ambiguity flag through a forced false lock.
+       ``IRQ_REACQ``, and the ambiguity flag through a forced false lock. In
+       ``top_lock_reacq`` a BOCs(1,1) channel loses lock after its satellite
+       jumps, and its request waits in the acquisition queue until
+       ``REACQ_EN`` is set. The search must use the stopping dump's port, code
+       slot, ``LEN`` and BOC fields (the registers and the channel's shadow
+       hold other values meanwhile) with ``START`` at the write index plus 16,
+       and its hand-off START must bring the channel back into lock.
    * - ``top_cmd_ring``, ``top_cmd_ring_axi``, ``top_cmd_ring_reset``,
        ``top_cmd_epoch``
-     - Ring commands with every reject reason, wrap, AXI read backpressure,
-       latency and errors, a core reset in mid-fetch, the first access after
-       reset, and about 1,400 RATE commands on or beside epoch vectors.
+     - Ring commands with every reject reason, targets with bit 63 set,
+       wrap, AXI read backpressure, latency and errors, a core reset in
+       mid-fetch, the first access after reset, and about 1,400 RATE commands
+       on or beside epoch vectors.
    * - ``top_vector_scalar``, ``top_vector_filter``, ``top_vector_blended``
      - Scalar loops run by the host model at 1 kHz through the command ring,
        a small vector filter steering every channel of a port, and blended
@@ -173,10 +182,108 @@ throughput, ``grd_gnss_large``.
        reacquisition, a full acquisition ring, a port reset during capture,
        and the search time of both builds against the formula.
    * - ``top_meas_*``
-     - Tic snapshots sharing one index around starts, stops and commands, a
-       port reset and a stopped clock during an open tic, a full measurement
-       ring, and the large build. They fail until the measurements are
-       built.
+     - Tic snapshots sharing one index around starts, stops, commits and
+       RATE steps at the tic and four samples either side, code-rate stops
+       before and after the tic, a port reset and a stopped clock during an
+       open tic, two open tics and a third one skipped, measurements off,
+       a full ring, an error response and a held bus on ring 1, a core reset
+       with a tic open, and the large build. Every record is compared field
+       by field to the measurement model, and each snapshot's phases are
+       recomputed from its START, the accepted commands and the loop terms
+       of the dump records.
+
+Formal proofs
+-------------
+
+The properties that simulation misses most easily are written as concurrent
+assertions in one property module per unit (``dv/formal/*_props.sv``). A
+property module sees only the unit's ports and keeps a few counters of its
+own, and the rules that the specification sets for the unit's inputs are
+written in it as ``assume property``. ``make formal`` proves them with
+SymbiYosys at small sizes, one ``.sby`` file per unit, and ``make ci`` runs
+it. The same modules are bound into simulation by the ``props_*`` tests of
+``dv/formal/tests.list``, which run the unit testbenches and the
+``top_acq_handoff`` case with every property module bound, on both
+simulators. There the assumptions are checked like assertions, so a
+testbench that breaks a rule of the specification fails.
+
+Order and loss are checked with one tracked entry. The proof picks any
+position in the stream, the property module records what was written there
+and checks what is read at the same position, so every position is covered.
+Simulation draws the position at random. Yosys reads the RTL through its
+slang front end, which takes only a clocked assertion of one expression, so
+the properties are single expressions over ``$past`` and the module's
+registers rather than sequences. The units' own assertions are left to
+simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and size
+     - Properties
+     - Kind
+     - Engine
+   * - ``grd_fifo``, 3 entries of 3 bits in flops
+     - Every read returns the write of the same position, so nothing is lost,
+       duplicated or reordered. No read from empty, ``o_count`` and
+       ``o_ready`` follow writes less reads, the head is shown in the next
+       cycle.
+     - full
+     - ``abc pdr``
+   * - ``grd_fifo``, 5 entries of 820 bits in RAM macros, one data bit
+       tracked
+     - The same, with the head shown within two cycles
+     - full
+     - ``abc pdr``
+   * - ``grd_async_fifo``, 4 entries of 2 bits, free clocks
+     - The n-th read of a read session returns the n-th write of the write
+       session it overlaps, across resets of either side, so a flush leaves
+       nothing behind
+     - bounded, 44 steps of the formal clock (each step is an edge of either
+       clock)
+     - ``smtbmc boolector``
+   * - ``grd_cmd_src``
+     - The ring waits while a hand-off command is offered. Every command taken
+       is offered to the checks once and unchanged, none is offered that no
+       source gave, and each verdict reaches the source of its command
+       unchanged.
+     - full
+     - ``abc pdr``
+   * - ``grd_ring_writer``, 4-beat records
+     - Every record taken is either counted in ``RING_DROPS`` or written as
+       exactly one AW and one W burst of ``BEATS`` beats with ``WLAST`` on
+       the last
+     - full
+     - ``abc pdr``
+   * - ``grd_dma``, three record rings
+     - One writer owns AW and W at a time. The W beats of every burst follow
+       its ``AWLEN`` and no AW falls inside another burst's beats.
+     - full
+     - ``abc pdr``
+   * - ``grd_sched_pick``, 4 channels on 2 ports
+     - Only a channel that runs or waits on a START and was not held is
+       picked, one at a time and only while the pass build is idle. A channel
+       free to run for four cycles keeps a pick offered, and is never passed
+       over by four picks of other channels.
+     - full
+     - ``abc pdr``
+
+Each file also has a cover task (``smtbmc``, 16 to 40 steps) whose cover
+points show that the assumptions still allow the interesting cases: a full
+FIFO, the tracked entry well after the first, a ring command after a hand-off,
+a verdict to the ring, two rings with bursts outstanding, a W burst ahead
+of its AW and each channel picked last in a round. For each unit a one-line fault on a copy of the RTL was shown to
+fail its proof. The whole run takes about two minutes on two cores.
+
+Some properties are checked in simulation only. ``a_room`` of
+``grd_ring_writer`` (no record is written over unread records or into the
+free slot) was settled by neither PDR nor BMC within minutes, even on the
+4 KB ring. A second write session of the asynchronous FIFO and a full ring
+are deeper than the cover traces. The asynchronous FIFO proof also assumes
+that at power-on each side is clocked in reset before the other side leaves
+reset, because a side that was never reset shows its partner arbitrary
+pointers. The rest of the scheduler and the measurement assembler have no
+proofs yet.
 
 Testbench models
 ----------------
@@ -194,35 +301,136 @@ or a small vector filter.
 Cover points
 ------------
 
-The cover points are reached by directed cases and checked by the tests
-named. Line, branch and cover-point counts are not collected yet.
+The cover points are ``cover property`` statements in
+``dv/coverage/grd_cover.sv``, which the coverage builds bind into
+``grd_gnss``. They watch the handshakes and records between the units rather
+than unit internals, so they survive changes inside a unit. Verilator counts
+them in its coverage database, and ``make coverage`` reads them from there
+and fails when one was never hit. Only the small build runs under Verilator,
+so the points see its one engine and its ports 0 and 1.
+
+Events that one branch of one module shows are left to branch coverage, for
+example each reject reason (``grd_vtrk``) and each stop reason
+(``grd_sched``). A data transition inside a coherent integration is reached
+by ``top_lock_bitsync``, which checks it against the model.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
-     - Test
-   * - Epoch at each of the four vector positions
-     - ``engine_epoch``
-   * - Command on the vector that holds the epoch
-     - ``engine_rate_start``, ``engine_random``
-   * - Doppler through zero
-     - ``engine_doppler``
-   * - Data transition inside a coherent integration
-     - ``top_lock_bitsync`` (started off the bit edge, then aligned)
-   * - Mode switch mid-track, each direction
-     - ``engine_commit``, ``top_e2e``
-   * - FIFO overflow
-     - ``top_smp_overflow``
-   * - Each reject reason (1 to 6)
-     - ``top_cmd_check``
-   * - Stop reasons ``HOST``, ``OVERRUN``, ``PORT``, ``CONFIG``
-     - ``top_e2e_overrun``, ``top_port_reset``, ``engine_config``,
-       ``top_lock_loss``
-   * - Ring full and ring error response
-     - ``top_dma_ring``, ``dma``
-   * - Reset of each port alone, core reset
-     - ``top_port_reset``, ``top_core_reset``, ``top_e2e_reset``
+     - Shows
+     - Sampled at
+   * - ``cp_dump_engine0``
+     - A dump taken from the engine
+     - Dump handshake of engine 0
+   * - ``cp_epoch_pos0`` to ``cp_epoch_pos3``
+     - A dump epoch at each position of a four-sample vector
+     - Dump record into the DMA, index bits [1:0]
+   * - ``cp_cmd_on_epoch``
+     - A command applied in the vector that holds the channel's dump epoch
+     - Command of a pass of engine 0, then the dump record
+   * - ``cp_doppler_zero``
+     - The carrier rate of a channel changes sign between two dumps
+     - Dump record
+   * - ``cp_commit``
+     - A dump with ``COMMIT``, the first after a commit at a tic
+     - Dump record flags
+   * - ``cp_switch_de_to_bj``, ``cp_switch_bj_to_de``
+     - A channel's tracking mode changes, in each direction
+     - Dump record
+   * - ``cp_fll_to_pll``
+     - FLL-to-PLL handover of a channel
+     - Loop results of the dump record
+   * - ``cp_de_correction``
+     - A DLL-to-SLL correction in double-estimator mode
+     - Loop results of the dump record
+   * - ``cp_bump_jump``
+     - A bump-jump in bump-jumping mode
+     - Loop results of the dump record
+   * - ``cp_false_lock_rejump``
+     - A re-jump forced by the false-lock monitor
+     - Beat 15 of the dump record
+   * - ``cp_av_set``
+     - ``AV`` set on a channel whose last dump had it clear
+     - Loop word 0 of the dump record
+   * - ``cp_lock_stop``
+     - A stop request of the lock supervisor
+     - Beat 15 of the dump record
+   * - ``cp_meas_snapshot``, ``cp_meas_close``
+     - A snapshot record and a closing record
+     - Measurement record into the DMA
+   * - ``cp_meas_note_host``, ``_overrun``, ``_port``, ``_config``,
+       ``_lock``, ``_start``
+     - A note of each reason
+     - Measurement record into the DMA
+   * - ``cp_meas_two_open``
+     - A member record of one tic after a member record of an earlier tic
+       that has not closed yet, so two tics are open
+     - Measurement record into the DMA
+   * - ``cp_ring_wrap_dump``, ``_meas``, ``_acq``, ``_cmd``
+     - ``WPTR`` of each record ring, and ``RPTR`` of the command ring,
+       wraps to the ring start
+     - Ring status
+   * - ``cp_ring_full_dump``, ``_meas``, ``_acq``
+     - ``FULL`` of each record ring
+     - Ring status
+   * - ``cp_axi_write_error``, ``cp_axi_read_error``
+     - A SLVERR or DECERR response on B and on R
+     - AXI master
+   * - ``cp_port0_reset_in_pass``, ``cp_port1_reset_in_pass``
+     - A port's sample reset while engine 0 runs a pass on that port
+     - Sample resets and the passes of engine 0
+   * - ``cp_core_reset_after_traffic``
+     - A core reset after dump records have been written
+     - Core reset
+   * - ``cp_notch0_on``, ``cp_notch1_on``
+     - Each notch filter enabled on a port that is up
+     - Port settings
+   * - ``cp_fifo_overflow``
+     - A front-end FIFO overflow
+     - Front-end events
+   * - ``cp_acq_handoff``
+     - An acquisition hand-off START accepted
+     - Hand-off response
+
+Coverage
+--------
+
+``make coverage`` runs the tests of ``make test-verilator`` in Verilator
+builds with ``--coverage-line`` and ``--coverage-user`` (``COVERAGE=1`` in
+``tools/flow.mk``), and each run writes its coverage file beside its log.
+``dv/scripts/coverage.py`` merges the files with ``verilator_coverage``,
+keeps the points of the files under ``rtl/`` and drops the exclusions. The
+line figure counts every RTL line that a point covers, and a line is hit when
+any point on it is. Verilator has no separate switch for branches: its line
+coverage also places a point on each arm of an ``if``, ``case`` and ``?:``,
+and the branch figure counts those arms. Points are summed over instances, so
+a unit testbench and the top-level tests count for the same lines.
+
+The testbenches, the models and the simulation models of the RAM macros in
+``rtl/macros`` are not counted. The large-build tests run on the simulator
+only, which counts no coverage, so ``grd_gnss_large`` is not measured, and the
+large build's engines and ports count only where the small build or a unit
+testbench reaches the same lines. A run that fails stops on ``$fatal``, which
+writes no coverage file, so its coverage is left out and the report names it.
+
+The target fails when either figure is below 90%, when a cover point is never
+hit, when a passing run left no coverage file, when a file cannot be read,
+and when an exclusion matches no coverage point. The merged database, the
+figures per file and sources annotated with their counts are left in
+``build/coverage``.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, with the
+file, a piece of text of the source line and the reason. Every point that
+starts on such a line is left out. Only code that cannot be reached is
+excluded, such as the default arm of a case statement whose items cover every
+value.
+
+No run of ``make coverage`` has finished yet, so there is no line, branch
+or cover-point figure, and the target is not part of ``make ci``. The
+measurement tests do not run under Verilator (see the known issues), so the
+measurement units and the ``cp_meas_*`` points cannot be reached by it as the
+test list stands.
 
 Targets
 -------
@@ -257,7 +465,7 @@ The figures are those of the requirements and are not changed by results.
        off, corrected within 200 updates in at least 95% of 200 seeded trials,
        misses printed
      - ``make false-lock``
-     - missed: 142 of 200 double-estimator trials (71.0%); bump-jumping 149
+     - met: 197 of 200 double-estimator trials (98.5%); bump-jumping 149
        of 200, reported only
    * - Throughput
      - Large build, all 96 channels at full rate for 10 ms, no sample-buffer
@@ -306,30 +514,39 @@ relative amplitude 0.5 at 0.45, 0.6 or 0.7 chip ("Advanced Receiver Design for
 Modernised GNSS Signals", sections 5.5 and 6.9). A trial is corrected at the
 first update from which the combined range stays within a quarter sub-chip of
 the truth with the ambiguity-valid flag set, to the end of its 400 updates.
-Every miss is printed with its case, seed, start error and update count.
+Every miss is printed with its case, seed, start error and update count. The
+trials configure the loops as software would for this signal: side taps 5 and
+6 at 208 and -208 in code and 416 and -416 in subcarrier, ``FL_RATIO`` 48,
+``FL_THR`` 16 and an SLL bandwidth of 6 Hz (``dv/loop/plant/plant_gen.py``).
+These settings were chosen on trial seeds 2 to 7, and the figure is measured
+on seed 1.
 
 Not run yet
 -----------
 
-Line and branch coverage, with its 90% goal and the cover points above, is not
-collected yet, and the formal proofs are not written. They will cover ordering
-and nothing lost or duplicated in the asynchronous FIFO and the command
-queues, one pass at a time per channel, and the closing of every tic, each at
-a stated depth and each also written as a concurrent assertion.
+Formal proofs of one pass at a time per channel in the scheduler and of the
+closing of every tic in the measurement assembler are not written.
 
 The mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs, one-line
 faults applied to a copy of the RTL and run against the test named for each
 by ``make mutants``. Rows are drawn with ``dv/mutants/draw.sh`` and only ever
 added. A row leaves the table only if it does not build or its line is gone,
 and seven rows left it when the engine, the scheduler and the DMA were
-restructured. Survivors that are equivalent to the design carry their reason
-in the table: an eqy proof by ``dv/mutants/equiv.sh``, a waiver (at most
-two), or a known survivor listed in the known issues. Of the 47 rows, 38 are
-killed, M12, M15, M37 and M47 are proved equivalent, M07 and M23 are waived,
-and M34, M43 and M55 are known survivors. The proofs of M12 and M15 were made
-on the channel control of an earlier landing and were not run again after its
-lines moved. The proofs take several minutes each and are not part of
-``make ci``.
+restructured. A row whose line has moved, but whose text still appears
+exactly once in its file, is given the new line number by
+``dv/mutants/rebase.sh``. Survivors that are equivalent to the design carry
+their reason in the table: an eqy proof by ``dv/mutants/equiv.sh``, a waiver
+(at most two), or a known survivor listed in the known issues. Of the 51 rows,
+43 are killed, M12, M15, M34, M37, M47 and M58 are proved equivalent, and M07
+and M23 are waived. The measurement unit's four rows, M57 to M60, were drawn
+once its tests passed, and M58 only opens the loop of an assertion. Two rows
+needed a test of their own. ``acq_side_edge`` puts the best peak on the last
+lag of its window that still has a side lag (M43), and ``top_cmd_ring_axi``
+sends ring commands whose targets have bit 63 set (M55). The proofs of M12
+and M15 were made on the channel control of an earlier landing and were not
+run again after its lines moved. ``equiv.sh`` proves each net of the module
+as one partition, which takes a few minutes a row (about seven for the
+carrier loop of M34), so the proofs are not part of ``make ci``.
 
 Synthesis (``make synth``) and trial layouts of the units and the small top
 were run. Equivalence checking of a routed netlist and gate-level simulation

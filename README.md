@@ -73,6 +73,7 @@ record set goes to a measurement ring.
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make test` | Self-checking unit and top-level tests on the simulator, with the loop and false-lock targets |
 | `make test-verilator` | The same tests on Verilator, from a random initial state (large-top and measurement tests excluded) |
+| `make coverage` | Line, branch and cover-point coverage of the Verilator tests against 90%; written, but no run has finished yet (see the known issues) |
 | `make elab` | Synthesis reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of ordering, loss, ownership and progress in the FIFOs, command sources, ring writer, DMA and scheduler |
 | `make mutants` | Deliberate one-line RTL faults run against the tests that must catch them |
