@@ -21,13 +21,19 @@ VERILATOR_TB_WAIVERS = -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-ZERODLY
 VERILATOR_BUILD = verilator --binary --timing --assert -j 2 --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique -CFLAGS -O1 $(VERILATOR_TB_WAIVERS) \
 	-f @FILELIST@ --top-module @TOP@ --Mdir @DIR@/obj -o sim
+# With SLIM=1 a build keeps only its binary, because the objects of every
+# build of the suite take several gigabytes
+VERILATOR_SLIM = $(if $(SLIM), && find @DIR@/obj -type f ! -name sim -delete)
 VERILATOR_RUN = @DIR@/obj/sim +verilator+seed+@SEED@ +verilator+rand+reset+2 +seed=@SEED@
 
 # Coverage builds (COVERAGE=1) add line and branch points and the cover points
-# bound in from dv/coverage. Tests share builds, so a run finds its own test
-# folder from its log, which the runner opens as the run's standard output,
-# and writes its coverage file beside the log.
-VERILATOR_COV_BUILD = $(VERILATOR_BUILD) --coverage-line --coverage-user dv/coverage/grd_cover.sv
+# bound in from dv/coverage. Verilator registers every point of the design in
+# one function, which took the compiler about ten minutes for a top-level
+# testbench, so functions are split at 1,000 statements. Tests share builds,
+# so a run finds its own test folder from its log, which the runner opens as
+# the run's standard output, and writes its coverage file beside the log.
+VERILATOR_COV_BUILD = $(VERILATOR_BUILD) --coverage-line --coverage-user --output-split-cfuncs 1000 \
+	dv/coverage/coverage.vlt dv/coverage/grd_cover.sv
 VERILATOR_COV_RUN = $(VERILATOR_RUN) \
 	+verilator+coverage+file+$$(dirname $$(readlink /proc/$$$$/fd/1))/seed_@SEED@.dat
 
@@ -39,7 +45,7 @@ SIM_BUILD =
 SIM_ELAB = $(POPPY_ELAB)
 SIM_RUN = $(POPPY_RUN)
 else ifeq ($(SIM),verilator)
-SIM_BUILD = $(if $(COVERAGE),$(VERILATOR_COV_BUILD),$(VERILATOR_BUILD))
+SIM_BUILD = $(if $(COVERAGE),$(VERILATOR_COV_BUILD),$(VERILATOR_BUILD))$(VERILATOR_SLIM)
 SIM_ELAB = $(VERILATOR_BUILD)
 SIM_RUN = $(if $(COVERAGE),$(VERILATOR_COV_RUN),$(VERILATOR_RUN))
 else
