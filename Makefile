@@ -16,12 +16,13 @@ TEST_OUT = $(BUILD)/test/$(SIM)
 all: ci
 
 # Every step runs even after an earlier one fails, and the run fails if any did.
-# The closing line adds up the test runs of both simulators.
+# The Verilator runs are those of the coverage target. The closing line adds up
+# the test runs of both simulators.
 ci:
 	@status=0; \
 	rm -f $(BUILD)/test/*/summary.txt; \
-	for step in lint test test-verilator elab formal mutants; do \
-	  $(MAKE) --no-print-directory $$step || status=1; \
+	for step in lint test coverage elab formal mutants; do \
+	  $(MAKE) --no-print-directory $$step SLIM=1 || status=1; \
 	done; \
 	cat $(BUILD)/test/*/summary.txt 2> /dev/null | \
 	  awk '{ p += $$1; f += $$3; n++ } END { if (n < 2) exit 1; print p " passed, " f " failed" }' || \

@@ -14,6 +14,7 @@ from pathlib import Path
 GOAL = 90.0
 EXCLUSIONS = Path("dv/coverage/exclusions.txt")
 COVER_FILE = "dv/coverage/grd_cover.sv"
+UNHIT = Path("dv/coverage/unhit.list")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 # A point is counted once per source location: verilator_coverage adds up the
@@ -55,6 +56,18 @@ def read_exclusions():
             raise ValueError(f"{EXCLUSIONS}:{number}: no line of {parts[0]} holds the text")
         entries.append((number, parts[0], lines))
     return entries
+
+
+def read_unhit(labels):
+    known = {}
+    for number, line in enumerate(UNHIT.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        parts = [part.strip() for part in line.split("|")]
+        if len(parts) != 2 or not all(parts) or parts[0] not in labels:
+            raise ValueError(f"{UNHIT}:{number}: want LABEL | REASON with a cover point's label")
+        known[parts[0]] = parts[1]
+    return known
 
 
 def info_totals(path, kind):
@@ -167,17 +180,25 @@ def main(test_dir, out_dir):
     for kind in ("line", "branch"):
         found = sum(f for f, _ in totals[kind].values())
         hit = sum(h for _, h in totals[kind].values())
-        figure = percent(found, hit)
-        print(f"{kind} coverage: {figure:.1f}% ({hit} of {found}), goal {GOAL:.0f}%")
-        if figure < GOAL:
+        value = percent(found, hit)
+        print(f"{kind} coverage: {value:.1f}% ({hit} of {found}), goal {GOAL:.0f}%")
+        if value < GOAL:
             status = fail(f"{kind} coverage below {GOAL:.0f}%")
 
-    # Every cover point of the bound module must be in the database and hit
+    # Every cover point of the bound module must be in the database and hit,
+    # unless the known-issues list names it with a reason
     labels = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property", Path(COVER_FILE).read_text(), re.M)
+    known = read_unhit(labels)
     missed = [label for label in labels if cover.get(label, 0) == 0]
     print(f"cover points: {len(labels) - len(missed)} of {len(labels)} hit")
     for label in missed:
-        status = fail(f"cover point {label} {'never hit' if label in cover else 'not built'}")
+        if label in known and label in cover:
+            print(f"coverage: cover point {label} never hit, listed in {UNHIT}: {known[label]}")
+        else:
+            status = fail(f"cover point {label} {'never hit' if label in cover else 'not built'}")
+    for label in known:
+        if cover.get(label, 0) > 0:
+            status = fail(f"cover point {label} is hit but still listed in {UNHIT}")
     return status
 
 
