@@ -19,7 +19,14 @@ if [[ ${1:-} == --row ]]; then
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r Makefile rtl dv tools "$copy"/
-  report() { echo "$1|$unit|$file:$line|$test|$waiver" > "$out/$id.result"; exit 0; }
+  # Each copy keeps only its logs, because the copies of every row with their
+  # builds would fill several gigabytes
+  report() {
+    cp "$copy"/build/test/"$test"/seed_*.log "$copy"/ 2> /dev/null || true
+    find "$copy" -mindepth 1 -maxdepth 1 ! -name '*.log' -exec rm -rf {} +
+    echo "$1|$unit|$file:$line|$test|$waiver" > "$out/$id.result"
+    exit 0
+  }
 
   # The line must still read as the table says
   current=$(sed -n "${line}p" "$copy/$file" 2> /dev/null || true)
