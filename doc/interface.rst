@@ -1715,10 +1715,13 @@ Reacquisition
 ~~~~~~~~~~~~~
 
 A reacquisition request (``i_reacq`` of ``grd_acq``, from the lock supervisor)
-names a channel with its port, code slot, length and BOC parameters. Requests
-go into a queue of four in arrival order, each sets ``IRQ_REACQ``, and a
-request that finds the queue full is dropped and counted in
-``ACQ_REACQ_DROPS``. While ``REACQ_EN`` is set and no search runs, the oldest
+names a channel with its port, code slot, length and BOC parameters. Every
+request sets ``IRQ_REACQ``. While ``REACQ_EN`` is set, requests go into a
+queue of four in arrival order, and a request that finds the queue full is
+dropped and counted in ``ACQ_REACQ_DROPS`` (it still sets ``IRQ_REACQ``).
+While ``REACQ_EN`` is clear, requests are not queued, because the host serves
+them itself with a ``GO``. Entries queued before ``REACQ_EN`` was cleared wait
+until it is set again. While ``REACQ_EN`` is set and no search runs, the oldest
 entry is served as a request that takes these fields from the entry and the
 others from the registers, with ``START = W[p] + 16`` at the check and the
 hand-off to the entry's channel under the same ``HANDOFF_EN`` rule. A

@@ -385,6 +385,7 @@ task automatic case_reacq();
   grd_acq_req r;
   grd_acq_result res;
   acq_reacq_t entries[$];
+  search_t ahead;
   int channels[$];
   bit [31:0] value;
   longint unsigned first_w[$];
@@ -398,7 +399,30 @@ task automatic case_reacq();
   write_request(r);
   reg_write(ACQ_CTRL, 32'h1);
 
-  // Five requests while REACQ_EN is clear: four queued, one dropped
+  // Requests while REACQ_EN is clear are left to the host
+  for (int k = 0; k < 2; k++) begin
+    acq_reacq_t e;
+    e = '0;
+    e.ch = CH_W'(20 + k);
+    e.code_slot = 20;
+    e.code_len = 300;
+    @(negedge clk);
+    reacq_valid = 1'b1;
+    reacq = e;
+    @(negedge clk);
+    reacq_valid = 1'b0;
+    repeat (3) @(negedge clk);
+  end
+  check(reacq_events == 2, $sformatf("%0d reacquisition events for 2 requests", reacq_events));
+  reg_read(ACQ_STATUS, value);
+  check(value[18:16] == 0, $sformatf("ACQ_STATUS shows %0d queued requests with REACQ_EN clear", value[18:16]));
+  check(got_recs.size() == 0, "a request was served with REACQ_EN clear");
+
+  // Five requests during a search with REACQ_EN set: four queued, one dropped
+  r.start = soon(0);
+  write_request(r);
+  go(r, "search ahead of the queue", ahead);
+  reg_write(ACQ_CTRL, 32'h3);
   for (int k = 0; k < 5; k++) begin
     acq_reacq_t e;
     e = '0;
@@ -417,15 +441,19 @@ task automatic case_reacq();
     if (k < 4) entries.push_back(e);
     repeat (3) @(negedge clk);
   end
-  check(reacq_events == 5, $sformatf("%0d reacquisition events for 5 requests", reacq_events));
+  check(reacq_events == 7, $sformatf("%0d reacquisition events for 7 requests", reacq_events));
   reg_read(ACQ_STATUS, value);
   check(value[18:16] == 4, $sformatf("ACQ_STATUS shows %0d queued requests, expected 4", value[18:16]));
   reg_read(ACQ_REACQ_DROPS, value);
   check(value == 1, $sformatf("ACQ_REACQ_DROPS %0d, expected 1", value));
-  check(got_recs.size() == 0, "a queued request was served with REACQ_EN clear");
+  if (ahead != null) begin
+    ahead.sat = sat0;
+    finish(ahead, res);
+  end else begin
+    fail("the search ahead of the queue was refused");
+  end
 
-  // Served in arrival order; the third is refused for its length
-  reg_write(ACQ_CTRL, 32'h3);
+  // Served in arrival order after it; the third is refused for its length
   foreach (entries[k]) begin
     search_t s;
     grd_acq_req q;

@@ -441,10 +441,12 @@ module tb_top_lock;
                                                            loss));
     check(!runners[ch].running, $sformatf("%s: the model has channel %0d still running", what, ch));
     rd(REG_ACQ_STATUS, value);
-    check(value[0] == 0 && int'(value[18:16]) == queued,
-          $sformatf("%s: ACQ_STATUS 0x%h, expected idle with %0d request queued", what, value, queued));
+    // A negative count stands for a search started by the request
+    check(value[0] == (queued < 0) && int'(value[18:16]) == (queued < 0 ? 0 : queued),
+          $sformatf("%s: ACQ_STATUS 0x%h, expected %s", what, value,
+                    queued < 0 ? "a search running" : $sformatf("idle with %0d request queued", queued)));
     acq_ring_read();
-    check(acq_got.size() == 0, $sformatf("%s: %0d acquisition records with REACQ_EN clear", what, acq_got.size()));
+    check(acq_got.size() == 0, $sformatf("%s: %0d acquisition records before any search ended", what, acq_got.size()));
     cmds.running[ch] = 0;
     cmds.queue[ch].delete();
     cmds.newest_valid[ch] = 0;
@@ -470,11 +472,11 @@ module tb_top_lock;
     lgen[s].code_phase0 += chips - LOOP_AID_RATIO * hz * t;
   endtask
 
-  // Loss of lock ends a tracked BOCs(1,1) channel and its reacquisition request waits in the
-  // acquisition engine's queue while REACQ_EN is clear. Enabling it starts a search with the
-  // stopping dump's port, code slot, LEN and BOC parameters, the rest from the registers, and its
-  // hand-off restarts the channel, which pulls in again. The registers and the channel's shadow
-  // hold decoys while the request is formed, so a field taken from the wrong place shows.
+  // Loss of lock ends a tracked BOCs(1,1) channel, and with REACQ_EN set its reacquisition
+  // request starts a search at once with the stopping dump's port, code slot, LEN and BOC
+  // parameters, the rest from the registers. Its hand-off restarts the channel, which pulls in
+  // again. The registers hold decoys while the request is formed, and the channel's shadow until
+  // the host restores it during the search, so a field taken from the wrong place shows.
   localparam int CH = 3;
 
   task automatic case_reacq();
@@ -561,24 +563,23 @@ module tb_top_lock;
     rd(REG_IRQ_STATUS, value);
     check(value == 0 && irq === 1'b0, $sformatf("IRQ_STATUS 0x%h while the signal is tracked", value));
 
+    wr(REG_ACQ_CTRL, 32'h3);
+    regs_req.handoff_en = 1;
+    index_before = port_index(0);
     satellite_jump(0, 97.3, 0.55 * BIN_HZ);
     note("satellite jumped");
     wait_irq(6_000_000, "loss of lock");
-    expect_lock_stop(CH, 1, 1, "loss of lock");
+    index_after = port_index(0);
+    expect_lock_stop(CH, 1, -1, "loss of lock");
     wr(REG_IRQ_STATUS, 32'(1) << IRQ_REACQ);
     repeat (4) @(posedge clk);
     check(irq === 1'b0, "o_irq still high after IRQ_REACQ was cleared");
 
-    // The host restores the shadow for the hand-off and then enables the queue
+    // The host restores the shadow for the hand-off while the search runs
     write_shadow(CH, c);
     cmds.shadow[CH] = to_shadow(c);
-    wait_samples(0, 3000);
     rd(REG_ACQ_STATUS, value);
-    check(int'(value[18:16]) == 1 && !value[0], $sformatf("ACQ_STATUS 0x%h: the request no longer waits", value));
-    index_before = port_index(0);
-    wr(REG_ACQ_CTRL, 32'h3);
-    index_after = port_index(0);
-    regs_req.handoff_en = 1;
+    check(int'(value[18:16]) == 0 && value[0], $sformatf("ACQ_STATUS 0x%h: the request did not start a search", value));
 
     wait_irq(4_000_000, "reacquisition search");
     rd(REG_IRQ_STATUS, value);
@@ -606,7 +607,7 @@ module tb_top_lock;
     r.handoff_ch = CH;
     r.reacq = 1;
     r.start = got_rec.start;
-    note($sformatf("reacquisition request taken with START %0d; port index %0d before REACQ_EN, %0d after",
+    note($sformatf("reacquisition request taken with START %0d; port index %0d before the jump, %0d at the stop",
                    got_rec.start, index_before, index_after));
     check(got_rec.start >= index_before && got_rec.start <= index_after + 16,
           $sformatf("record START %0d, expected the write index plus 16 between %0d and %0d", got_rec.start, index_before,

@@ -210,8 +210,8 @@ module grd_acq_regs
     end
   end
 
-  // Reacquisition queue
-  assign queue_push  = i_reacq_valid;
+  // Reacquisition queue, filled only while the engine serves it
+  assign queue_push  = i_reacq_valid && reacq_en_r;
   assign o_evt_reacq = i_reacq_valid;
 
   grd_fifo #(
@@ -431,7 +431,7 @@ module grd_acq_regs
         refused_r <= refused_r + 1'b1;
         refuse_r  <= ACQ_BUSY;
       end
-      if (i_reacq_valid && !queue_ready) begin
+      if (queue_push && !queue_ready) begin
         drops_r <= drops_r + 1'b1;
       end
       if (i_rec_done) begin
