@@ -390,7 +390,8 @@ Correlation
     of the code in ``CODE_SLOT``;
   * ``b`` is bit ``(o(n) + OVL_OFFSET) mod OVL_LEN`` of the code in
     ``OVL_SLOT`` when ``OVL_EN`` is set, and 0 otherwise. Every tap uses the
-    overlay bit of the prompt's epoch;
+    overlay bit of the prompt's epoch. ``OVL_LEN`` is at most 16,384,
+    the size of a code slot, and START and a commit refuse a larger value;
   * ``s`` is 0 when ``BOC_RATIO`` is 0. Otherwise, with
     ``S_j = S(n) + SC_OFS_j * 2^40`` as a 64-bit sub-chip phase, ``s`` is bit
     48 of ``S_j`` for sine phasing and bit 48 XOR bit 47 for cosine phasing.
@@ -590,8 +591,9 @@ first that fails gives the reason:
        2^47, a code step above two chips (2^49) in magnitude, or for START a
        shadow that is invalid: ``LEN`` outside 256 to 16,384, ``INT_EPOCHS``
        zero, ``BOC_RATIO * LEN`` odd, ``OVL_EN`` with ``OVL_LEN`` zero,
-       ``ALIGN_RES`` not below ``OVL_LEN`` with ``ALIGN_EN``, ``TRACK`` or
-       ``CTRL`` of 3 (reserved), or a code phase not below ``LEN`` chips.
+       ``OVL_LEN`` above 16,384, ``ALIGN_RES`` not below ``OVL_LEN`` with
+       ``ALIGN_EN``, ``TRACK`` or ``CTRL`` of 3 (reserved), or a code phase
+       not below ``LEN`` chips.
    * - ``MISALIGNED``
      - 1
      - Target not a multiple of 4.

@@ -68,6 +68,7 @@ package grd_model_pkg;
       if (s.int_epochs == 0) return 0;
       if ((s.boc_ratio * s.len) % 2 == 1) return 0;
       if (s.ovl_en && s.ovl_len == 0) return 0;
+      if (s.ovl_len > CODE_LEN_MAX) return 0;
       if (s.align_en && s.align_res >= s.ovl_len) return 0;
       if (s.track == 3 || s.ctrl == 3) return 0;
       return 1;

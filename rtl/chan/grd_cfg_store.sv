@@ -159,6 +159,7 @@ module grd_cfg_store
       track_mode_e track, ctrl_mode_e ctrl);
     return 32'(code_len) >= CODE_LEN_MIN && 32'(code_len) <= CODE_LEN_MAX &&
         int_epochs != '0 && !(boc_odd && code_len[0]) && !(ovl_en && ovl_len == '0) &&
+        32'(ovl_len) <= CODE_LEN_MAX &&
         !(align_en && CODE_LEN_W'(align_res) >= ovl_len) && track != track_mode_e'(2'd3) &&
         ctrl != ctrl_mode_e'(2'd3);
   endfunction
