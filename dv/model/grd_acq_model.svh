@@ -999,3 +999,78 @@ class grd_acq_model;
     return rec;
   endfunction
 endclass
+
+// What became of one reacquisition request
+typedef enum int {
+  REACQ_QUEUED  = 0,
+  REACQ_DROPPED = 1,
+  REACQ_HOST    = 2
+} grd_reacq_fate_e;
+
+localparam int ACQ_REACQ_DEPTH = 4;
+
+// Reacquisition queue, its drop counter and IRQ_REACQ. Requests are queued only while REACQ_EN
+// is set; while it is clear they are left to the host, and entries already queued wait.
+class grd_acq_reacq_queue;
+  bit          enable;
+  acq_reacq_t  entries[$];
+  int unsigned drops;
+  bit          irq;
+
+  function new();
+    reset();
+  endfunction
+
+  // Core reset
+  function void reset();
+    enable = 0;
+    entries.delete();
+    drops = 0;
+    irq = 0;
+  endfunction
+
+  function void set_enable(bit value);
+    enable = value;
+  endfunction
+
+  // Every request sets IRQ_REACQ, whatever becomes of it
+  function grd_reacq_fate_e request(acq_reacq_t e);
+    irq = 1;
+    if (!enable) return REACQ_HOST;
+    if (entries.size() == ACQ_REACQ_DEPTH) begin
+      drops++;
+      return REACQ_DROPPED;
+    end
+    entries.push_back(e);
+    return REACQ_QUEUED;
+  endfunction
+
+  // Queued count of ACQ_STATUS [18:16]
+  function int unsigned queued();
+    return entries.size();
+  endfunction
+
+  // The oldest entry is taken while REACQ_EN is set and no search runs
+  function bit take(bit search_running, output acq_reacq_t e);
+    e = '0;
+    if (!enable || search_running || entries.size() == 0) return 0;
+    e = entries.pop_front();
+    return 1;
+  endfunction
+
+  // Request of an entry: its own fields, the registers for the rest and START at the write
+  // index plus 16
+  static function grd_acq_req serve(grd_acq_regs regs, acq_reacq_t e, longint unsigned write_index);
+    grd_acq_req r;
+    r = regs.request();
+    r.reacq = 1;
+    r.port = e.port;
+    r.code_slot = e.code_slot;
+    r.len = e.code_len;
+    r.boc_ratio = e.boc_ratio;
+    r.boc_cos = e.boc_cos;
+    r.handoff_ch = e.ch;
+    r.start = write_index + 16;
+    return r;
+  endfunction
+endclass

@@ -1,6 +1,6 @@
-// Acquisition at the top: a search hands off to a channel that pulls in and tracks, a full and a
-// disabled acquisition ring, a port reset during the capture, and the search time of the build;
-// +CASE=<name> picks the case
+// Acquisition at the top: a search hands off to a channel that pulls in and tracks, a full, a
+// disabled and a wrapping acquisition ring, a port reset during the capture, the search time of
+// the build and the reacquisition queue; +CASE=<name> picks the case
 module tb_top_acq;
   `include "grd_top_harness.svh"
   `include "grd_e2e.svh"
@@ -514,6 +514,499 @@ module tb_top_acq;
     acq_check_time(r, done_cycle, "C/A-like search");
   endtask
 
+  localparam bit [15:0] REG_ACQ_CTRL = 16'h0A00;
+  localparam bit [15:0] REG_ACQ_REACQ_DROPS = 16'h0A4C;
+  localparam int        ACQ_REC_BYTES = 16 * ACQ_BEATS;
+  localparam int        WRAP_RECORDS = 200;
+
+  // Next record the host has not read yet; it may run ahead of RPTR
+  longint unsigned acq_seen = 0;
+
+  task automatic acq_wait_idle(string what);
+    bit [31:0] value;
+    for (int tries = 0; tries < 200; tries++) begin
+      rd(REG_ACQ_STATUS, value);
+      if (!value[0]) return;
+      repeat (20) @(posedge clk);
+    end
+    fail($sformatf("%s: ACQ_STATUS 0x%h still busy", what, value));
+  endtask
+
+  // The record at the host's read position once WPTR has moved exactly one record past it
+  task automatic acq_take(string what, output grd_acq_rec rec, output bit [31:0] wptr);
+    grd_beat_t beats[ACQ_BEATS];
+    rec = null;
+    for (int tries = 0; tries < 100; tries++) begin
+      rd(ring_reg(RING_ACQ, REG_RING_WPTR), wptr);
+      if (64'(wptr) != acq_seen) break;
+      repeat (20) @(posedge clk);
+    end
+    if (64'(wptr) != acq_ring.next(acq_seen)) begin
+      fail($sformatf("%s: WPTR 0x%h, expected 0x%h", what, wptr, acq_ring.next(acq_seen)));
+      return;
+    end
+    for (int b = 0; b < ACQ_BEATS; b++) begin
+      bit [31:0] addr;
+      addr = (acq_ring.addr_of(acq_seen) + 32'(16 * b)) >> 4;
+      beats[b] = mem_data.exists(addr) ? mem_data[addr] : '0;
+    end
+    rec = new();
+    rec.unpack(beats);
+    acq_seen = acq_ring.next(acq_seen);
+  endtask
+
+  // Hand every record read so far back to the ring
+  task automatic acq_release();
+    acq_ring.rptr = acq_seen;
+    wr(ring_reg(RING_ACQ, REG_RING_RPTR), 32'(acq_seen));
+  endtask
+
+  // The acquisition ring of 64 slots wraps three times while the host reads every record and
+  // frees them in bursts of 1 to 63. Full searches fill the slots on either side of each wrap
+  // and every sixteenth slot. The others are ended by ABORT before their START or early in the
+  // capture, which gives a record within a few thousand cycles. The cache state after an ABORT
+  // is not specified, so it is flushed.
+  task automatic case_ring_wrap();
+    grd_sat sat;
+    int holds[5] = '{1, 3, 63, 8, 30};
+    int hold_next;
+    int unread;
+    int searches;
+    bit thresh_expected;
+    bit [31:0] value;
+    int burst_count;
+    int thresh_count;
+    int full_count;
+    sat = gen.add_sat(0, 2, 256, 1.0, 1.0 * BIN_HZ);
+    load_code(2, sat.code, image);
+    anchor_loop_ports();
+    acq_ring.thresh = 32 * ACQ_REC_BYTES;
+    wr(ring_reg(RING_ACQ, REG_RING_THRESH), acq_ring.thresh);
+    hold_next = 0;
+    unread = 0;
+    searches = 0;
+    thresh_expected = 0;
+    thresh_count = 0;
+    full_count = 0;
+
+    for (int n = 0; n < WRAP_RECORDS; n++) begin
+      string what;
+      bit full_search;
+      bit in_capture;
+      bit hit;
+      bit [1:0] resp;
+      bit [31:0] wptr;
+      longint unsigned done_cycle;
+      grd_acq_req r;
+      grd_acq_result res;
+      grd_acq_rec got_rec;
+      string difference;
+      full_search = (n % 64) <= 1 || (n % 64) >= 62 || n % 16 == 8;
+      in_capture = n % 2 == 1;
+      if (full_search) what = $sformatf("record %0d (search)", n);
+      else if (in_capture) what = $sformatf("record %0d (ABORT in the capture)", n);
+      else what = $sformatf("record %0d (ABORT before START)", n);
+      acq_wait_idle(what);
+
+      if (full_search) begin
+        r = acq_request(0, 2, 256, 2, 1, n % 2, 1 + n % 2, 0, port_index(0) + 200);
+        acq_write_request(r);
+        acq_go(r, what, hit);
+        acq_wait_done(2_000_000, what, done_cycle);
+        acq_expect(r, sat.code, hit, what, res);
+        if (res == null) return;
+        check(res.detect, $sformatf("testbench: %s finds no signal in the model", what));
+        searches++;
+      end else begin
+        r = acq_request(0, 2, 256, 2, 1, 0, 1, 0, port_index(0) + (in_capture ? 200 : 4000));
+        acq_write_request(r);
+        acq_go(r, what, hit);
+        if (in_capture) wait_samples(0, 600);
+        axil_write(REG_ACQ_CMD, 32'h2, resp);
+        check(resp == AXI_RESP_OKAY, $sformatf("%s: ABORT answered %0d", what, resp));
+        acq_wait_done(40_000, what, done_cycle);
+        res = new();
+        res.status = ACQ_ABORT;
+        res.cache_hit = hit;
+      end
+
+      acq_take(what, got_rec, wptr);
+      if (got_rec == null) return;
+      difference = got_rec.diff(acq_model.record(r, res, 0, 0, REJ_NONE));
+      if (difference != "") fail($sformatf("%s: record (got/expected):%s", what, difference));
+      rd(REG_ACQ_STATUS, value);
+      check(value[7:4] == 4'(res.status), $sformatf("%s: ACQ_STATUS 0x%h, last status %0d expected", what, value,
+                                                    res.status));
+
+      // Threshold cause and FULL as the advance left them
+      thresh_expected = thresh_expected || acq_ring.thresh_hit(64'(wptr));
+      rd(REG_IRQ_STATUS, value);
+      check(value[IRQ_ACQ_RING] == thresh_expected,
+            $sformatf("%s: IRQ_ACQ_RING %0d with a fill of %0d bytes after WPTR 0x%h", what, value[IRQ_ACQ_RING],
+                      acq_ring.fill(64'(wptr)), wptr));
+      if (value[IRQ_ACQ_RING]) begin
+        wr(REG_IRQ_STATUS, 32'(1) << IRQ_ACQ_RING);
+        thresh_count++;
+      end
+      thresh_expected = 0;
+      rd(ring_reg(RING_ACQ, REG_RING_STATUS), value);
+      check(value[1] == acq_ring.full_at(64'(wptr)), $sformatf("%s: RING_STATUS 0x%h with %0d records unread", what,
+                                                               value, acq_ring.fill(64'(wptr)) / ACQ_REC_BYTES));
+      if (value[1]) full_count++;
+
+      if (!full_search) begin
+        acq_wait_idle(what);
+        axil_write(REG_ACQ_CMD, 32'h4, resp);
+        check(resp == AXI_RESP_OKAY, $sformatf("%s: FLUSH answered %0d", what, resp));
+        acq_model.flush();
+      end
+
+      unread++;
+      if (unread >= holds[hold_next]) begin
+        acq_release();
+        unread = 0;
+        hold_next = (hold_next + 1) % 5;
+      end
+    end
+    acq_release();
+    note($sformatf("%0d records, %0d of them full searches, WPTR wrapped %0d times, %0d threshold interrupts, FULL seen %0d times",
+                   WRAP_RECORDS, searches, WRAP_RECORDS * ACQ_REC_BYTES >> ACQ_RING_LOG2, thresh_count, full_count));
+    check(thresh_count > 0 && full_count > 0, "testbench: the ring never reached its threshold or FULL");
+
+    rd(ring_reg(RING_ACQ, REG_RING_DROPS), value);
+    check(value == 0, $sformatf("RING_DROPS %0d", value));
+    rd(REG_ACQ_RECORDS, value);
+    check(value == WRAP_RECORDS, $sformatf("ACQ_RECORDS %0d, expected %0d", value, WRAP_RECORDS));
+    burst_count = 0;
+    foreach (mem_bursts[k]) begin
+      bit [31:0] expected_addr;
+      if (mem_bursts[k].id != 4'(RING_ACQ)) continue;
+      expected_addr = acq_ring.addr_of(64'(burst_count * ACQ_REC_BYTES) & (acq_ring.size() - 1));
+      check(mem_bursts[k].addr == expected_addr && mem_bursts[k].beats == ACQ_BEATS,
+            $sformatf("acquisition burst %0d at 0x%08h with %0d beats, expected 0x%08h with %0d", burst_count,
+                      mem_bursts[k].addr, mem_bursts[k].beats, expected_addr, ACQ_BEATS));
+      burst_count++;
+    end
+    check(burst_count == WRAP_RECORDS, $sformatf("%0d acquisition bursts for %0d records", burst_count, WRAP_RECORDS));
+  endtask
+
+  // Lock supervisor words of a profile and of CFG_LOOP2
+  function automatic bit [31:0] lock0_word(int cn0_log2, int pl_log2, int pl_on, int pl_off, int confirm);
+    return {8'(confirm), 8'(pl_off), 8'(pl_on), 4'(pl_log2), 4'(cn0_log2)};
+  endfunction
+
+  function automatic bit [31:0] lock1_word(int cl_on, int cl_off);
+    return {16'h0, 8'(cl_off), 8'(cl_on)};
+  endfunction
+
+  function automatic bit [31:0] loop2_word(int cn0_ofs, int loss_limit);
+    return {8'(loss_limit), 12'h0, 12'(cn0_ofs)};
+  endfunction
+
+  // Channels that stop with REACQ_EN clear and set, with the samples between their STARTs
+  localparam int HOST_CHANNELS[2] = '{1, 2};
+  localparam int QUEUE_CHANNELS[5] = '{3, 4, 5, 6, 7};
+  localparam int STAGGER = 6144;
+
+  grd_acq_reacq_queue reacq_queue;
+  bit                 reacq_watch[NC];
+  int unsigned        reacq_handled[NC];
+
+  // A channel on satellite 0 whose profile is already written
+  task automatic use_channel(int ch, grd_tb_cfg_t c);
+    chan_sat[ch] = 0;
+    loop_used[ch] = 1;
+    chan_samples[ch] = real'(lsat[0].len) / lsat[0].rho;
+    cfgs[ch] = c;
+    write_shadow(ch, c);
+    cmds.shadow[ch] = to_shadow(c);
+  endtask
+
+  // START 100 chips off the satellite, so the channel sees noise and stops on loss of lock
+  task automatic start_lost(int ch, longint unsigned target);
+    send(loop_start(ch, target, 0.0, 100.0, 0.0), $sformatf("START of channel %0d", ch));
+    cmds.running[ch] = 1;
+    reacq_watch[ch] = 1;
+  endtask
+
+  function automatic int unsigned lock_stops(int ch);
+    int unsigned count;
+    count = 0;
+    foreach (runners[ch].upds[k]) if (runners[ch].upds[k].stop) count++;
+    return count;
+  endfunction
+
+  task automatic wait_cause(int cause, longint unsigned limit_cycles, string what);
+    bit [31:0] value;
+    longint unsigned limit;
+    limit = cycle + limit_cycles;
+    forever begin
+      rd(REG_IRQ_STATUS, value);
+      if (value[cause]) return;
+      if (cycle > limit) begin
+        fail($sformatf("%s: interrupt cause %0d not set within %0d cycles", what, cause, limit_cycles));
+        return;
+      end
+      repeat (200) @(posedge clk);
+    end
+  endtask
+
+  // The next loss of lock, which must be channel ch's, through the queue model: IRQ_REACQ, the
+  // queue count, the drop counter and the engine state against it
+  task automatic expect_request(int ch, grd_reacq_fate_e planned, bit busy, string what);
+    longint unsigned w_end[NP];
+    longint unsigned now;
+    bit [31:0] value;
+    acq_reacq_t e;
+    grd_reacq_fate_e fate;
+    wait_cause(IRQ_REACQ, 2_000_000, what);
+    run_models(w_end);
+    read_tb_now(now);
+    foreach (reacq_watch[c])
+      if (c != ch && reacq_watch[c] && lock_stops(c) > reacq_handled[c])
+        fail($sformatf("%s: channel %0d stopped before channel %0d", what, c, ch));
+    if (!reacq_watch[ch] || lock_stops(ch) != reacq_handled[ch] + 1 || runners[ch].running) begin
+      fail($sformatf("%s: the model has no new lock stop of channel %0d", what, ch));
+      return;
+    end
+    rd(ch_reg(ch, REG_CH_STATE), value);
+    check(!value[0] && value[3:1] == 3'(STOP_LOCK), $sformatf("%s: CH_STATE 0x%h, expected stopped with LOCK", what,
+                                                              value));
+
+    // The request carries the configuration of the stopping dump
+    e = '0;
+    e.ch = CH_W'(ch);
+    e.port = runners[ch].cfg.port;
+    e.code_slot = runners[ch].cfg.code_slot;
+    e.code_len = runners[ch].cfg.code_len;
+    e.boc_ratio = runners[ch].cfg.boc_ratio;
+    e.boc_cos = runners[ch].cfg.boc_cos;
+    fate = reacq_queue.request(e);
+    check(fate == planned, $sformatf("testbench: %s is %s in the model, planned %s", what, fate.name(),
+                                     planned.name()));
+    note($sformatf("%s: channel %0d stopped at index %0d, request %s, %0d queued, %0d dropped", what, ch,
+                   runners[ch].dumps[runners[ch].dumps.size()-1].index, fate.name(), reacq_queue.queued(),
+                   reacq_queue.drops));
+
+    rd(REG_IRQ_STATUS, value);
+    check(value[IRQ_REACQ] && !value[IRQ_ACQ_DONE], $sformatf("%s: IRQ_STATUS 0x%h", what, value));
+    wr(REG_IRQ_STATUS, 32'(1) << IRQ_REACQ);
+    rd(REG_ACQ_STATUS, value);
+    check(value[0] == busy && int'(value[18:16]) == reacq_queue.queued(),
+          $sformatf("%s: ACQ_STATUS 0x%h, expected busy %0d with %0d queued", what, value, busy, reacq_queue.queued()));
+    rd(REG_ACQ_REACQ_DROPS, value);
+    check(value == reacq_queue.drops, $sformatf("%s: ACQ_REACQ_DROPS %0d, expected %0d", what, value,
+                                                reacq_queue.drops));
+    acq_ring_read();
+    check(acq_got.size() == 0, $sformatf("%s: %0d acquisition records", what, acq_got.size()));
+
+    reacq_handled[ch]++;
+    reacq_watch[ch] = 0;
+    cmds.running[ch] = 0;
+    cmds.queue[ch].delete();
+    cmds.newest_valid[ch] = 0;
+    run_settle[ch].push_back(now);
+  endtask
+
+  // Reacquisition requests raised by losses of lock of channels started off the satellite.
+  // Channels 1 and 2 stop while REACQ_EN is clear, so their requests are left to the host.
+  // Channels 3 to 7 stop while REACQ_EN is set and a host search waits for its START: four are
+  // queued and the fifth is dropped. REACQ_EN is then cleared and the host search aborted, and
+  // the queue must hold its four entries, also through a loss of channel 1 that is not queued.
+  // Setting REACQ_EN serves the entries in order, each searched with its own port, code slot,
+  // LEN and BOC fields (the registers and the shadows hold decoys) and handed off to its channel.
+  task automatic case_reacq_queue();
+    loop_design_t d;
+    grd_tb_cfg_t lost;
+    grd_tb_cfg_t tracked;
+    grd_tb_cfg_t decoy;
+    grd_acq_req regs_req;
+    grd_acq_req go_req;
+    grd_acq_result res;
+    grd_acq_rec got_rec;
+    bit decoy_code[];
+    bit hit;
+    bit [1:0] resp;
+    bit [31:0] value;
+    longint unsigned base;
+    longint unsigned start_min;
+    string difference;
+    real samples;
+
+    add_loop_sat(0, '{port: 0, slot: 0, len: 256, boc_ratio: 0, boc_cos: 0, rho: 0.125, doppler: 1.37 * BIN_HZ,
+                       doppler_dot: 0.0, data_epochs: 0}, 0.5);
+    decoy_code = new[300];
+    foreach (decoy_code[b]) decoy_code[b] = test_rng.chance(50);
+    load_code(7, decoy_code, image);
+
+    // Code lock is out of reach on noise, so a channel stops after 16 dumps (LOSS_LIMIT 1)
+    samples = 256.0 / 0.125;
+    d = default_design(samples, sample_rate());
+    begin
+      bit [31:0] words[LOOP_PROFILE_WORDS];
+      design_profile(d, samples, sample_rate(), words);
+      words[14] = lock0_word(2, 2, 60, 90, 4);
+      words[15] = lock1_word(65, 60);
+      write_profile(0, words);
+    end
+    lost = loop_cfg(0, 0, TRACK_CONV, CTRL_SCALAR, 64, 0, loop_word0(0, 1, 0, 0, 0, 0, 0, 0));
+    lost.code_ofs[7] = -512;
+    lost.loop[2] = loop2_word(int'(100.0 * $log10(sample_rate() / samples)), 1);
+    tracked = lost;
+    tracked.loop[2][31:24] = 0;
+    decoy = default_cfg(1, 7, 300);
+    for (int ch = 1; ch <= 7; ch++) use_channel(ch, lost);
+
+    // Search settings from the registers, decoys in the fields that the entries give
+    reacq_queue = new();
+    regs_req = acq_request(1, 7, 300, 0, 1, 1, 1, 2, 0);
+    regs_req.boc_ratio = 1;
+    regs_req.boc_cos = 1;
+    regs_req.handoff_ch = 9;
+    acq_write_request(regs_req);
+    wr(REG_IRQ_STATUS, 32'h3FFF);
+    wr(REG_IRQ_ENABLE, (32'(1) << IRQ_REACQ) | (32'(1) << IRQ_ACQ_DONE));
+    anchor_loop_ports();
+    consume_loop();
+
+    // Losses while REACQ_EN is clear
+    base = (anchor_w[0] + 1000) & ~64'd3;
+    for (int k = 0; k < 2; k++) start_lost(HOST_CHANNELS[k], base + 64'(k * STAGGER));
+    for (int k = 0; k < 2; k++)
+      expect_request(HOST_CHANNELS[k], REACQ_HOST, 0, $sformatf("loss of channel %0d with REACQ_EN clear",
+                                                                HOST_CHANNELS[k]));
+
+    // Five losses while REACQ_EN is set and a host search waits for its START
+    wr(REG_ACQ_CTRL, 32'h2);
+    void'(acq_regs.write(12'hA00, 32'h2));
+    reacq_queue.set_enable(1);
+    go_req = regs_req.copy();
+    go_req.start = port_index(1) + 150_000;
+    acq_write_request(go_req);
+    acq_go(go_req, "host search", hit);
+    base = (port_index(0) + 1000) & ~64'd3;
+    for (int k = 0; k < 5; k++) start_lost(QUEUE_CHANNELS[k], base + 64'(k * STAGGER));
+    wait_samples(0, 1000 + 4 * STAGGER + 4096);
+    for (int k = 0; k < 5; k++) begin
+      write_shadow(QUEUE_CHANNELS[k], decoy);
+      cmds.shadow[QUEUE_CHANNELS[k]] = to_shadow(decoy);
+    end
+    for (int k = 0; k < 5; k++)
+      expect_request(QUEUE_CHANNELS[k], (k < ACQ_REACQ_DEPTH) ? REACQ_QUEUED : REACQ_DROPPED, 1,
+                     $sformatf("loss of channel %0d during the host search", QUEUE_CHANNELS[k]));
+
+    // REACQ_EN cleared and the host search aborted: the entries wait
+    wr(REG_ACQ_CTRL, 32'h0);
+    void'(acq_regs.write(12'hA00, 32'h0));
+    reacq_queue.set_enable(0);
+    axil_write(REG_ACQ_CMD, 32'h2, resp);
+    check(resp == AXI_RESP_OKAY, $sformatf("ABORT of the host search answered %0d", resp));
+    wait_cause(IRQ_ACQ_DONE, 40_000, "ABORT of the host search");
+    wr(REG_IRQ_STATUS, 32'(1) << IRQ_ACQ_DONE);
+    acq_wait_record();
+    if (acq_got.size() == 0) begin
+      fail("no record of the aborted host search");
+      return;
+    end
+    got_rec = acq_got.pop_front();
+    res = new();
+    res.status = ACQ_ABORT;
+    res.cache_hit = hit;
+    difference = got_rec.diff(acq_model.record(go_req, res, 0, 0, REJ_NONE));
+    if (difference != "") fail($sformatf("aborted host search: record (got/expected):%s", difference));
+    acq_wait_idle("aborted host search");
+    axil_write(REG_ACQ_CMD, 32'h4, resp);
+    check(resp == AXI_RESP_OKAY, $sformatf("FLUSH answered %0d", resp));
+    acq_model.flush();
+    repeat (20_000) @(posedge clk);
+    rd(REG_ACQ_STATUS, value);
+    check(!value[0] && int'(value[18:16]) == reacq_queue.queued(),
+          $sformatf("ACQ_STATUS 0x%h with REACQ_EN clear, expected idle with %0d queued", value, reacq_queue.queued()));
+    acq_ring_read();
+    check(acq_got.size() == 0, $sformatf("%0d acquisition records with REACQ_EN clear", acq_got.size()));
+    start_lost(1, (port_index(0) + 1000) & ~64'd3);
+    expect_request(1, REACQ_HOST, 0, "second loss of channel 1, queue full and REACQ_EN clear");
+
+    // The host restores the shadows of the queued channels for the hand-off, then sets REACQ_EN
+    for (int k = 0; k < ACQ_REACQ_DEPTH; k++) begin
+      write_shadow(QUEUE_CHANNELS[k], tracked);
+      cmds.shadow[QUEUE_CHANNELS[k]] = to_shadow(tracked);
+      cfgs[QUEUE_CHANNELS[k]] = tracked;
+    end
+    start_min = port_index(0);
+    wr(REG_ACQ_CTRL, 32'h3);
+    void'(acq_regs.write(12'hA00, 32'h3));
+    reacq_queue.set_enable(1);
+
+    for (int k = 0; k < ACQ_REACQ_DEPTH; k++) begin
+      acq_reacq_t e;
+      grd_acq_req r;
+      grd_cmd_words_t words;
+      bit started;
+      string what;
+      int ch;
+      if (!reacq_queue.take(0, e)) begin
+        fail("testbench: the queue model has no entry to serve");
+        return;
+      end
+      ch = int'(e.ch);
+      what = $sformatf("reacquisition %0d (channel %0d)", k, ch);
+      check(ch == QUEUE_CHANNELS[k], $sformatf("testbench: the queue model serves channel %0d as entry %0d", ch, k));
+
+      // Count while the entry's capture runs
+      wait_samples(0, 2000);
+      rd(REG_ACQ_STATUS, value);
+      check(value[0] && int'(value[18:16]) == reacq_queue.queued(),
+            $sformatf("%s: ACQ_STATUS 0x%h during the capture, expected busy with %0d queued", what, value,
+                      reacq_queue.queued()));
+
+      wait_cause(IRQ_ACQ_DONE, 2_000_000, what);
+      rd(REG_IRQ_STATUS, value);
+      check(!value[IRQ_REACQ], $sformatf("%s: IRQ_STATUS 0x%h", what, value));
+      wr(REG_IRQ_STATUS, 32'(1) << IRQ_ACQ_DONE);
+      acq_wait_record();
+      if (acq_got.size() == 0) begin
+        fail($sformatf("%s: no record", what));
+        return;
+      end
+
+      // START is the write index plus 16 when the entry was taken, after the last capture ended
+      check(acq_got[0].start >= start_min && acq_got[0].start <= port_index(0) + 16,
+            $sformatf("%s: START %0d outside %0d to %0d", what, acq_got[0].start, start_min, port_index(0) + 16));
+      r = grd_acq_reacq_queue::serve(acq_regs, e, acq_got[0].start - 16);
+      check(acq_model.check(r, 1, r.start - 16) == ACQ_DONE, $sformatf("testbench: the model refuses %s", what));
+      hit = acq_model.lookup(r);
+      acq_expect(r, lgen[0].code, hit, what, res);
+      if (res == null) return;
+      acq_check_record(r, res, what, started, words);
+      if (!started) begin
+        fail($sformatf("%s: no START accepted", what));
+        continue;
+      end
+      runners[ch].add_cmd(words, to_chan_cfg(cfgs[ch]));
+      cmds.running[ch] = 1;
+      start_min = r.start + acq_model.capture_span(r) + 16;
+    end
+
+    // The handed-off channels run on without further requests
+    wait_samples(0, 30_000);
+    check_all_records();
+    for (int k = 0; k < 5; k++) begin
+      rd(ch_reg(QUEUE_CHANNELS[k], REG_CH_STATE), value);
+      check(value[0] == runners[QUEUE_CHANNELS[k]].running, $sformatf("channel %0d CH_STATE 0x%h, the model running %0d",
+                                                                QUEUE_CHANNELS[k], value,
+                                                                runners[QUEUE_CHANNELS[k]].running));
+    end
+    rd(REG_IRQ_STATUS, value);
+    check(!value[IRQ_REACQ] && !value[IRQ_ACQ_DONE], $sformatf("IRQ_STATUS 0x%h at the end", value));
+    rd(REG_ACQ_STATUS, value);
+    check(!value[0] && value[18:16] == 0, $sformatf("ACQ_STATUS 0x%h at the end", value));
+    rd(REG_ACQ_REACQ_DROPS, value);
+    check(value == reacq_queue.drops, $sformatf("ACQ_REACQ_DROPS %0d, expected %0d", value, reacq_queue.drops));
+    rd(REG_ACQ_RECORDS, value);
+    check(value == 1 + ACQ_REACQ_DEPTH, $sformatf("ACQ_RECORDS %0d, expected %0d", value, 1 + ACQ_REACQ_DEPTH));
+  endtask
+
   initial begin
     watchdog_cycles = 10_000_000;
     #1;
@@ -521,6 +1014,7 @@ module tb_top_acq;
       $display("TEST FAILED: no case given, run with +CASE=<name>");
       $fatal(1, "no case");
     end
+    if (case_name == "ring_wrap") watchdog_cycles = 20_000_000;
     acq_init();
     case (case_name)
       "handoff": case_handoff(0);
@@ -528,6 +1022,8 @@ module tb_top_acq;
       "ring_full": case_ring_full();
       "port_reset": case_port_reset();
       "timing": case_timing();
+      "ring_wrap": case_ring_wrap();
+      "reacq_queue": case_reacq_queue();
       default: fail($sformatf("unknown case '%s'", case_name));
     endcase
     acq_ring_read();
