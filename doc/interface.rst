@@ -446,7 +446,8 @@ NCO recursion
   code. In double-estimator mode (``TRACK_DE``) it runs on its own. The
   overlay index counts epochs modulo ``OVL_LEN`` (it stays 0 while
   ``OVL_LEN = 0``): it is incremented when ``E`` is incremented and decremented
-  when a backward code step decrements ``E``.
+  when a backward code step decrements ``E``. An overlay slip of a loop update
+  moves it on by one without moving ``E`` (see Loop updates).
 
 Dumps
   An epoch occurs at sample ``n`` when ``E(n) > E(n - 1)``, with ``E(n)``
@@ -507,10 +508,20 @@ Loop updates
   Every dump goes to the loop engine, which returns one loop update per dump.
   The channel is not scheduled again until the update has returned. An update
   is applied at the start of the channel's next pass: it replaces the loop rate
-  terms and adds its phase steps. An update carries the configuration version
-  of its dump. When that version is no longer the channel's current one, its
-  subcarrier terms, phase steps and spacing are discarded. An update with a
-  stop request stops the channel with reason ``LOCK`` (see Lock supervisor).
+  terms, adds its phase steps and applies its overlay slip. An update carries
+  the configuration version of its dump. When that version is no longer the
+  channel's current one, its subcarrier terms, phase steps, spacing and
+  overlay slip are discarded. An update with a stop request stops the channel
+  with reason ``LOCK`` (see Lock supervisor).
+
+  An update with ``slip`` set and a current version moves the overlay index
+  on by one before the pass's first sample: the stored index ``o`` becomes
+  ``o + 1``, or 0 when ``o + 1 >= OVL_LEN``, with the ``OVL_LEN`` of the
+  configuration in use. ``E`` does not change. The update's code step then
+  carries into the new index as usual, and every later sample, dump and
+  snapshot sees it, so the channel wipes from then on as if it had been
+  started with ``OVL_OFFSET + 1``. A slip is applied in every control mode,
+  because it is not a loop term or step.
   In ``CTRL_VECTOR``
   the loop terms are held at zero. The loop engine below makes the updates.
 
@@ -636,8 +647,9 @@ It takes dumps from the engines' dump FIFOs in round robin, at most one every
 not scheduled again until its update has returned.
 
 A dump carries the loop words (``CFG_LOOP0`` to ``3``), ``BOC_RATIO``,
-``BOC_COS``, ``LEN``, ``PORT``, ``CODE_SLOT`` and the configured tap code
-offsets of the configuration that its integration used, so
+``BOC_COS``, ``LEN``, ``PORT``, ``CODE_SLOT``, ``OVL_EN``, ``OVL_LEN``,
+``OVL_OFFSET`` and the configured tap code offsets of the configuration that
+its integration used (the old one for a ``COMMIT`` dump), so
 each dump is processed with the configuration of its own version. The gains
 come from one of eight global loop profiles, selected by ``PROFILE``.
 
@@ -860,7 +872,8 @@ Steps per dump
 14. Update. The update carries the dump's channel and configuration version,
     ``rate_en`` set, the three loop rates, ``step_en`` when it holds a step
     (code step from a jump, subcarrier step from a correction, carrier step
-    always 0) and the spacing. The loop state is written back in full.
+    always 0), the spacing, and ``slip`` and ``stop`` from the lock supervisor.
+    The loop state is written back in full.
 
 The update returns to channel control within 200 core cycles after the dump
 left its engine's FIFO, whatever the state of the record path.
@@ -892,12 +905,13 @@ Lock supervisor
 
 The lock supervisor is the last part of the loop engine's pipeline. For every
 dump it estimates the channel's C/N0, keeps phase- and code-lock indicators,
-finds bit synchronization, watches the channel for a false lock of its
-subcarrier ambiguity and keeps the ambiguity-valid flag that the measurements
-carry. It can change the loop update in two ways: a forced re-jump of code and
-subcarrier, and a stop request that ends the channel with reason ``LOCK`` and
-raises a reacquisition request. The results go into loop word 0 and beat 15 of
-the dump record and into ``LOCK_STATUS``.
+finds bit and symbol synchronization, watches the channel for a false lock of
+its subcarrier ambiguity and keeps the ambiguity-valid flag that the
+measurements carry. It can change the loop update in three ways: a forced
+re-jump of code and subcarrier, an overlay slip that tries the next alignment
+of the overlay code, and a stop request that ends the channel with reason
+``LOCK`` and raises a reacquisition request. The results go into loop word 0
+and beat 15 of the dump record and into ``LOCK_STATUS``.
 
 It uses the quantities of the loop engine's steps of the same dump (the
 prescale ``ns``, ``t_j``, ``M_j``, ``e_p``, ``FLL`` after step 6, the
@@ -947,12 +961,24 @@ fields carry over.
      - 6 each
      - Bit transition histogram
    * - ``BS``, ``BR``
-     - 1, 5
+     - 1, 14
      - Bit sync found, its overlay index residue
+   * - ``SS``
+     - 1
+     - Symbol sync found
+   * - ``SQ``
+     - 23
+     - Counting dumps of the symbol search since its last misfit
+   * - ``SO``
+     - 14
+     - Overlay slips sent since ``FIRST``, modulo ``OVL_LEN``
+   * - ``SL``
+     - 1
+     - The previous dump sent an overlay slip
    * - ``PV``, ``PS``, ``PE``, ``PO``
-     - 1, 1, 8, 5
+     - 1, 1, 8, 14
      - Previous dump usable, sign of its ``I_0``, ``E(n) mod 256`` and
-       ``min(o(n), 31)`` of the previous dump
+       ``o(n)`` of the previous dump
 
 Fields
 ~~~~~~
@@ -1007,6 +1033,10 @@ version, as for the loop engine.
    * - ``FL_RATIO``
      - ``CFG_LOOP3`` [7:0]
      - Side-tap ratio of the ``TRACK_DE`` monitor, units of 1/64
+   * - ``SYM_COUNT``
+     - ``CFG_LOOP3`` [15:8]
+     - Overlay periods without a misfit that confirm symbol sync (0 turns the
+       search off)
 
 For a 1 ms integration ``CN0_OFS`` is 300, and for 20 ms it is 170.
 
@@ -1115,25 +1145,123 @@ Steps per dump
 8. Bit synchronization. It is meant for ``INT_EPOCHS = 1`` and ``OVL_LEN``
    equal to ``BIT_LEN`` (for GPS L1 C/A an all-zero overlay of 20 with
    ``OVL_EN`` clear, or the real overlay code where the signal has one). A
-   dump counts when ``BIT_LEN`` is 2 to 20, ``BS`` is clear, ``PV`` is set,
-   the dump has neither ``FIRST`` nor ``SHORT``, ``E(n) mod 256 = PE + 1``
-   (mod 256), ``PO < BIT_LEN`` and ``PL`` is set after step 3. When such a
-   dump's sign of ``I_0`` (set when ``I_0 < 0``) differs from ``PS``, the
-   data changed at the epoch with overlay index ``PO``, the first of this
-   dump's integration, so ``H_PO = min(H_PO + 1, 63)``. When ``BIT_COUNT``
-   is not 0 and ``H_PO`` reaches ``BIT_COUNT``, ``BS`` is set and
-   ``BR = PO``. The histogram then stands still until the next ``FIRST``.
-   Every dump then sets ``PV`` to the inverse of ``SHORT``, ``PS``, ``PE``
-   and ``PO``. ``BR`` is the overlay index of the first epoch of a bit, which
-   is the ``ALIGN_RES`` that the host commits with ``ALIGN_EN`` to align a
-   long coherent integration to the data.
+   dump counts when ``BIT_LEN`` is 2 to 20, the symbol search of step 9 is
+   not armed, ``BS`` is clear, ``PV`` is set, the dump has neither ``FIRST``
+   nor ``SHORT``, ``E(n) mod 256 = PE + 1`` (mod 256), ``PO < BIT_LEN`` and
+   ``PL`` is set after step 3. When such a dump's sign of ``I_0`` (set when
+   ``I_0 < 0``) differs from ``PS``, the data changed at the epoch with
+   overlay index ``PO``, the first of this dump's integration, so
+   ``H_PO = min(H_PO + 1, 63)``. When ``BIT_COUNT`` is not 0 and ``H_PO``
+   reaches ``BIT_COUNT``, ``BS`` is set and ``BR = PO``. The histogram then
+   stands still until the next ``FIRST``. ``BR`` is the overlay index of the
+   first epoch of a bit, which is the ``ALIGN_RES`` that the host commits
+   with ``ALIGN_EN`` to align a long coherent integration to the data.
 
-   The same histogram gives symbol synchronization on a signal whose overlay
-   code spans one data symbol (``OVL_LEN`` epochs per symbol, the overlay
-   wiped with the correct ``OVL_OFFSET``), because the wiped prompt then
-   changes sign only at symbol boundaries. The supervisor does not search the
-   overlay code phase itself. The host finds ``OVL_OFFSET`` from the prompt
-   signs in the dump records before it sets ``OVL_EN``.
+   The histogram only sees the prompt as the engine wipes it. On a signal
+   with an overlay code, with ``OVL_EN`` clear or a wrong ``OVL_OFFSET``, the
+   prompt also changes sign at overlay chip edges, so a bin can reach
+   ``BIT_COUNT`` and ``BS`` can be set at a ``BR`` that is no symbol
+   boundary. The supervisor cannot tell this apart. On such a channel the
+   host must therefore arm the symbol search of step 9, which holds the
+   histogram off, and use bit synchronization alone only where the overlay
+   is absent or its ``OVL_OFFSET`` is known to be right.
+
+9. Symbol synchronization. The search finds the alignment of the overlay
+   code by trial. It is meant for ``INT_EPOCHS = 1`` on a signal whose data
+   symbol spans exactly one overlay period, or on a pilot. The search is
+   armed for a dump when ``SYM_COUNT`` is not 0, ``OVL_EN`` is set and
+   ``OVL_LEN`` is at least 2 in the dump's configuration. With
+   ``L = OVL_LEN`` and ``F = OVL_OFFSET`` of the dump's configuration, the
+   engine wipes the epoch with overlay index ``B = (L - (F mod L)) mod L``
+   with chip 0 of the overlay code. Once the alignment is right, that epoch
+   is the first of a symbol, and the wiped prompt can change sign there
+   only. On a pilot it never changes sign.
+
+   A dump counts for the search when the search is armed, ``SS`` is clear,
+   ``PV`` is set, the dump has neither ``FIRST`` nor ``SHORT``,
+   ``E(n) mod 256 = PE + 1`` (mod 256) and ``PL`` is set after step 3. Such a
+   dump is a misfit when its sign of ``I_0`` differs from ``PS`` and
+   ``PO`` is not ``B``, because the sign then changed inside a symbol, which
+   only a wrong alignment explains.
+
+   * On a misfit, ``SQ = 0``. When the dump has no ``COMMIT``, its update
+     carries ``slip`` and ``SO`` becomes ``SO + 1``, or 0 when
+     ``SO + 1 >= L``. A ``COMMIT`` dump sends no slip, because channel
+     control would discard it with the old configuration version.
+   * On any other counting dump, ``SQ = SQ + 1``. When the new ``SQ`` is at
+     least ``SYM_COUNT L``, symbol sync is found: ``SS`` and ``BS`` are set
+     and ``BR = B``.
+   * A dump that does not count keeps ``SQ``, ``SO`` and ``SS``.
+
+   After ``SS`` the search stands still until the next ``FIRST``, and no
+   further slip is sent. The slip is sent in every control mode.
+
+   The dump that follows a slip was integrated partly at the old alignment
+   (the engine applies the slip at the first pass start after the dump,
+   inside the next integration), so it does not count and its sign is not
+   used as a reference. The rule for ``PV`` below does this: the dump with
+   the slip clears ``PV`` and sets ``SL``, the dump after it clears ``PV``
+   again because ``SL`` is set, and the third dump is the first that can
+   count, against the sign of the second.
+
+   Every dump then sets ``PV`` when it has no ``SHORT``, sends no slip and
+   ``SL`` is clear, and clears it otherwise. It sets ``SL`` when it sends a
+   slip and clears it otherwise, and sets ``PS`` to its sign of ``I_0``,
+   ``PE`` to ``E(n) mod 256`` and ``PO`` to ``o(n)``.
+
+   For example, with ``OVL_LEN = 4``, ``OVL_OFFSET = 1`` and
+   ``SYM_COUNT = 2``, ``B = 3``. A sign change between two counting dumps is
+   accepted only when the later dump's ``PO`` is 3, and sync is found on the
+   eighth counting dump since the last misfit, with ``BR = 3``.
+
+Symbol search procedure
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The host starts the channel with ``OVL_EN`` set, the overlay code in
+``OVL_SLOT``, ``OVL_LEN``, any ``OVL_OFFSET`` below ``OVL_LEN`` (0 will do),
+``INT_EPOCHS = 1``, ``ALIGN_EN`` clear and ``SYM_COUNT`` not 0. The
+supervisor slips the overlay one epoch at a time until ``SYM_COUNT`` whole
+overlay periods of counting dumps pass without a misfit, which takes at most
+``OVL_LEN`` alignments. Each wrong alignment costs at least three dumps. ``SS`` then
+shows in ``LOCK_STATUS`` and in loop word 0.
+
+To align a long coherent integration to the data without a restart, the host
+then writes the shadow with ``ALIGN_EN`` set, ``ALIGN_RES = BR`` and the new
+``INT_EPOCHS`` (a multiple of ``OVL_LEN``), and arms the commit. The
+integration then begins at the first epoch at or after the tic whose overlay
+index is ``BR``, the first epoch of a symbol. The commit must keep
+``OVL_OFFSET``, ``OVL_LEN`` and ``OVL_SLOT`` as they are, because the slips
+are held in the overlay index ``o(n)``: writing the slipped offset as well
+would count them twice. ``LOCK_STATUS`` and beat 15 show only the low five
+bits of ``BR``. For ``OVL_LEN`` above 32 the host uses
+``B = (OVL_LEN - (OVL_OFFSET mod OVL_LEN)) mod OVL_LEN``, which ``BR``
+equals once ``SS`` is set.
+
+``SO`` in loop word 0 gives the alignment found in terms of ``OVL_OFFSET``.
+Every epoch with overlay index ``o`` is wiped with chip
+``(o + OVL_OFFSET) mod OVL_LEN``, and since START ``o`` has run ``SO``
+epochs ahead of the epoch count, so an epoch with count ``E`` is wiped with
+chip ``(E + OVL_OFFSET + SO) mod OVL_LEN``. The channel therefore wipes as if
+it had been started with ``OVL_OFFSET' = (OVL_OFFSET + SO) mod OVL_LEN``
+(this holds while ``E`` has not wrapped at 2^32, or when ``OVL_LEN`` is a
+power of two). A restart with STOP and START loses the slips, because START
+sets ``o`` to 0. The host then writes as ``OVL_OFFSET`` the chip that the
+old run would have wiped at the epoch that the new START makes epoch 0. For
+the epoch that the old run counted as ``E`` that is
+``(E + OVL_OFFSET + SO) mod OVL_LEN``, and the new run can leave
+``SYM_COUNT`` at 0.
+
+A wrong sign change at the right alignment (noise or a half-cycle slip of
+the carrier loop counted while ``PL`` is set) is taken as a misfit and
+costs up to ``OVL_LEN`` further slips before the search is back. ``PL`` and
+a ``SYM_COUNT`` of a few periods keep this rare. The opposite error is
+possible too. A wrong alignment shows only where the overlay times its
+shifted copy changes sign inside a symbol, and a data edge at the same epoch
+hides such a change. With a code whose shifted product changes sign only
+twice a period, a wrong alignment can pass when every one of the
+``SYM_COUNT`` periods has a data edge in that place, which happens with a
+probability of about ``2^-SYM_COUNT`` for random data. A larger
+``SYM_COUNT`` is then needed.
 
 Stop and reacquisition
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1164,9 +1292,9 @@ reset) holds the results of the channel's last dump:
    * - Bits
      - Field
    * - [15:0]
-     - Loop word 0 of the dump record
+     - Loop word 0 of the dump record, bits [15:0]
    * - [20:16]
-     - ``BR``
+     - ``BR`` [4:0]
    * - [24:21]
      - ``RJ`` after the dump
    * - [25]
@@ -1175,14 +1303,19 @@ reset) holds the results of the channel's last dump:
      - Stop request for failed re-jumps
    * - [27]
      - Re-jump made
+   * - [28]
+     - ``SS`` after the dump
+   * - [29]
+     - Overlay slip sent
 
 Record fields
 ~~~~~~~~~~~~~
 
 Loop word 0 (beat 6 [127:96]) holds ``cn0`` in [9:0], ``PL`` in [10],
 ``CL`` in [11], the frequency lock of the loop engine in [12], ``AV`` in
-[13], the suspect flag in [14] and ``BS`` in [15], all after the dump.
-Beat 15 holds:
+[13], the suspect flag in [14], ``BS`` in [15], ``SO`` in [29:16] and
+``SS`` in [30], all after the dump, and in [31] whether the update carries
+an overlay slip. Beat 15 holds:
 
 .. list-table::
    :header-rows: 1
@@ -1200,7 +1333,7 @@ Beat 15 holds:
    * - [57:48]
      - ``AC``
    * - [62:58]
-     - ``BR``
+     - ``BR`` [4:0]
    * - [69:64]
      - Flags: [0] stop request, [1] loss of lock, [2] false lock detected,
        [3] re-jump, [4] ambiguity cleared by this dump, [5] the dump wins
@@ -2466,7 +2599,8 @@ All fields are RW with reset value 0.
      - ``CFG_LOOP2``, ``CFG_LOOP3``
      - ``CFG_LOOP2``: [11:0] ``CN0_OFS``, [16:12] ``BIT_LEN``,
        [22:17] ``BIT_COUNT``, [31:24] ``LOSS_LIMIT``. ``CFG_LOOP3``:
-       [7:0] ``FL_RATIO``, the rest stored and ignored (see Lock supervisor)
+       [7:0] ``FL_RATIO``, [15:8] ``SYM_COUNT``, the rest stored and
+       ignored (see Lock supervisor)
 
 Command format
 --------------
@@ -2563,7 +2697,8 @@ Dump record (16 beats, 256 bytes)
      - [127:96]
      - Loop word 0: [9:0] C/N0 in 0.1 dB-Hz, [10] phase lock, [11] code lock,
        [12] frequency lock, [13] ambiguity valid, [14] false-lock suspect,
-       [15] bit sync
+       [15] bit sync, [29:16] overlay slips ``SO``, [30] symbol sync,
+       [31] overlay slip sent
    * - 7
      - [47:0]
      - Carrier rate in use at ``n``

@@ -45,20 +45,24 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
        delayed path of the case above, because there the prompt beats both
        bump-jumping taps. Software must not rely on the flag in
        ``TRACK_BJ`` under strong multipath.
-   * - Reacquisition request contents
+   * - Reacquisition after failed re-jumps
      - The request's fields are checked at the loop engine for every stop
-       (``lock_*``), and ``top_lock_reacq`` runs a loss of lock through the
-       acquisition queue, the search and the hand-off START. A stop after
-       failed re-jumps is checked at the loop engine only, and a full
-       reacquisition queue is not reached at the top. The specification does
-       not say whether a request that the host has already served with a
-       ``GO`` while ``REACQ_EN`` was clear stays queued and is searched again
-       once ``REACQ_EN`` is set, which is what the acquisition section reads
-       as.
+       (``lock_*``). At the top, ``top_lock_reacq`` runs a loss of lock
+       through the search and the hand-off START, and
+       ``top_acq_reacq_queue`` fills the queue from losses of lock. A stop
+       after failed re-jumps is checked at the loop engine only, and a core
+       reset with entries queued and a ``GO`` in the cycle that an entry is
+       taken are not tested at the top.
    * - Symbol synchronization on overlay codes
-     - The lock supervisor finds the data bit edge, but it does not search the
-       overlay code's phase. Software finds ``OVL_OFFSET`` from the prompt
-       signs in the dump records.
+     - ``LOCK_STATUS`` and beat 15 of the dump record have only five bits for
+       ``BR``, so for an overlay longer than 32 the host computes the symbol
+       start from ``OVL_OFFSET`` and ``OVL_LEN``. The search trusts a single sign change: one false change at
+       the right alignment costs up to ``OVL_LEN`` slips, and a code whose
+       shifted copies change sign only twice a period can pass a wrong
+       alignment with a probability of about ``2^-SYM_COUNT``. The engine
+       testbench sends no slips, so a slip discarded for its version, or one
+       meeting an epoch-crossing code step at the same pass start, is checked
+       only by the assertions of ``grd_pass_setup``.
    * - Acquisition with strong signals
      - With the default scaling a strong signal saturates the search (for
        example a BOC(1,1) signal at about 54 dB-Hz over a 1.25 ms code). The

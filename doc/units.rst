@@ -248,6 +248,19 @@ Parameters ``NUM_ENGINES`` and ``NUM_CHANNELS``.
      - Loop profile window 0x0800 to 0x09FF and ``LOCK_STATUS`` window
        0x0C00 to 0x0DFF, as for ``grd_chan``
 
+The lock supervisor (``grd_loop_lock``) starts at the context window with the
+other late stages and makes its decisions in the cycle in which the carrier
+filter's frequency lock is out. Bit and symbol synchronization sit in
+``grd_loop_sync``. It needs ``B = (OVL_LEN - (OVL_OFFSET mod OVL_LEN)) mod
+OVL_LEN``, which we get from a serial remainder of one bit a cycle (14 cycles)
+right after the context window, because a divide does not fit the clock and
+the next dump takes the same registers 16 cycles later. Everything that does
+not depend on the phase lock is held for the decision cycle, where only a few
+gates remain. The dump carries ``OVL_EN``, ``OVL_LEN`` and ``OVL_OFFSET`` of
+its configuration for this. The update's overlay slip is applied by
+``grd_pass_setup`` in its first step, as a compare and a select on the stored
+index, before the code window and the overlay picks read it.
+
 Acquisition engine (``grd_acq``)
 --------------------------------
 

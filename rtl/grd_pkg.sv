@@ -325,6 +325,7 @@ package grd_pkg;
     logic [63:0]        sc_step;
     logic               spacing_en;
     logic [SPACING_W-1:0] spacing;
+    logic               slip;
     logic               stop;
   } loop_upd_t;
 
@@ -408,6 +409,9 @@ package grd_pkg;
     logic [CODE_SLOT_W-1:0]            code_slot;
     logic                              boc_cos;
     logic [TAPS-1:0][TAP_OFS_W-1:0]    tap_code_ofs;
+    logic                              ovl_en;
+    logic [CODE_LEN_W-1:0]             ovl_len;
+    logic [OVL_IDX_W-1:0]              ovl_offset;
   } dump_t;
 
   // Per-channel loop words of the configuration (CFG_LOOP0 and CFG_LOOP1)

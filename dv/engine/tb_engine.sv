@@ -257,6 +257,7 @@ module tb_engine;
       upd.carr_step = PHASE_W'(rng.next());
       upd.code_step = 64'(rng.range(-2 * longint'(CHIP), 2 * longint'(CHIP)));
       upd.sc_step = rng.next();
+      upd.slip = rng.chance(20);
     end
     upd.ch = chan.ch;
     upd.cfg_ver = d.cfg_ver;

@@ -18,6 +18,47 @@ package tb_loop_lock_pkg;
     return {8'(loss_limit), 1'b0, 6'(bit_count), 5'(bit_len), 12'(cn0_ofs)};
   endfunction
 
+  function automatic bit [31:0] loop3_word(int fl_ratio, int sym_count);
+    return {16'h0, 8'(sym_count), 8'(fl_ratio)};
+  endfunction
+
+  // Random balanced overlay code of one period. Every wrong alignment k multiplies the code by
+  // its own shift, and that product must change sign at least four times per period, so a wrong
+  // alignment shows a sign change away from the symbol edge even where a data bit hides one.
+  function automatic void overlay_code(grd_chan_rng rng, int unsigned len, output bit code[]);
+    code = new[len];
+    for (int tries = 0; tries < 100000; tries++) begin
+      int ones;
+      bit usable;
+      ones = 0;
+      for (int k = 0; k < int'(len); k++) code[k] = 0;
+      while (ones < int'(len) / 2) begin
+        int k;
+        k = int'(rng.range(0, len - 1));
+        if (!code[k]) begin
+          code[k] = 1;
+          ones++;
+        end
+      end
+      usable = 1;
+      for (int shift = 1; shift < int'(len) && usable; shift++) begin
+        int changes;
+        changes = 0;
+        for (int k = 0; k < int'(len); k++) begin
+          bit here;
+          bit earlier;
+          here = code[k] ^ code[(k+shift)%len];
+          earlier = code[(k+len-1)%len] ^ code[(k+len-1+shift)%len];
+          if (here != earlier) changes++;
+        end
+        if (changes < 4) usable = 0;
+      end
+      // Codes shorter than ten chips are too short for the rule and are taken as drawn
+      if (usable || len < 10) return;
+    end
+    $fatal(1, "testbench: no overlay code of %0d chips meets the shift rule", len);
+  endfunction
+
   // One channel's signal as the correlators would see it, one dump per code epoch
   class lock_stim;
     int unsigned        ch;
@@ -28,8 +69,8 @@ package tb_loop_lock_pkg;
     int unsigned        port;
     int unsigned        code_slot;
     int unsigned        len;
-    bit          [31:0] cfg        [   4];
-    int                 tap_ofs    [TAPS];
+    bit          [31:0] cfg          [   4];
+    int                 tap_ofs      [TAPS];
     bit          [ 1:0] cfg_ver;
     bit          [63:0] index;
     bit          [31:0] epoch;
@@ -45,12 +86,28 @@ package tb_loop_lock_pkg;
     int unsigned        bit_res;
     longint             bit_seed;
     // Levels of taps 1 to 6 relative to the prompt
-    real                level      [TAPS];
+    real                level        [TAPS];
     // Subcarrier offset from R C_ext in sub-chips (TRACK_DE only)
     real                sc_offset;
     int                 pct_short;
     int                 pct_commit;
     int                 pct_skip;
+    // Overlay fields of the configuration
+    bit                 ovl_en;
+    int unsigned        ovl_offset;
+    // Symbol search stimulus: the signal carries ovl_code, one chip per epoch from signal epoch
+    // 0, and data symbols of one overlay period unless it is a pilot. The channel's overlay
+    // index runs on its own and takes the slips of the updates as channel control would.
+    bit                 sym_mode;
+    bit                 ovl_code     [  ];
+    bit                 pilot;
+    longint             sym_seed;
+    longint             sig_offset;
+    int unsigned        ovl_idx;
+    bit                 slip_pending;
+    int                 pct_flip;
+    // Draws of the symbol stimulus, apart from the shared sequence
+    grd_chan_rng        sym_rng;
 
     function new(int unsigned ch);
       this.ch = ch;
@@ -80,6 +137,77 @@ package tb_loop_lock_pkg;
       pct_short = 0;
       pct_commit = 0;
       pct_skip = 0;
+      ovl_en = 0;
+      ovl_offset = 0;
+      sym_mode = 0;
+      pilot = 1;
+      sym_seed = 1;
+      sig_offset = 0;
+      ovl_idx = 0;
+      slip_pending = 0;
+      pct_flip = 0;
+      sym_rng = new(64'(ch) + 1);
+    endfunction
+
+    function int unsigned next_index(int unsigned o);
+      return (ovl_len == 0) ? 0 : (o + 1) % ovl_len;
+    endfunction
+
+    // Sign of the prompt wiped at overlay index o over channel epoch e
+    function real wiped(longint e, int unsigned o);
+      longint s;
+      int unsigned period;
+      bit chip;
+      bit replica;
+      bit [63:0] h;
+      real value;
+      period = ovl_code.size();
+      s = e + sig_offset;
+      chip = ovl_code[s%period];
+      replica = 0;
+      if (ovl_en && ovl_len != 0) replica = ovl_code[(o+ovl_offset)%ovl_len%period];
+      value = (chip ^ replica) ? -1.0 : 1.0;
+      if (!pilot) begin
+        h = (64'(s / period) + 64'(sym_seed)) * 64'h9E37_79B9_7F4A_7C15;
+        if (h[40]) value = -value;
+      end
+      return value;
+    endfunction
+
+    // Mean wiped sign over the epochs of one integration. A slip of the last update lands at the
+    // pass start inside the first epoch, so part of that epoch is wiped at the old index.
+    function real symbol_level(longint from, int unsigned epochs);
+      real sum;
+      int unsigned o;
+      o   = ovl_idx;
+      sum = 0.0;
+      for (int unsigned k = 0; k < epochs; k++) begin
+        real weight;
+        weight = 1.0;
+        if (k == 0 && slip_pending) begin
+          weight = real'(sym_rng.range(100, 900)) / 1000.0;
+          sum += weight * wiped(from, o);
+          o = next_index(o);
+          weight = 1.0 - weight;
+        end
+        sum += weight * wiped(from + longint'(k), o);
+        o = next_index(o);
+      end
+      ovl_idx = o;
+      slip_pending = 0;
+      if (sym_rng.chance(pct_flip)) sum = -sum;
+      return sum / real'(epochs);
+    endfunction
+
+    // Channel control's side of an update: a slip of the current version moves the index
+    function void take_update(loop_upd_t u);
+      if (u.slip && u.cfg_ver == cfg_ver) slip_pending = 1;
+    endfunction
+
+    // Overlay chip the channel wipes the epoch at its current index with, against the signal's
+    function bit aligned();
+      return ovl_len != 0 &&
+          (longint'(ovl_idx) + longint'(ovl_offset)) % ovl_len == (longint'(epoch) + sig_offset) % ovl_len;
     endfunction
 
     // Data sign of one epoch: a fixed pseudo-random sign per bit
@@ -102,6 +230,7 @@ package tb_loop_lock_pkg;
     function dump_t next(grd_chan_rng rng);
       dump_t d;
       bit first;
+      bit [31:0] from;
       real sign;
       real phi;
       bit [63:0] cext;
@@ -112,6 +241,13 @@ package tb_loop_lock_pkg;
       first = first_next;
       first_next = 0;
       if (first) cfg_ver += 2'd1;
+      // A START puts the symbol stimulus at epoch 0 and overlay index 0 and drops a pending slip
+      if (first && sym_mode) begin
+        epoch = 0;
+        ovl_idx = 0;
+        slip_pending = 0;
+      end
+      from = epoch;
       epoch += (!first && rng.chance(pct_skip)) ? 32'd2 : 32'd1;
       index += 64'd4092;
       d = '0;
@@ -125,7 +261,8 @@ package tb_loop_lock_pkg;
       d.track = track;
       d.ctrl = ctrl;
 
-      sign = data_sign(longint'(epoch) - 1);
+      if (sym_mode) sign = symbol_level(longint'(from), epoch - from);
+      else sign = data_sign(longint'(epoch) - 1);
       phi = phase + jitter * rng.gauss();
       for (int j = 0; j < TAPS; j++) begin
         real a;
@@ -145,7 +282,11 @@ package tb_loop_lock_pkg;
       d.sc_phase = sc[47:0];
       d.carr_cycles = 32'(rng.next());
       d.carr_phase = 48'(rng.next());
-      d.ovl_idx = (ovl_len != 0) ? 14'(epoch % ovl_len) : 14'(0);
+      if (sym_mode) d.ovl_idx = 14'(ovl_idx);
+      else d.ovl_idx = (ovl_len != 0) ? 14'(epoch % ovl_len) : 14'(0);
+      d.ovl_en = ovl_en;
+      d.ovl_len = CODE_LEN_W'(ovl_len);
+      d.ovl_offset = OVL_IDX_W'(ovl_offset);
       d.carr_rate = 48'(rng.next());
       d.code_rate = 48'(rng.next());
       for (int k = 0; k < 4; k++) d.loop_cfg[k] = cfg[k];
@@ -225,6 +366,7 @@ module tb_loop_lock;
   string                   case_name;
   longint unsigned         seed;
   grd_chan_rng             rng;
+  grd_chan_rng             sym_rng;
   // The loop model runs with every lock field at 0, which gives the loop engine's own results
   grd_loop_model           loop_model;
   grd_lock_model           lock_model;
@@ -251,7 +393,7 @@ module tb_loop_lock;
   bit                      reg_seen;
   reg_rsp_t                reg_got;
 
-  bit               [15:0] prev_word0      [           NC];
+  bit               [31:0] prev_word0      [           NC];
 
   // Figures and cover counts
   int unsigned             dumps = 0;
@@ -286,7 +428,9 @@ module tb_loop_lock;
     loop_upd_t u;
     loop_out_t lo;
     grd_lock_result_t res;
+    grd_lock_state_t prior;
     int k;
+    prior = lock_model.state[d.ch];
     bare = d;
     bare.loop_cfg[2] = '0;
     bare.loop_cfg[3] = '0;
@@ -303,7 +447,7 @@ module tb_loop_lock;
         boc_ratio: d.boc_ratio,
         boc_cos: d.boc_cos
     };
-    exp_rec = grd_loop_model::record(d, lo, {16'h0, res.word0});
+    exp_rec = grd_loop_model::record(d, lo, res.word0);
 
     last_res = res;
     if (res.stop) hit("stop");
@@ -315,6 +459,18 @@ module tb_loop_lock;
     if (res.suspect) hit("suspect");
     if (res.av_set) hit("av_set");
     if (res.bit_sync_set) hit("bit_sync");
+    if (res.sym_counted) hit("sym_counted");
+    if (res.misfit) hit("misfit");
+    if (res.slip) hit("slip");
+    if (res.misfit && d.flags[DFLAG_COMMIT]) hit("misfit_commit");
+    if (res.slip && d.ctrl == CTRL_VECTOR) hit("slip_vector");
+    if (res.slip && prior.so + 1 >= d.ovl_len) hit("slip_wrap");
+    if (res.sym_sync_set) hit("sym_sync");
+    if (res.sym_sync_set && d.ovl_len > 32) hit("sym_sync_long");
+    if (d.flags[DFLAG_FIRST] && prior.so != 0 && !prior.ss) hit("first_mid_search");
+    if (res.sym_armed && prior.sl && !d.flags[DFLAG_FIRST]) hit("after_slip");
+    if (res.sym_armed && !res.word0[10] && !prior.ss && !d.flags[DFLAG_FIRST])
+      hit("search_unlocked");
     if (res.word0[11]) hit("code_lock");
     if (res.word0[10]) hit("phase_lock");
     if (res.cleared && !d.flags[DFLAG_FIRST]) hit("cleared");
@@ -353,6 +509,7 @@ module tb_loop_lock;
       };
     if (got.spacing_en != exp.spacing_en || (exp.spacing_en && got.spacing != exp.spacing))
       s = {s, " spacing"};
+    if (got.slip != exp.slip) s = {s, $sformatf(" slip %0d/%0d", got.slip, exp.slip)};
     if (got.stop != exp.stop) s = {s, $sformatf(" stop %0d/%0d", got.stop, exp.stop)};
     return s;
   endfunction
@@ -556,6 +713,7 @@ module tb_loop_lock;
   task automatic step(int unsigned c, int times = 1);
     repeat (times) begin
       send(chans[c].next(rng));
+      chans[c].take_update(exp_upd);
       check_status(c);
       if (last_res.stop) chans[c].first_next = 1;
     end
@@ -692,6 +850,177 @@ module tb_loop_lock;
             ));
       check_status(c);
     end
+  endtask
+
+  // Symbol search rounds on generated overlay codes
+  typedef struct {
+    int unsigned len;
+    bit          pilot;
+    int unsigned sym_count;
+    int          pct_flip;
+    bit          pl_toggle;
+    bit          restart;
+    bit          stale;
+  } sym_round_t;
+
+  // One channel searched from a random trial offset until symbol sync. The model checks every
+  // dump; the stimulus then checks that sync came at the true alignment, that BR is the index
+  // wiped with chip 0 and that SO counts the slips the channel took.
+  task automatic sym_round(int c, sym_round_t round);
+    int unsigned len;
+    int unsigned limit;
+    int unsigned symbol_start;
+    int unsigned slips_before;
+    int n;
+    bit found;
+    bit restarted;
+    grd_lock_state_t st;
+
+    len = round.len;
+    use_profile(4, lock0_word(3, 2, 255, 255, 2), lock1_word(0, 0, 0, 0));
+    use_profile(2, lock0_word(3, 2, 20, 40, 2), lock1_word(0, 0, 0, 0));
+    setup(c, TRACK_CONV, round.pl_toggle ? 2 : 4, loop2_word(300, 20, 3, 0), loop3_word(
+          48, round.sym_count), 0);
+    chans[c].ctrl = rng.chance(40) ? CTRL_VECTOR : CTRL_SCALAR;
+    chans[c].sym_mode = 1;
+    overlay_code(rng, len, chans[c].ovl_code);
+    chans[c].pilot = round.pilot;
+    chans[c].sym_seed = longint'(rng.next());
+    chans[c].ovl_en = 1;
+    chans[c].ovl_len = len;
+    chans[c].ovl_offset = int'(rng.range(0, len - 1));
+    chans[c].sig_offset = rng.range(0, 100000);
+    chans[c].jitter = 0.01;
+    chans[c].phase = 0.05;
+    chans[c].noise = 2000.0;
+    chans[c].pct_flip = round.pct_flip;
+    chans[c].pct_commit = round.stale ? 15 : 0;
+    chans[c].pct_short = round.stale ? 3 : 0;
+    chans[c].pct_skip = round.stale ? 3 : 0;
+    limit = len * (round.sym_count * len + 3) + 2 * round.sym_count * len + 60;
+    if (round.pct_flip != 0 || round.stale || round.pl_toggle) limit *= 4;
+    $display(
+        "symbol round on channel %0d: OVL_LEN %0d, %s, SYM_COUNT %0d, OVL_OFFSET %0d, signal offset %0d",
+        c, len, round.pilot ? "pilot" : "data", round.sym_count, chans[c].ovl_offset,
+        chans[c].sig_offset);
+
+    // The stale round needs every slip but one, so a dropped slip takes SO round past OVL_LEN
+    if (round.stale) chans[c].ovl_offset = int'((chans[c].sig_offset + 1) % len);
+    // The restart round starts half a period off, so that slips come before the restart
+    if (round.restart) chans[c].ovl_offset = int'((chans[c].sig_offset + len / 2) % len);
+    symbol_start = (len - chans[c].ovl_offset % len) % len;
+
+    found = 0;
+    restarted = 0;
+    for (n = 0; n < int'(limit) && !found; n++) begin
+      if (round.restart && !restarted && (lock_model.state[c].so >= 2 || n == 30)) begin
+        chans[c].first_next = 1;
+        chans[c].sig_offset = rng.range(0, 100000);
+        restarted = 1;
+      end
+      // Phase lock drops for 15 dumps in every 40, with few sign errors meanwhile
+      if (round.pl_toggle) begin
+        chans[c].phase  = 0.0;
+        chans[c].jitter = (n % 40 >= 10 && n % 40 < 25) ? 0.12 : 0.005;
+      end
+      // A new version between the dump and its pass: channel control drops the slip
+      if (round.stale && last_res.slip && rng.chance(50)) begin
+        chans[c].cfg_ver += 2'd1;
+        chans[c].slip_pending = 0;
+        hit("slip_dropped");
+      end
+      step(c);
+      found = lock_model.state[c].ss;
+    end
+    st = lock_model.state[c];
+    $display("  %0d dumps, SS %0d, BR %0d, SO %0d, overlay index %0d", n, st.ss, st.br, st.so,
+             chans[c].ovl_idx);
+    check(found, $sformatf("testbench: no symbol sync on channel %0d after %0d dumps", c, limit));
+    if (!found) return;
+    check(
+        st.br == symbol_start && st.bs, $sformatf(
+        "testbench: BR %0d, BS %0d, the index wiped with chip 0 is %0d", st.br, st.bs, symbol_start
+        ));
+    check(chans[c].aligned(), $sformatf(
+          "testbench: symbol sync on channel %0d at a wrong alignment (index %0d, epoch %0d)",
+          c,
+          chans[c].ovl_idx,
+          chans[c].epoch
+          ));
+    if (!round.stale)
+      check((longint'(chans[c].epoch) + st.so) % len == chans[c].ovl_idx, $sformatf(
+            "testbench: SO %0d does not match the overlay index %0d at epoch %0d",
+            st.so,
+            chans[c].ovl_idx,
+            chans[c].epoch
+            ));
+
+    // Sync holds and no further slip is sent
+    slips_before = count("slip");
+    step(c, round.sym_count * len + 10);
+    check(count("slip") == slips_before, "testbench: a slip after symbol sync");
+    check(lock_model.state[c].ss, "testbench: symbol sync lost without FIRST");
+    chans[c].pct_commit = 0;
+    chans[c].pct_short  = 0;
+    chans[c].pct_skip   = 0;
+  endtask
+
+  // Channels on which the search is not armed: no slip is ever sent, and bit sync runs
+  task automatic sym_unarmed(int c, int unsigned len, bit ovl_en, int unsigned sym_count,
+                             int dumps);
+    int unsigned slips_before;
+    bit code[];
+    use_profile(4, lock0_word(3, 2, 255, 255, 2), lock1_word(0, 0, 0, 0));
+    setup(c, TRACK_CONV, 4, loop2_word(300, 20, 3, 0), loop3_word(48, sym_count), 0);
+    chans[c].sym_mode = 1;
+    overlay_code(rng, 20, code);
+    chans[c].ovl_code = code;
+    chans[c].pilot = 0;
+    chans[c].sym_seed = longint'(rng.next());
+    chans[c].ovl_en = ovl_en;
+    chans[c].ovl_len = len;
+    chans[c].sig_offset = rng.range(0, 100000);
+    // With the right offset the wiped prompt changes sign at symbol edges only
+    chans[c].ovl_offset = (len == 20) ? int'(chans[c].sig_offset % 20) : int'(rng.range(0, 5));
+    chans[c].jitter = 0.01;
+    chans[c].phase = 0.05;
+    chans[c].noise = 2000.0;
+    slips_before = count("slip");
+    step(c, dumps);
+    check(count("slip") == slips_before, $sformatf(
+          "testbench: slip on channel %0d with OVL_LEN %0d, OVL_EN %0d, SYM_COUNT %0d",
+          c,
+          len,
+          ovl_en,
+          sym_count
+          ));
+  endtask
+
+  task automatic case_symsync();
+    sym_round_t rounds[$];
+    grd_lock_state_t st;
+    rounds.push_back('{25, 1, 2, 0, 0, 0, 0});
+    rounds.push_back('{20, 1, 1, 0, 0, 0, 0});
+    rounds.push_back('{10, 0, 3, 0, 0, 0, 0});
+    rounds.push_back('{10, 0, 2, 2, 0, 0, 0});
+    rounds.push_back('{20, 1, 1, 0, 1, 0, 0});
+    rounds.push_back('{25, 1, 2, 0, 0, 1, 0});
+    rounds.push_back('{20, 0, 2, 0, 0, 0, 1});
+    rounds.push_back('{40, 1, 1, 0, 0, 0, 0});
+    foreach (rounds[r]) sym_round(40 + r, rounds[r]);
+
+    // Search off with the right offset: bit sync finds the symbol edge without slips
+    sym_unarmed(60, 20, 1, 0, 400);
+    st = lock_model.state[60];
+    check(st.bs && st.br == (20 - chans[60].ovl_offset) % 20, $sformatf(
+          "testbench: search off: BS %0d, BR %0d, the symbols start at index %0d",
+          st.bs,
+          st.br,
+          (20 - chans[60].ovl_offset) % 20
+          ));
+    sym_unarmed(61, 1, 1, 3, 80);
+    sym_unarmed(62, 0, 1, 3, 80);
+    sym_unarmed(63, 20, 0, 2, 200);
   endtask
 
   // Double-estimator false lock on side taps: re-jumps, then a stop after RJ_LIMIT
@@ -883,6 +1212,20 @@ module tb_loop_lock;
         chans[c].pct_commit = int'(rng.range(0, 5));
         chans[c].pct_skip = int'(rng.range(0, 5));
         chans[c].first_next = 1;
+        // Overlay fields from a sequence of their own, so the draws above stay as they were
+        chans[c].ovl_en = sym_rng.chance(30);
+        chans[c].ovl_offset = int'(sym_rng.range(0, 63));
+        if (sym_rng.chance(40)) chans[c].cfg[3][15:8] = 8'(sym_rng.range(1, 3));
+        chans[c].sym_mode = sym_rng.chance(50) && chans[c].ovl_len != 0;
+        if (chans[c].sym_mode) begin
+          bit code[];
+          overlay_code(sym_rng, chans[c].ovl_len, code);
+          chans[c].ovl_code = code;
+          chans[c].pilot = sym_rng.chance(50);
+          chans[c].sym_seed = longint'(sym_rng.next());
+          chans[c].sig_offset = sym_rng.range(0, 100000);
+          chans[c].pct_flip = int'(sym_rng.range(0, 3));
+        end
       end
       for (int j = 1; j < TAPS; j++)
       if (rng.chance(10)) chans[c].level[j] = real'(rng.range(0, 130)) / 100.0;
@@ -909,9 +1252,13 @@ module tb_loop_lock;
     end
     ignore_cn0 = $test$plusargs("IGNORE_CN0");
     rng = new(seed);
+    sym_rng = new(seed ^ 64'h5359_4D00);
     loop_model = new(NC);
     lock_model = new(NC);
-    foreach (chans[c]) chans[c] = new(c);
+    foreach (chans[c]) begin
+      chans[c] = new(c);
+      chans[c].sym_rng = new(seed * 1000 + c);
+    end
     foreach (profile[k, w]) profile[k][w] = 0;
     $display("tb_loop_lock: case %s, seed %0d, %0d engines, %0d channels", case_name, seed, NE, NC);
 
@@ -959,6 +1306,20 @@ module tb_loop_lock;
         require("correction");
         require("cleared", 10);
       end
+      "symsync": begin
+        case_symsync();
+        require("sym_sync", 8);
+        require("slip", 30);
+        require("misfit_commit");
+        require("slip_dropped");
+        require("slip_vector");
+        require("slip_wrap");
+        require("first_mid_search");
+        require("sym_sync_long");
+        require("after_slip", 20);
+        require("search_unlocked", 3);
+        require("bit_sync");
+      end
       "random": begin
         case_random(4000);
         require("stop", 5);
@@ -968,6 +1329,8 @@ module tb_loop_lock;
         require("bit_sync");
         require("phase_lock");
         require("code_lock");
+        require("slip");
+        require("sym_sync");
       end
       default: fail($sformatf("unknown case %s", case_name));
     endcase

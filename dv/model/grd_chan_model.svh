@@ -371,6 +371,8 @@ class grd_chan_model;
       code_rate_loop = upd.code_rate_loop;
       if (current) sc_rate_loop = upd.sc_rate_loop;
     end
+    // The overlay slip goes first, so that a code step carries into the slipped index
+    if (upd.slip && current) ovl_idx = (int'(ovl_idx) + 1 >= int'(cfg.ovl_len)) ? '0 : ovl_idx + 1'b1;
     if (upd.step_en && current) begin
       carr += sext48(upd.carr_step);
       code_step(upd.code_step);
@@ -419,6 +421,9 @@ class grd_chan_model;
     dump.code_slot = cfg.code_slot;
     dump.boc_cos = cfg.boc_cos;
     for (int j = 0; j < TAPS; j++) dump.tap_code_ofs[j] = cfg.taps[j].code_ofs;
+    dump.ovl_en = cfg.ovl_en;
+    dump.ovl_len = cfg.ovl_len;
+    dump.ovl_offset = cfg.ovl_offset;
     for (int j = 0; j < TAPS; j++)
       for (int c = 0; c < 2; c++) begin
         dump.taps[j][c] = ACC_W'(acc[j][c] >>> ACC_FRAC);

@@ -21,6 +21,10 @@ typedef struct {
   int unsigned hist[LOCK_BINS];
   bit          bs;
   int unsigned br;
+  bit          ss;
+  int unsigned sq;
+  int unsigned so;
+  bit          sl;
   bit          pv;
   bit          ps;
   int unsigned pe;
@@ -30,30 +34,35 @@ typedef struct {
 
 // What the supervisor decided for one dump
 typedef struct {
-  bit [15:0]  word0;
-  bit [127:0] beat;
-  bit [31:0]  status;
+  bit [31:0]   word0;
+  bit [127:0]  beat;
+  bit [31:0]   status;
   int unsigned cn0;
-  bit         stop;
-  bit         loss;
-  bit         stop_rejumps;
-  bit         false_lock;
-  bit         rejump;
-  bit         cleared;
-  bit         suspect;
-  bit         av_set;
-  bit         win;
-  bit         bit_sync_set;
+  bit          stop;
+  bit          loss;
+  bit          stop_rejumps;
+  bit          false_lock;
+  bit          rejump;
+  bit          cleared;
+  bit          suspect;
+  bit          av_set;
+  bit          win;
+  bit          bit_sync_set;
+  bit          sym_armed;
+  bit          sym_counted;
+  bit          misfit;
+  bit          slip;
+  bit          sym_sync_set;
 } grd_lock_result_t;
 
 class grd_lock_model;
-  int unsigned     num_channels;
-  grd_lock_state_t state[];
-  bit              known[];
-  bit [31:0]       lock_status[];
-  int unsigned     log_table[256];
+  int unsigned            num_channels;
+  grd_lock_state_t        state         [];
+  bit                     known         [];
+  bit              [31:0] lock_status   [];
+  int unsigned            log_table     [256];
   // Set by process() for a channel that has had no FIRST dump since reset
-  bit              unknown_state;
+  bit                     unknown_state;
 
   function new(int unsigned num_channels);
     this.num_channels = num_channels;
@@ -76,8 +85,14 @@ class grd_lock_model;
       log_table[f] = int'($floor(exact + 0.5));
     end
     foreach (expected_head[f])
-      if (log_table[f] != expected_head[f])
-        $fatal(1, "lock model: LOG2T[%0d] = %0d, the specification lists %0d", f, log_table[f], expected_head[f]);
+    if (log_table[f] != expected_head[f])
+      $fatal(
+          1,
+          "lock model: LOG2T[%0d] = %0d, the specification lists %0d",
+          f,
+          log_table[f],
+          expected_head[f]
+      );
     if (log_table[255] != 255) $fatal(1, "lock model: LOG2T[255] = %0d", log_table[255]);
   endfunction
 
@@ -106,6 +121,10 @@ class grd_lock_model;
     foreach (s.hist[b]) s.hist[b] = 0;
     s.bs = 0;
     s.br = 0;
+    s.ss = 0;
+    s.sq = 0;
+    s.so = 0;
+    s.sl = 0;
     s.pv = 0;
     s.ps = 0;
     s.pe = 0;
@@ -125,7 +144,7 @@ class grd_lock_model;
     bit [72:0] scaled;
     e = bitlen(x) - 1;
     scaled = ({8'h0, x} << 8) >> e;
-    return 256 * e + log_table[int'(scaled[8:0]) - 256];
+    return 256 * e + log_table[int'(scaled[8:0])-256];
   endfunction
 
   static function longint sat16(longint x);
@@ -141,8 +160,8 @@ class grd_lock_model;
   endfunction
 
   // One dump. lo and upd hold the loop engine's results on entry and the changed ones on exit.
-  function void process(dump_t d, bit [31:0] prof[LOOP_PROFILE_WORDS], ref loop_out_t lo, ref loop_upd_t upd,
-                        output grd_lock_result_t res);
+  function void process(dump_t d, bit [31:0] prof[LOOP_PROFILE_WORDS], ref loop_out_t lo,
+                        ref loop_upd_t upd, output grd_lock_result_t res);
     grd_lock_state_t s;
     int unsigned ch;
     bit first;
@@ -193,6 +212,15 @@ class grd_lock_model;
     bit cleared;
     bit av_set;
     bit bit_sync_set;
+    int unsigned sym_count;
+    int unsigned ovl_len;
+    int unsigned sym_start;
+    bit sym_armed;
+    bit sym_counted;
+    bit misfit;
+    bit slip;
+    bit sym_sync_set;
+    bit sign;
     int unsigned boc_ratio;
     bit commit;
     bit short_dump;
@@ -234,6 +262,8 @@ class grd_lock_model;
     bit_count = cfg2[22:17];
     loss_limit = cfg2[31:24];
     fl_ratio = cfg3[7:0];
+    sym_count = cfg3[15:8];
+    ovl_len = d.ovl_len;
 
     // C/N0 averages
     ns = lo.prescale;
@@ -252,10 +282,10 @@ class grd_lock_model;
     lg_d = (diff <= 0) ? 0 : lg(65'(diff));
     if (s.sn == 0 || diff <= 0) begin
       dlog = 0;
-      cn0 = 0;
+      cn0  = 0;
     end else begin
       dlog = longint'(lg_d) - longint'(lg_sn);
-      cn0 = ((7706 * dlog + 32768) >>> 16) + cn0_ofs;
+      cn0  = ((7706 * dlog + 32768) >>> 16) + cn0_ofs;
       if (cn0 < 0) cn0 = 0;
       if (cn0 > 1023) cn0 = 1023;
     end
@@ -313,7 +343,7 @@ class grd_lock_model;
         stop_rejumps = 1;
       end else begin
         rejump = 1;
-        s.rj = (s.rj < 15) ? s.rj + 1 : 15;
+        s.rj   = (s.rj < 15) ? s.rj + 1 : 15;
       end
     end
     if (rejump && d.track == TRACK_DE) begin
@@ -324,17 +354,17 @@ class grd_lock_model;
       s.flc_e = 0;
       s.flc_l = 0;
       if (d.ctrl != CTRL_VECTOR) begin
-        upd.step_en = 1;
+        upd.step_en   = 1;
         upd.carr_step = '0;
         upd.code_step = lo.code_step;
-        upd.sc_step = lo.sc_step;
+        upd.sc_step   = lo.sc_step;
       end
     end
     if (stop_rejumps || loss) upd.stop = 1;
 
     // Ambiguity
     cleared = first || handover || lo.jump || lo.correction || rejump || suspect;
-    av_set = 0;
+    av_set  = 0;
     if (cleared || (d.track == TRACK_CONV && boc_ratio != 0)) begin
       s.av = 0;
       s.ac = 0;
@@ -342,17 +372,19 @@ class grd_lock_model;
       if (win) s.ac = (s.ac < 1023) ? s.ac + 1 : 1023;
       else s.ac = (s.ac > 0) ? s.ac - 1 : 0;
       if (!s.av && s.ac >= 4 * confirm) begin
-        s.av = 1;
+        s.av   = 1;
         av_set = 1;
-        s.rj = 0;
+        s.rj   = 0;
       end
     end
 
-    // Bit synchronization
+    // Bit synchronization, held off while the symbol search is armed
+    sign = d.taps[0][0][ACC_W-1];
+    sym_armed = sym_count != 0 && d.ovl_en && ovl_len >= 2;
     bit_sync_set = 0;
-    if (bit_len >= 2 && bit_len <= 20 && !s.bs && s.pv && !first && !short_dump &&
+    if (bit_len >= 2 && bit_len <= 20 && !sym_armed && !s.bs && s.pv && !first && !short_dump &&
         d.epoch[7:0] == 8'(s.pe + 1) && s.po < bit_len && s.pl) begin
-      if (d.taps[0][0][ACC_W-1] != s.ps) begin
+      if (sign != s.ps) begin
         s.hist[s.po] = (s.hist[s.po] < 63) ? s.hist[s.po] + 1 : 63;
         if (bit_count != 0 && s.hist[s.po] >= bit_count) begin
           s.bs = 1;
@@ -361,10 +393,38 @@ class grd_lock_model;
         end
       end
     end
-    s.pv = !short_dump;
-    s.ps = d.taps[0][0][ACC_W-1];
+
+    // Symbol synchronization. B is the overlay index wiped with chip 0.
+    sym_start = 0;
+    if (ovl_len != 0) sym_start = (ovl_len - int'(d.ovl_offset) % ovl_len) % ovl_len;
+    sym_counted = sym_armed && !s.ss && s.pv && !first && !short_dump &&
+        d.epoch[7:0] == 8'(s.pe + 1) && s.pl;
+    misfit = sym_counted && sign != s.ps && s.po != sym_start;
+    slip = 0;
+    sym_sync_set = 0;
+    if (misfit) begin
+      s.sq = 0;
+      if (!commit) begin
+        slip = 1;
+        s.so = (s.so + 1 >= ovl_len) ? 0 : (s.so + 1) % (1 << OVL_IDX_W);
+      end
+    end else if (sym_counted) begin
+      s.sq = (s.sq + 1) % (1 << 23);
+      if (s.sq >= sym_count * ovl_len) begin
+        s.ss = 1;
+        s.bs = 1;
+        s.br = sym_start % (1 << OVL_IDX_W);
+        sym_sync_set = 1;
+      end
+    end
+    if (slip) upd.slip = 1;
+
+    // Reference for the next dump; the two dumps around a slip are not used
+    s.pv = !short_dump && !slip && !s.sl;
+    s.sl = slip;
+    s.ps = sign;
     s.pe = d.epoch[7:0];
-    s.po = (d.ovl_idx > 31) ? 31 : d.ovl_idx;
+    s.po = d.ovl_idx;
 
     // Results
     res.cn0 = int'(cn0);
@@ -378,7 +438,12 @@ class grd_lock_model;
     res.av_set = av_set;
     res.win = win;
     res.bit_sync_set = bit_sync_set;
-    res.word0 = {s.bs, suspect, s.av, !lo.fll_mode, s.cl, s.pl, 10'(cn0)};
+    res.sym_armed = sym_armed;
+    res.sym_counted = sym_counted;
+    res.misfit = misfit;
+    res.slip = slip;
+    res.sym_sync_set = sym_sync_set;
+    res.word0 = {slip, s.ss, 14'(s.so), s.bs, suspect, s.av, !lo.fll_mode, s.cl, s.pl, 10'(cn0)};
     res.beat = '0;
     res.beat[23:0] = 24'(s.pf);
     res.beat[31:24] = 8'(s.flc_e);
@@ -391,7 +456,9 @@ class grd_lock_model;
     res.beat[95:80] = 16'(lg_sn);
     res.beat[111:96] = 16'(lg_d);
     res.beat[127:112] = 16'(dlog);
-    res.status = {4'h0, rejump, stop_rejumps, loss, 4'(s.rj), 5'(s.br), res.word0};
+    res.status = {
+      2'b00, slip, s.ss, rejump, stop_rejumps, loss, 4'(s.rj), 5'(s.br), res.word0[15:0]
+    };
     lo.lock_beat = res.beat;
     if (ch < num_channels) begin
       state[ch] = s;

@@ -553,7 +553,7 @@ class grd_loop_model;
 
     // Lock supervisor, after step 13; it may add a forced re-jump and a stop request
     lock.process(d, prof, lo, upd, lock_result);
-    last_word0 = {16'h0, lock_result.word0};
+    last_word0 = lock_result.word0;
     if (ch < num_channels) lock_status[ch] = lock_result.status;
     if (lock_result.stop_rejumps) hit("lock_stop_rejumps");
     if (lock_result.rejump && d.track == TRACK_DE) hit("lock_rejump_de");

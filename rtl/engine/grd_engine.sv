@@ -481,6 +481,9 @@ module grd_engine
     dump_rec.port                = end_pass.cfg_old.port;
     dump_rec.code_slot           = end_pass.cfg_old.code_slot;
     dump_rec.boc_cos             = end_pass.cfg_old.boc_cos;
+    dump_rec.ovl_en              = end_pass.cfg_old.ovl_en;
+    dump_rec.ovl_len             = end_pass.cfg_old.ovl_len;
+    dump_rec.ovl_offset          = end_pass.cfg_old.ovl_offset;
     for (int j = 0; j < TAPS; j++) begin
       dump_rec.tap_code_ofs[j] = end_pass.cfg_old.taps[j].code_ofs;
     end

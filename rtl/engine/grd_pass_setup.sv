@@ -8,7 +8,8 @@
 // ever sees a RATE at a later vector. The code window fetch is started from
 // the second step. A code rate in use of half a chip per sample or more stops
 // the channel, and we then zero the rate multiples from that point so the pass
-// stays inside its code window.
+// stays inside its code window. An overlay slip of the update moves the
+// stored overlay index on by one before anything reads it.
 module grd_pass_setup
   import grd_pkg::*;
   import grd_engine_pkg::*;
@@ -156,6 +157,7 @@ module grd_pass_setup
   logic      [ SUBCHIP_W-1:0]                         ext_new_r;
 
   logic      [CODE_LEN_W-1:0]                         len;
+  logic                                               slip_r;
 
   assign len = bank_r.cfg_old.code_len;
 
@@ -294,21 +296,25 @@ module grd_pass_setup
     case (1'b1)
       // Commands, loop update and the starting point
       step_r[1]: begin
-        logic              is_start;
-        logic              is_rate;
-        logic              rate_first;
-        logic              ver_ok;
-        logic              upd_rate;
-        logic              upd_step;
-        logic              vector_ctrl;
-        logic              de;
-        logic [CHIP_W-1:0] chip_start;
+        logic                  is_start;
+        logic                  is_rate;
+        logic                  rate_first;
+        logic                  ver_ok;
+        logic                  upd_rate;
+        logic                  upd_step;
+        logic                  upd_slip;
+        logic [CODE_LEN_W-1:0] ovl_next;
+        logic                  vector_ctrl;
+        logic                  de;
+        logic [    CHIP_W-1:0] chip_start;
         is_start    = pass_r.cmd_valid && pass_r.cmd.op == OP_START;
         is_rate     = pass_r.cmd_valid && pass_r.cmd.op == OP_RATE;
         rate_first  = is_rate && vec_of(pass_r.cmd.target[OFS_W-1:0]) == '0;
         ver_ok      = pass_r.upd.cfg_ver == pass_r.ctx.cfg_ver;
         upd_rate    = pass_r.upd_valid && pass_r.upd.rate_en && !is_start;
         upd_step    = pass_r.upd_valid && pass_r.upd.step_en && ver_ok && !is_start;
+        upd_slip    = pass_r.upd_valid && pass_r.upd.slip && ver_ok && !is_start;
+        ovl_next    = CODE_LEN_W'(pass_r.ctx.ovl_idx) + 1'b1;
         vector_ctrl = pass_r.cfg.ctrl == CTRL_VECTOR;
         de          = pass_r.cfg.track == TRACK_DE;
         is_start_r          <= is_start;
@@ -416,7 +422,14 @@ module grd_pass_setup
         chip_start = is_start ? pass_r.cmd.code_phase[PHASE_W+:CHIP_W] : pass_r.ctx.code_chip;
         o_win_base <= chip_start >= CHIP_W'(WINDOW_LEAD) ? chip_start - CHIP_W'(WINDOW_LEAD) :
             CHIP_W'(CODE_LEN_W'(chip_start) + pass_r.cfg.code_len - CODE_LEN_W'(WINDOW_LEAD));
-        o_win_ovl_idx <= is_start ? '0 : pass_r.ctx.ovl_idx;
+        slip_r <= upd_slip;
+        if (is_start) begin
+          o_win_ovl_idx <= '0;
+        end else if (upd_slip) begin
+          o_win_ovl_idx <= ovl_next >= pass_r.cfg.ovl_len ? '0 : OVL_IDX_W'(ovl_next);
+        end else begin
+          o_win_ovl_idx <= pass_r.ctx.ovl_idx;
+        end
         ext_epoch_r <= is_start ? '0 : pass_r.ctx.epoch[SUBCHIP_W-1:0];
       end
 
@@ -692,6 +705,13 @@ module grd_pass_setup
   a_code_len: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       step_r[2] |-> len >= CODE_LEN_W'(CODE_LEN_MIN) && len <= CODE_LEN_W'(CODE_LEN_MAX))
     else $error("%m: code length outside the specification's range");
+  a_slip_below_len: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_r[2] && slip_r && bank_r.cfg_old.ovl_len != '0 |->
+        CODE_LEN_W'(o_win_ovl_idx) < bank_r.cfg_old.ovl_len)
+    else $error("%m: overlay slip left the index at or above OVL_LEN");
+  a_slip_current: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_r[2] && slip_r |-> !bank_r.is_start && bank_r.cfg_ver == pass_r.upd.cfg_ver)
+    else $error("%m: overlay slip applied from a stale update");
   // verilog_format: on
 
 endmodule

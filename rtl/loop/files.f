@@ -10,6 +10,7 @@ rtl/loop/grd_loop_div.sv
 rtl/loop/grd_loop_carrier.sv
 rtl/loop/grd_loop_de.sv
 rtl/loop/grd_loop_code.sv
+rtl/loop/grd_loop_sync.sv
 rtl/loop/grd_loop_lock.sv
 rtl/loop/grd_loop_rec_fifo.sv
 rtl/loop/grd_loop.sv

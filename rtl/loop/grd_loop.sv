@@ -525,6 +525,9 @@ module grd_loop
       .i_flags         (slot_dump_r[late_tag].flags),
       .i_epoch         (slot_dump_r[late_tag].epoch[7:0]),
       .i_ovl_idx       (slot_dump_r[late_tag].ovl_idx),
+      .i_ovl_en        (slot_dump_r[late_tag].ovl_en),
+      .i_ovl_len       (slot_dump_r[late_tag].ovl_len),
+      .i_ovl_offset    (slot_dump_r[late_tag].ovl_offset),
       .i_prompt        (slot_dump_r[late_tag].taps[0]),
       .i_noise         (slot_dump_r[late_tag].taps[7]),
       .i_angle         (slot_angle_r[late_tag]),
@@ -606,6 +609,7 @@ module grd_loop
     upd.sc_step              = vector ? '0 : lock.rejump ? lock.sc_step : sc_step;
     upd.spacing_en           = spacing_en;
     upd.spacing              = spacing;
+    upd.slip                 = lock.slip;
     upd.stop                 = lock.stop;
 
     result                   = '0;
@@ -688,7 +692,7 @@ module grd_loop
   always_comb begin
     record                     = '0;
     record.dump                = slot_dump_r[done_tag];
-    record.dump.loop_word0     = {16'h0000, lock.word0};
+    record.dump.loop_word0     = lock.word0;
     record.dump.loop_word0[12] = !fll;
     record.dump.loop_word1     = {disc_pll, disc_code_r};
     record.loop                = result;

@@ -6,6 +6,7 @@
 // (frequency lock, jump, correction and the bump-jumping counters) wait for
 // i_decide, when the carrier and double-estimator results are out, and the
 // results then hold until the loop engine writes the update and the state.
+// Bit and symbol synchronization run beside it in grd_loop_sync.
 module grd_loop_lock
   import grd_pkg::*;
   import grd_loop_pkg::*;
@@ -15,20 +16,23 @@ module grd_loop_lock
     input logic i_rst_n,
 
     // Context window (ST_LATE)
-    input logic                                   i_start,
-    input lock_state_t                            i_state,
-    input loop_ctx_t                              i_ctx,
-    input logic        [         31:0]            i_word2,
-    input logic        [         31:0]            i_word3,
-    input logic        [  DFLAG_W-1:0]            i_flags,
-    input logic        [          7:0]            i_epoch,
-    input logic        [OVL_IDX_W-1:0]            i_ovl_idx,
-    input logic        [          1:0][ACC_W-1:0] i_prompt,
-    input logic        [          1:0][ACC_W-1:0] i_noise,
-    input logic        [  ANGLE_W-1:0]            i_angle,
-    input logic        [     NS_W-1:0]            i_prescale,
-    input logic        [TAP_OFS_W-1:0]            i_ofs_side_early,
-    input logic        [TAP_OFS_W-1:0]            i_ofs_side_late,
+    input logic                                    i_start,
+    input lock_state_t                             i_state,
+    input loop_ctx_t                               i_ctx,
+    input logic        [          31:0]            i_word2,
+    input logic        [          31:0]            i_word3,
+    input logic        [   DFLAG_W-1:0]            i_flags,
+    input logic        [           7:0]            i_epoch,
+    input logic        [ OVL_IDX_W-1:0]            i_ovl_idx,
+    input logic                                    i_ovl_en,
+    input logic        [CODE_LEN_W-1:0]            i_ovl_len,
+    input logic        [ OVL_IDX_W-1:0]            i_ovl_offset,
+    input logic        [           1:0][ACC_W-1:0] i_prompt,
+    input logic        [           1:0][ACC_W-1:0] i_noise,
+    input logic        [   ANGLE_W-1:0]            i_angle,
+    input logic        [      NS_W-1:0]            i_prescale,
+    input logic        [ TAP_OFS_W-1:0]            i_ofs_side_early,
+    input logic        [ TAP_OFS_W-1:0]            i_ofs_side_late,
 
     // Magnitudes, three cycles after i_start
     input logic [CORDIC_W-1:0] i_mag_prompt,
@@ -97,12 +101,7 @@ module grd_loop_lock
   track_mode_e                   track_r;
   logic                          clear_r;
   logic          [    BOC_W-1:0] boc_r;
-  logic                          first_r;
-  logic                          short_r;
   logic                          commit_r;
-  logic          [          7:0] epoch_r;
-  logic          [RESIDUE_W-1:0] ovl_r;
-  logic                          sign_r;
   logic          [     NS_W-1:0] ns_r;
   logic signed   [    TAP_W-1:0] tap_r       [4];
   logic          [TAP_OFS_W-1:0] ofs_early_r;
@@ -119,12 +118,7 @@ module grd_loop_lock
       track_r     <= i_ctx.track;
       clear_r     <= i_ctx.lock_clear;
       boc_r       <= i_ctx.boc_ratio;
-      first_r     <= i_flags[DFLAG_FIRST];
-      short_r     <= i_flags[DFLAG_SHORT];
       commit_r    <= i_flags[DFLAG_COMMIT];
-      epoch_r     <= i_epoch;
-      ovl_r       <= i_ovl_idx > OVL_IDX_W'(31) ? 5'd31 : i_ovl_idx[RESIDUE_W-1:0];
-      sign_r      <= i_prompt[0][ACC_W-1];
       ns_r        <= i_prescale;
       ofs_early_r <= i_ofs_side_early;
       ofs_late_r  <= i_ofs_side_late;
@@ -388,16 +382,10 @@ module grd_loop_lock
   // the next dump
   lock_state_t                       state_d;
   loop_profile_t                     profile_d;
-  loop_word2_t                       word2_d;
   track_mode_e                       track_d;
   logic                              clear_d;
   logic          [        BOC_W-1:0] boc_d;
-  logic                              first_d;
-  logic                              short_d;
   logic                              commit_d;
-  logic          [              7:0] epoch_d;
-  logic          [    RESIDUE_W-1:0] ovl_d;
-  logic                              sign_d;
   logic          [      POWER_W-1:0] sp_d;
   logic          [      POWER_W-1:0] sn_d;
   logic          [  PHASE_SUM_W-1:0] pf_d;
@@ -415,16 +403,10 @@ module grd_loop_lock
     if (step_r[13]) begin
       state_d        <= state_r;
       profile_d      <= profile_r;
-      word2_d        <= word2_r;
       track_d        <= track_r;
       clear_d        <= clear_r;
       boc_d          <= boc_r;
-      first_d        <= first_r;
-      short_d        <= short_r;
       commit_d       <= commit_r;
-      epoch_d        <= epoch_r;
-      ovl_d          <= ovl_r;
-      sign_d         <= sign_r;
       sp_d           <= sp_r;
       sn_d           <= sn_r;
       pf_d           <= pf_r;
@@ -440,26 +422,48 @@ module grd_loop_lock
     end
   end
 
+  // Bit and symbol synchronization
+  logic      pl_now;
+  sync_out_t sync;
+
+  assign pl_now = !i_fll && pl_candidate_d;
+
+  grd_loop_sync u_sync (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (i_start),
+      .i_state     (i_state),
+      .i_word2     (i_word2),
+      .i_sym_count (i_word3[15:8]),
+      .i_flags     (i_flags),
+      .i_epoch     (i_epoch),
+      .i_ovl_idx   (i_ovl_idx),
+      .i_sign      (i_prompt[0][ACC_W-1]),
+      .i_ovl_en    (i_ovl_en),
+      .i_ovl_len   (i_ovl_len),
+      .i_ovl_offset(i_ovl_offset),
+      .i_decide    (i_decide),
+      .i_pl        (pl_now),
+      .o_sync      (sync)
+  );
+
   // Decisions after the filters
   lock_out_t out_r;
 
   always_ff @(posedge i_clk) begin
     if (i_decide) begin
-      lock_state_t                 next;
-      logic        [          8:0] half_thr;
-      logic        [          8:0] half_bj;
-      logic        [  COUNT_W-1:0] bj_max;
-      logic                        pl;
-      logic                        detect;
-      logic                        suspect;
-      logic                        fail;
-      logic                        win;
-      logic                        rejump;
-      logic                        clear;
-      logic                        counts;
-      logic                        av_set;
-      logic        [    BIN_W-1:0] bin;
-      logic        [RESIDUE_W-1:0] bin_index;
+      lock_state_t               next;
+      logic        [        8:0] half_thr;
+      logic        [        8:0] half_bj;
+      logic        [COUNT_W-1:0] bj_max;
+      logic                      pl;
+      logic                      detect;
+      logic                      suspect;
+      logic                      fail;
+      logic                      win;
+      logic                      rejump;
+      logic                      clear;
+      logic                      av_set;
 
       next       = state_d;
       next.sp    = sp_d;
@@ -467,7 +471,7 @@ module grd_loop_lock
       next.pf    = pf_d;
       next.cl    = cl_r;
       next.lc    = lc_r;
-      pl         = !i_fll && pl_candidate_d;
+      pl         = pl_now;
       next.pl    = pl;
 
       // False-lock monitor
@@ -522,28 +526,29 @@ module grd_loop_lock
         next.rj = '0;
       end
 
-      // Bit synchronization
-      bin_index = state_d.po < RESIDUE_W'(BIT_BINS) ? state_d.po : '0;
-      counts = word2_d.bit_len >= 5'd2 && word2_d.bit_len <= 5'(BIT_BINS) && !state_d.bs
-          && state_d.pv && !first_d && !short_d && epoch_d == state_d.pe + 8'd1
-          && state_d.po < word2_d.bit_len && pl;
-      if (counts && sign_d != state_d.ps) begin
-        bin = state_d.hist[bin_index];
-        bin = bin == '1 ? bin : bin + 1'b1;
-        next.hist[bin_index] = bin;
-        if (word2_d.bit_count != '0 && bin >= word2_d.bit_count) begin
-          next.bs = 1'b1;
-          next.br = state_d.po;
-        end
+      // Bit and symbol synchronization
+      if (sync.hist_we) begin
+        next.hist[sync.hist_index] = sync.hist_value;
       end
-      next.pv = !short_d;
-      next.ps = sign_d;
-      next.pe = epoch_d;
-      next.po = ovl_d;
+      if (sync.bs_set) begin
+        next.bs = 1'b1;
+        next.br = sync.br;
+      end
+      next.ss = sync.ss;
+      next.sq = sync.sq;
+      next.so = sync.so;
+      next.sl = sync.slip;
+      next.pv = sync.pv;
+      next.ps = sync.ps;
+      next.pe = sync.pe;
+      next.po = sync.po;
 
       // Results
       out_r.state <= next;
-      out_r.word0 <= {next.bs, suspect, next.av, 1'b0, next.cl, pl, cn0_r};
+      out_r.word0 <= {
+        sync.slip, next.ss, next.so, next.bs, suspect, next.av, 1'b0, next.cl, pl, cn0_r
+      };
+      out_r.slip <= sync.slip;
       out_r.stop <= fail || loss_r;
       out_r.loss <= loss_r;
       out_r.fail <= fail;
@@ -551,12 +556,14 @@ module grd_loop_lock
       out_r.code_step <= 64'($signed(jump_ofs_d)) <<< 40;
       out_r.sc_step <= 64'($signed(jump_sc_d)) <<< 40;
       out_r.status <= {
-        4'd0,
+        2'd0,
+        sync.slip,
+        next.ss,
         rejump,
         fail,
         loss_r,
         next.rj,
-        next.br,
+        next.br[RESIDUE_W-1:0],
         next.bs,
         suspect,
         next.av,
@@ -578,7 +585,7 @@ module grd_loop_lock
         loss_r,
         fail || loss_r,
         1'b0,
-        next.br,
+        next.br[RESIDUE_W-1:0],
         next.ac,
         next.lc,
         next.rj,
@@ -599,7 +606,7 @@ module grd_loop_lock
     i_ctx.wide,
     i_ctx.ofs_very_early,
     i_ctx.ofs_very_late,
-    i_word3[31:8],
+    i_word3[31:16],
     i_angle[31],
     i_angle[14:0],
     step_r[STEPS-1],
@@ -608,9 +615,9 @@ module grd_loop_lock
     norm_n[POWER_W-1],
     norm_n[54:0],
     profile_d,
-    word2_d.reserved2,
-    word2_d.cn0_ofs,
-    word2_d.loss_limit
+    word2_r.reserved2,
+    word2_r.bit_count,
+    word2_r.bit_len
   };
 
   // Schedule checks

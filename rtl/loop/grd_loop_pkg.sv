@@ -74,6 +74,7 @@ package grd_loop_pkg;
   // Lock supervisor
   localparam int BIT_BINS = 20;
   localparam int BIN_W = 6;
+  localparam int BIN_IDX_W = $clog2(BIT_BINS);
   localparam int POWER_W = 64;
   localparam int PHASE_SUM_W = 24;
   localparam int LOSS_W = 12;
@@ -82,28 +83,52 @@ package grd_loop_pkg;
   localparam int CN0_W = 10;
   localparam int LG_W = 16;
   localparam int RESIDUE_W = 5;
+  localparam int SYM_COUNT_W = 8;
+  localparam int SYM_FIT_W = SYM_COUNT_W + CODE_LEN_W;
 
   // Lock fields of the loop state
   typedef struct packed {
-    logic [POWER_W-1:0]                   sp;
-    logic [POWER_W-1:0]                   sn;
-    logic [PHASE_SUM_W-1:0]               pf;
-    logic                                 pl;
-    logic                                 cl;
-    logic [LOSS_W-1:0]                    lc;
-    logic [COUNT_W-1:0]                   flc_e;
-    logic [COUNT_W-1:0]                   flc_l;
-    logic [REJUMP_W-1:0]                  rj;
-    logic [CONFIRM_W-1:0]                 ac;
-    logic                                 av;
-    logic [BIT_BINS-1:0][BIN_W-1:0]       hist;
-    logic                                 bs;
-    logic [RESIDUE_W-1:0]                 br;
-    logic                                 pv;
-    logic                                 ps;
-    logic [7:0]                           pe;
-    logic [RESIDUE_W-1:0]                 po;
+    logic [POWER_W-1:0]             sp;
+    logic [POWER_W-1:0]             sn;
+    logic [PHASE_SUM_W-1:0]         pf;
+    logic                           pl;
+    logic                           cl;
+    logic [LOSS_W-1:0]              lc;
+    logic [COUNT_W-1:0]             flc_e;
+    logic [COUNT_W-1:0]             flc_l;
+    logic [REJUMP_W-1:0]            rj;
+    logic [CONFIRM_W-1:0]           ac;
+    logic                           av;
+    logic [BIT_BINS-1:0][BIN_W-1:0] hist;
+    logic                           bs;
+    logic [OVL_IDX_W-1:0]           br;
+    logic                           ss;
+    logic [SYM_FIT_W-1:0]           sq;
+    logic [OVL_IDX_W-1:0]           so;
+    logic                           sl;
+    logic                           pv;
+    logic                           ps;
+    logic [7:0]                     pe;
+    logic [OVL_IDX_W-1:0]           po;
   } lock_state_t;
+
+  // Bit and symbol synchronization results of one dump, for the decision
+  // cycle: one histogram bin to write and the new small fields
+  typedef struct packed {
+    logic                 hist_we;
+    logic [BIN_IDX_W-1:0] hist_index;
+    logic [BIN_W-1:0]     hist_value;
+    logic                 bs_set;
+    logic [OVL_IDX_W-1:0] br;
+    logic                 ss;
+    logic [SYM_FIT_W-1:0] sq;
+    logic [OVL_IDX_W-1:0] so;
+    logic                 slip;
+    logic                 pv;
+    logic                 ps;
+    logic [7:0]           pe;
+    logic [OVL_IDX_W-1:0] po;
+  } sync_out_t;
 
   // Per-channel lock words (CFG_LOOP2 and CFG_LOOP3)
   typedef struct packed {
@@ -116,16 +141,17 @@ package grd_loop_pkg;
 
   // Lock supervisor results of one dump
   typedef struct packed {
-    lock_state_t   state;
-    logic [15:0]   word0;
-    logic [127:0]  beat;
-    logic          stop;
-    logic          loss;
-    logic          fail;
-    logic          rejump;
-    logic [63:0]   code_step;
-    logic [63:0]   sc_step;
-    logic [31:0]   status;
+    lock_state_t  state;
+    logic [31:0]  word0;
+    logic [127:0] beat;
+    logic         slip;
+    logic         stop;
+    logic         loss;
+    logic         fail;
+    logic         rejump;
+    logic [63:0]  code_step;
+    logic [63:0]  sc_step;
+    logic [31:0]  status;
   } lock_out_t;
 
   // Per-channel loop state, one word of the state RAM

@@ -24,6 +24,8 @@ class grd_sat;
   // Data bits, one per data_epochs code periods
   int unsigned data_epochs;
   bit          data[];
+  // Overlay code, one chip per code period from epoch 0
+  bit          overlay[];
   // One reflected path
   real         mp_amp;
   real         mp_delay_chips;
@@ -76,6 +78,12 @@ class grd_sat;
       if (boc_cos) sub = sub + 0.5;
       sub_index = longint'($floor(sub));
       if (sub_index % 2 != 0) value = -value;
+    end
+    if (overlay.size() != 0) begin
+      longint ovl_index;
+      ovl_index = epoch % longint'(overlay.size());
+      if (ovl_index < 0) ovl_index += longint'(overlay.size());
+      if (overlay[ovl_index]) value = -value;
     end
     if (data_epochs != 0 && data.size() != 0) begin
       longint bit_index;
