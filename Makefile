@@ -30,12 +30,10 @@ ci:
 	exit $$status
 
 # The same tests on Verilator, which also starts every run from a random state.
-# Tests of the large top are left to the simulator: Verilator takes about ten
-# minutes to build it. So are the measurement tests, whose testbench Verilator
-# turns into one function of over 200,000 lines that takes more than half an
-# hour to compile.
+# Tests of the large top are left to the simulator, because Verilator takes
+# about ten minutes to build it.
 VERILATOR_SKIP = perf_large perf_large_10ms perf_loop perf_loop_10ms top_commit_race_large \
-	top_large_range top_acq_time_large $(shell awk '/^top_meas_/ { print $$1 }' dv/top/tests.list)
+	top_large_range top_acq_time_large top_meas_large
 
 test-verilator:
 	@$(MAKE) --no-print-directory test SIM=verilator X=$$(echo $(VERILATOR_SKIP) | tr ' ' ,)

@@ -473,8 +473,10 @@ Dumps
   is 2^47 or more, the channel is stopped there with reason ``CONFIG`` and
   ``IRQ_CFG_ERROR``, the pass gives no dump and the open integration is
   discarded. A commit switch before a RATE-target stop still happens.
-  ``CONFIG`` takes precedence over ``OVERRUN`` in the same pass, and
-  ``CH_EPOCH`` then shows the epoch count at the stop point.
+  ``CONFIG`` takes precedence over ``OVERRUN`` in the same pass, so the
+  overrun flag of ``CH_STATE`` and ``IRQ_OVERRUN`` stay clear, and
+  ``CH_EPOCH`` then shows the epoch count at the stop point. The measurement
+  token of such a pass is still an ``OVERRUN`` note (see Measurements).
 
 START
   Takes effect at its target sample ``t``. The shadow configuration becomes
@@ -1389,72 +1391,99 @@ FIFO, so a record that the FIFO or the dump ring drops still counts.
 Membership
 ~~~~~~~~~~
 
-Membership is decided in sample time. The membership point of tic ``K`` is the
-first core cycle, at or after the tic is signalled, in which every port that
-is up has ``W[p] > K``. From that cycle on a START with a target at or below
-``K`` is always rejected as ``LATE``, so the set of members cannot change. A
-channel is a member when, at the membership point, it is running or it has a
-START queued or under way whose target lies in block ``b_K`` or earlier.
-Passes over block ``b_K`` and later ones are held back until the membership
-point, so every member still has its pass over ``b_K`` ahead of it. The
-design takes the membership point up to four core cycles after the first
-cycle that meets its rule, so that a START checked just before has reached
-its queue. A port whose sample clock stops stays up for at most 2,048 core
-cycles, so it delays the membership point by no more than that. The running
-channels of a port that holds the membership point back and then goes down
-are members, with ``PORT`` notes.
-
-Every member delivers exactly one token, at the first of these events:
+Membership is decided in sample time, against the time base ``T``. A channel
+is a member of tic ``K`` when its run reaches ``K``, or when a stop taken
+after ``T`` passed ``K`` ends its run before it gets there. Every member
+delivers exactly one token, at the first of the events below. Its pass over
+``b_K`` is the pass that covers the block as a running channel, or the pass
+that applies a START with a target in ``b_K``.
 
 .. list-table::
    :header-rows: 1
 
    * - Event
      - Token
-   * - The member's pass over ``b_K`` ends, the pass read no overwritten
-       word, and the channel runs at ``K`` in that pass
-     - Snapshot
-   * - The member's pass over ``b_K`` ends with an overrun
+   * - The pass over ``b_K`` applies a START above ``K`` for a channel that
+       was not running
+     - None, the channel is no member
+   * - The pass over ``b_K`` read an overwritten word
      - Note ``OVERRUN``
-   * - The pass over ``b_K`` applies a START whose target is above ``K``
-     - Note ``START``
    * - The pass over ``b_K`` stops the channel on the code rate check at or
        before the vector of ``K``
      - Note ``CONFIG``
-   * - The member stops before its pass over ``b_K`` (STOP, port down, lock,
-       configuration error, or overrun in an earlier pass)
+   * - The pass over ``b_K`` applies a START above ``K`` for a running
+       channel (a restart)
+     - Note ``START``
+   * - Any other pass over ``b_K``, in which the channel runs at ``K``
+     - Snapshot
+   * - The channel stops before its pass over ``b_K``, with reason ``HOST``,
+       ``PORT`` or (from a commit) ``CONFIG``, and ``T > K`` in the cycle in
+       which channel control takes the stop or in an earlier cycle since the
+       tic was signalled
      - Note with the stop reason
-   * - The port of a member's queued START goes down before the START is
-       applied
-     - Note ``PORT``
+   * - The channel stops before its pass over ``b_K`` in any other way
+     - None, the channel is no member
 
-A channel that is restarted by a START in a block after ``b_K`` runs its old
-run through ``K`` and delivers the snapshot of the old run. A START in
-``b_K`` with a target at or below ``K``, or in an earlier block, gives the
-snapshot of the new run. A STOP decided before the pass over ``b_K`` ends the
-channel at its next pass boundary. When that boundary comes before ``b_K``,
-the token is a ``HOST`` note. When the pass over ``b_K`` is already under way,
-the token is its snapshot and the channel stops after it. A stop that follows
-the member's token changes nothing for that tic.
+An overrun takes precedence over the code rate check for the token, although
+the channel records ``CONFIG`` as its stop reason when both happen in the same
+pass. That keeps a pass that read overwritten data from ever looking like a
+valid configuration stop at ``K``.
 
-A tic is never left open by a stopped sample clock. The port goes down
-within 2,048 core cycles, which releases the membership point, stops its
-running channels at their next pass boundary with ``PORT`` notes (or after
-their snapshot when they are in the pass over ``b_K``), and turns every queued
-START on it into a ``PORT`` note. A core reset ends every open tic without a
-closing record.
+Channel control takes a STOP in the cycle after its verdict, a port's going
+down in the cycle in which the port goes down, and the ``CONFIG`` stop of a
+commit in the cycle after the tic that freezes the commit. Because ``T = K``
+while a measured tic is signalled, a commit refused at tic ``K`` itself stops
+its channel before ``K``, and one refused at a later tic while tic ``K`` is
+still open gives a ``CONFIG`` note. The other stops never give a note. A
+``LOCK`` stop takes effect at the pass after its dump, and an overrun or a
+code rate stop in a pass over an earlier block ends the run in that block, so
+each of them lies before ``K`` whenever it ends the run before ``b_K``. A
+failover of the time base can take ``T`` back below ``K`` for a while (for
+example to a port whose sample clock has stopped but that is still up), and a
+stop taken then still counts as after ``K``. When two stops meet at one pass
+boundary, the reason that the channel records (see ``CH_STATE``) decides the
+token. A STOP that reaches a running channel before its pass over ``b_K`` is
+under way ends it before ``b_K``, and one that arrives later ends it after
+the snapshot.
+
+A START that never takes effect gives no token: a queued START that a STOP
+flushes, or whose port goes down while it waits, makes no member, and a pass
+that applies it later delivers nothing for the tic either. A channel that is
+restarted by a START in a block after ``b_K`` runs its old run through ``K``
+and delivers the snapshot of the old run. A START in ``b_K`` with a target at
+or below ``K``, or in an earlier block, gives the snapshot of the new run. A
+stop that follows the member's token changes nothing for that tic.
+
+Channel control gathers the tic's possible members once the time base and
+every port that is up have passed ``K``, and a few cycles later still, so that
+every command checked before has reached its queue. They are the channels
+that run, have a START pass under way or have a START queued for ``b_K`` or an
+earlier block, and the channels that have already stopped with a note.
+Passes over ``b_K`` and later blocks are held back until then. An accepted
+START is never below its port's write index, and a port that comes up after
+that point comes up past ``K``, so no START accepted later can reach ``K``. A
+possible member that turns out not to be a member delivers a withdrawal in
+place of a token, which makes no record and is not counted.
+
+A tic is never left open by a stopped sample clock. The port goes down within
+2,048 core cycles, so it holds the gathering back for no longer than that. Its
+running channels stop at their next pass boundary (after their snapshot when
+they are in the pass over ``b_K``), with ``PORT`` notes when ``T`` had passed
+``K``, and its queued STARTs are withdrawn. Only while every port is down and
+``T`` has not passed ``K`` does a tic wait, for the first port that comes back.
+A core reset ends every open tic without a closing record.
 
 Measured and skipped tics
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A tic is measured when, at the cycle it is signalled, ``ENABLE`` of ring 1 is
-set, block ``b_K`` is not yet complete (``T < 256 (b_K + 1)``) and fewer than
-two tics are open. Every other tic is skipped: it has no members and writes no
-record, and the closing record of the next measured tic counts it. A tic
-fired late because ``TIC_NEXT`` was written below ``T`` is skipped, because
-channels may already have passed its sample. With measurements off (``TIC_EN``
-clear or ring 1 disabled) no tic is measured, no record is offered to ring 1
-and nothing else in the block changes.
+set, the time base has not passed the tic (``T <= K``) and fewer than two tics
+are open. Every other tic is skipped: it has no members and writes no record,
+and the closing record of the next measured tic counts it. A tic fired late
+because ``TIC_NEXT`` was written below ``T`` is therefore skipped, because
+channels may already have passed its sample. With measurements off
+(``TIC_EN`` clear or ring 1 disabled) no tic is measured, no record is offered
+to ring 1 and nothing else in the block changes.
 
 Two tics can be open at once. The second one opens only when a tic fires
 while the first still waits for a token, which needs a tic period shorter
@@ -1474,25 +1503,27 @@ only after the earlier one. Member records of a later tic may come before
 the closing record of an earlier one. The order of the member records within
 a tic is free; software sorts them by channel.
 
-The assembler holds eight member records. Tokens wait for room there as long
-as the engines' four-entry token queues allow, so the assembler drops member
-records only while the ring's writer takes none (for example while the AXI
-interconnect holds the write channels back). A token that finds them all taken
-is still counted for its tic, and its record is dropped and counted in
+The assembler's record queue holds eight records, and two entries are kept
+for closing records. Notes taken before the pass over ``b_K`` (``HOST``,
+``PORT`` and commit ``CONFIG``) wait in channel control until the queue has
+room for them, so no number of them at once costs a record, even when every
+channel of a port that goes down turns into a note. The tokens of a pass over
+``b_K`` are never held back, because the engines never wait. Each engine has
+a four-entry queue for them, and they enter the record queue when it has room
+or when their engine's queue is about to fill. Such a token is dropped only
+when it then finds the record queue full, which needs the ring's writer to
+take no record while an engine delivers several tokens, one per pass (for
+example while the AXI interconnect holds the write channels back). A dropped
+token is still counted for its tic, and its record is counted in
 ``RING_DROPS`` of ring 1, like a record that meets a full or disabled ring.
 The closing record is never dropped there; it waits for room. Records are
 written by the measurement ring's writer under the rules of Rings, except
 that a closing record waits while ring 1 is enabled and ``FULL``, so it is
 never dropped for a full ring. The closing record counts the members, their
-snapshots and notes and the skipped tics, so software can tell a complete tic from one that lost records to a full ring.
-The closing record of a tic is offered to the writer within 64 core cycles of
-its last token, when the ring takes records without waiting.
-
-The order of a token and a stop of the same channel is decided by the rules
-above in sample time, never by the cycle in which the events meet. A STOP
-written in the cycle in which the membership point is reached is part of the
-channel's history either way, because a STOP only takes effect at a pass
-boundary.
+snapshots and notes and the skipped tics, so software can tell a complete tic
+from one that lost records to a full ring. The closing record of a tic is
+offered to the writer within 64 core cycles of its last token, when the ring
+takes records without waiting.
 
 Acquisition
 -----------
@@ -2781,7 +2812,8 @@ are at the tic's index ``K``.
    * - 0
      - [114:112]
      - Note reason: 1 ``HOST``, 2 ``OVERRUN``, 3 ``PORT``, 4 ``CONFIG``,
-       5 ``LOCK``, 6 ``START`` (0 in a snapshot)
+       6 ``START`` (0 in a snapshot). Value 5 (``LOCK``) is never written,
+       because a ``LOCK`` stop always lies before ``K``
    * - 0
      - [117:116], [119:118]
      - Configuration version, tracking mode in use at ``K`` (snapshot only)

@@ -11,24 +11,18 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
 
    * - Item
      - Reason
-   * - Tic membership close to the membership point
-     - Channel control takes the membership point up to four cycles after
-       the first cycle in which every port that is up has passed ``K``. A
-       STOP accepted in those cycles makes the channel a non-member, where the
-       exact point could count it. The running channels of a port that goes
-       down are counted as members with ``PORT`` notes even when another port
-       still holds the point back. The model in ``top_meas_*`` treats a
-       channel that stops this close to the point as an optional member, so
-       the tests do not pin these cases down.
-   * - Overrun together with the code-rate stop in the tic's block
-     - When the pass over ``b_K`` both overruns and stops on the code-rate
-       check at or before ``K``, the token is a ``CONFIG`` note (or the
-       snapshot), not the ``OVERRUN`` note of the specification's table.
-   * - Notes of a port that goes down
-     - A port going down turns every member on it into a note at once. Up to
-       twelve notes can then meet the assembler's eight-record queue, and
-       the records beyond it are dropped and counted in ``RING_DROPS`` of
-       ring 1, even with an empty ring. The closing record still counts them.
+   * - Tic membership at the boundary
+     - Membership follows the time base in the cycle in which channel
+       control takes each stop. A testbench that does not know that cycle
+       cannot predict a stop taken within a few samples of ``K``. A tic also
+       waits while every port is down and the time base has not passed
+       ``K``.
+   * - Snapshot tokens and a stalled measurement ring
+     - Notes wait in channel control for room in the assembler, so they are
+       never dropped. The tokens of a pass over the tic's block cannot wait,
+       and one is dropped when it finds the eight-record queue full, which
+       needs the ring's writer to stall (for example on a held AXI write
+       channel) while the engines deliver them.
    * - Bump-jumping false-lock recovery
      - ``make false-lock`` corrects 197 of 200 double-estimator trials
        (98.5%) within 200 updates, which meets the 95% target. Its monitor

@@ -378,6 +378,7 @@ package grd_pkg;
     logic             snap_slot;
     logic             snap_taken;
     logic             snap_late;
+    logic             snap_overrun;
     meas_snap_t       snap;
   } pass_out_t;
 
@@ -579,10 +580,12 @@ package grd_pkg;
   localparam int MEAS_COUNT_W = 8;
   localparam int MEAS_FREE_W = 4;
 
-  // One token of a tic member: its snapshot at the tic, or a note
+  // One token of a possible tic member: its snapshot at the tic, a note, or a
+  // withdrawal (no snapshot and reason 0) of a channel that is no member
   typedef struct packed {
     logic            slot;
     logic [CH_W-1:0] ch;
+    logic            pass;
     logic            snap;
     logic [2:0]      reason;
     meas_snap_t      state;

@@ -193,8 +193,6 @@ module grd_cover #(
       i_meas_taken && i_meas_beat0[FLAG_NOTE] && meas_reason == 3'd3);
   cp_meas_note_config: cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_meas_taken && i_meas_beat0[FLAG_NOTE] && meas_reason == 3'd4);
-  cp_meas_note_lock: cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_meas_taken && i_meas_beat0[FLAG_NOTE] && meas_reason == 3'd5);
   cp_meas_note_start: cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_meas_taken && i_meas_beat0[FLAG_NOTE] && meas_reason == 3'd6);
   cp_meas_close: cover property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,9 +6,6 @@ class grd_meas_tic;
   bit [31:0] count;
   int unsigned skipped;
   grd_meas_rec members[int];
-  // Channels whose stop came so close to the membership point that the engines' schedule decides
-  // whether they are members; each may deliver this note or nothing
-  grd_meas_rec optional[int];
 
   function new(bit [63:0] index, bit [31:0] count, int unsigned skipped);
     this.index   = index;
@@ -33,25 +30,16 @@ class grd_meas_tic;
     members[ch] = rec;
   endfunction
 
-  function void add_optional(int unsigned ch, int unsigned reason);
-    grd_meas_rec rec;
-    rec = header(ch, MFLAG_NOTE);
-    rec.reason = 3'(reason);
-    optional[ch] = rec;
-  endfunction
-
   function void add_snap(grd_meas_rec rec);
     rec.tic = index;
     rec.tic_count = count;
     members[rec.ch] = rec;
   endfunction
 
-  // Optional members that delivered count as notes
-  function grd_meas_rec closing(int unsigned extra = 0);
+  function grd_meas_rec closing();
     grd_meas_rec rec;
     rec = header(MEAS_CLOSE_CH, MFLAG_CLOSE);
-    rec.members = 8'(members.num() + extra);
-    rec.notes = 8'(extra);
+    rec.members = 8'(members.num());
     foreach (members[ch]) begin
       if (members[ch].flags[MFLAG_SNAP]) rec.snaps++;
       else rec.notes++;
@@ -93,7 +81,8 @@ class grd_meas_model;
   // State of a channel at tic index k, from its pass over the block that holds k. m is a scratch
   // channel model. The pass is set up like the engine's: a START, or the stored context with the
   // pending loop update, then RATE targets and a commit switch up to k. Returns 0 with the note
-  // reason when the pass gives no snapshot.
+  // reason when the pass gives no snapshot. A START above k is a START note here; the caller
+  // decides whether the channel was running, without which it is no member.
   static function bit snapshot(grd_chan_model m, pass_in_t pin, bit [63:0] k, output grd_meas_rec rec,
                                output int unsigned reason);
     bit [SMP_IDX_W-1:0] n;
@@ -195,17 +184,15 @@ class grd_meas_model;
   // in any order but all before its closing record, and closing records follow tic order. With no
   // record dropped every tic must be complete, and otherwise those from complete_from on; tics
   // from close_from on must have their closing record. Records written, dropped and lost
-  // (issued to a ring that an error response then stopped) must add up to those offered, where an
-  // optional member offers one record or none. Returns one line per fault.
+  // (issued to a ring that an error response then stopped) must add up to those offered. Returns
+  // one line per fault.
   function void check_stream(grd_meas_rec got[$], int unsigned drops, ref string faults[$],
                              input int complete_from = 0, input int close_from = 0,
                              input int unsigned lost = 0);
     bit          closed[int];
     bit          seen[int];
-    int unsigned optional_seen[int];
     int          last_closed;
     int unsigned offered;
-    int unsigned optional_max;
     int          t;
     grd_meas_rec expected;
     string       difference;
@@ -227,11 +214,7 @@ class grd_meas_model;
             faults.push_back($sformatf("tic %0d closed while tic %0d was still open", tics[t].index, tics[k].index));
         closed[t] = 1;
         last_closed = t;
-        // With records dropped, any number of optional notes up to those offered may be counted
-        expected = tics[t].closing(optional_seen.exists(t) ? optional_seen[t] : 0);
-        if (drops != 0 || lost != 0)
-          for (int extra = 0; extra <= tics[t].optional.num(); extra++)
-            if (got[r].diff(tics[t].closing(extra)) == "") expected = tics[t].closing(extra);
+        expected = tics[t].closing();
       end else begin
         if (closed.exists(t))
           faults.push_back($sformatf("record of channel %0d after the closing record of tic %0d", got[r].ch,
@@ -239,14 +222,6 @@ class grd_meas_model;
         if (seen.exists(t * 128 + int'(got[r].ch)))
           faults.push_back($sformatf("tic %0d: two records for channel %0d", tics[t].index, got[r].ch));
         seen[t * 128 + int'(got[r].ch)] = 1;
-        if (!tics[t].members.exists(got[r].ch) && tics[t].optional.exists(got[r].ch)) begin
-          optional_seen[t] = (optional_seen.exists(t) ? optional_seen[t] : 0) + 1;
-          difference = got[r].diff(tics[t].optional[got[r].ch]);
-          if (difference != "")
-            faults.push_back($sformatf("tic %0d optional channel %0d (got/expected):%s", tics[t].index, got[r].ch,
-                                       difference));
-          continue;
-        end
         if (!tics[t].members.exists(got[r].ch)) begin
           faults.push_back($sformatf("tic %0d: record for channel %0d, which is no member: %s", tics[t].index,
                                      got[r].ch, got[r].show()));
@@ -260,9 +235,7 @@ class grd_meas_model;
     end
 
     offered = 0;
-    optional_max = 0;
     foreach (tics[k]) offered += tics[k].members.num() + 1;
-    foreach (tics[k]) optional_max += tics[k].optional.num();
     foreach (tics[k]) begin
       if ((drops == 0 && lost == 0) || k >= close_from)
         if (!closed.exists(k)) faults.push_back($sformatf("tic %0d has no closing record", tics[k].index));
@@ -274,8 +247,8 @@ class grd_meas_model;
           faults.push_back($sformatf("tic %0d: no record for member channels%s", tics[k].index, missing));
       end
     end
-    if (got.size() + drops + lost < offered || got.size() + drops + lost > offered + optional_max)
-      faults.push_back($sformatf("%0d records written, %0d dropped and %0d lost, the model offers %0d (%0d optional)",
-                                 got.size(), drops, lost, offered, optional_max));
+    if (got.size() + drops + lost != offered)
+      faults.push_back($sformatf("%0d records written, %0d dropped and %0d lost, the model offers %0d", got.size(),
+                                 drops, lost, offered));
   endfunction
 endclass

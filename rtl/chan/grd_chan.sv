@@ -141,10 +141,13 @@ module grd_chan
   logic      [   MEAS_OPEN-1:0][   BLK_IDX_W-1:0]                   snap_blk;
   logic      [   MEAS_OPEN-1:0][  MEAS_VEC_W-1:0]                   snap_vec;
   logic      [   MEAS_OPEN-1:0][   NUM_PORTS-1:0]                   above_r;
+  logic      [   MEAS_OPEN-1:0]                                     time_above_r;
+  logic      [   MEAS_OPEN-1:0]                                     passed_r;
   logic      [   MEAS_OPEN-1:0][             1:0]                   wait_r;
   logic      [   MEAS_OPEN-1:0]                                     written;
   logic      [   MEAS_OPEN-1:0]                                     member_point;
-  logic      [   MEAS_OPEN-1:0][   NUM_PORTS-1:0]                   port_block;
+  logic      [   MEAS_OPEN-1:0]                                     tic_passed;
+  logic      [   MEAS_OPEN-1:0]                                     opening;
   logic                                                             gate_valid_r;
   logic      [   BLK_IDX_W-1:0]                                     gate_blk_r;
   logic      [ NUM_ENGINES-1:0][   MEAS_OPEN-1:0]                   member_valid_eng;
@@ -219,17 +222,22 @@ module grd_chan
   assign upd_bank  = ENG_W'(upd_ch & CH_W'(NUM_ENGINES - 1));
   assign upd_local = LOCAL_W'(upd_ch >> ENG_SHIFT);
 
-  // Membership point of each open tic: every port that is up has written
-  // past the tic's sample. We wait three more cycles, because a START checked
+  // Membership point of each open tic, where the schedulers gather its
+  // possible members: the time base and every port that is up have passed
+  // the tic's sample. We wait three more cycles, because a START checked
   // against the last write index at or below the tic reaches its queue up to
-  // two cycles after the check.
+  // three cycles after the check. The exact cycle decides nothing, since every
+  // stop is placed against the tic by the time base when it is taken. A stop
+  // counts after the tic once the time base has passed it, even if a failover
+  // takes the time base back below the tic for a while.
   always_comb begin
     for (int t = 0; t < MEAS_OPEN; t++) begin
       snap_blk[t] = tic_index_r[t][SMP_IDX_W-1:8];
       snap_vec[t] = tic_index_r[t][7:2];
-      written[t] = &(above_r[t] | ~i_port_up);
-      port_block[t] = pending_r[t] ? ~above_r[t] : '0;
+      written[t] = &(above_r[t] | ~i_port_up) && time_above_r[t];
       member_point[t] = pending_r[t] && written[t] && wait_r[t] == 2'd3;
+      opening[t] = i_meas_open && i_meas_open_slot == 1'(t);
+      tic_passed[t] = !opening[t] && (passed_r[t] || i_time > tic_index_r[t]);
       pending_nxt[t]  = (pending_r[t] && !member_point[t]) ||
           (i_meas_open && i_meas_open_slot == 1'(t));
     end
@@ -240,6 +248,8 @@ module grd_chan
       pending_r    <= '0;
       tic_index_r  <= '0;
       above_r      <= '0;
+      time_above_r <= '0;
+      passed_r     <= '0;
       wait_r       <= '0;
       gate_valid_r <= 1'b0;
       gate_blk_r   <= '0;
@@ -247,13 +257,17 @@ module grd_chan
       pending_r <= pending_nxt;
       for (int t = 0; t < MEAS_OPEN; t++) begin
         if (i_meas_open && i_meas_open_slot == 1'(t)) begin
-          tic_index_r[t] <= i_meas_open_index;
-          above_r[t]     <= '0;
-          wait_r[t]      <= '0;
+          tic_index_r[t]  <= i_meas_open_index;
+          above_r[t]      <= '0;
+          time_above_r[t] <= 1'b0;
+          passed_r[t]     <= 1'b0;
+          wait_r[t]       <= '0;
         end else begin
           for (int p = 0; p < NUM_PORTS; p++) begin
             above_r[t][p] <= i_wr_index[p] > tic_index_r[t];
           end
+          time_above_r[t] <= i_time > tic_index_r[t];
+          passed_r[t]     <= tic_passed[t];
           if (!written[t]) begin
             wait_r[t] <= '0;
           end else if (wait_r[t] != 2'd3) begin
@@ -512,8 +526,10 @@ module grd_chan
         .o_block_lo        (block_lo_eng),
         .i_gate_valid      (gate_valid_r),
         .i_gate_blk        (gate_blk_r),
-        .i_port_block      (port_block),
+        .i_member_open     (opening),
+        .i_member_pending  (pending_r),
         .i_member_point    (member_point),
+        .i_tic_passed      (tic_passed),
         .i_snap_blk        (snap_blk),
         .i_snap_vec        (snap_vec),
         .o_member_valid    (member_valid_eng[e]),

@@ -6,7 +6,9 @@
 // write-back, for a few cycles after that, while its loop update is
 // outstanding, a configuration copy is pending or a stop waits for its pass.
 // Here we keep each channel's run state, its next block and its stop reason,
-// and the tokens it owes to the open tics.
+// and the tokens it owes to the open tics. A channel owes a token from the
+// tic's membership point when it may be a member, and the token turns into a
+// withdrawal when the channel turns out to be none.
 module grd_sched
   import grd_pkg::*;
   import grd_chan_pkg::*;
@@ -99,8 +101,10 @@ module grd_sched
     // Tic membership and tokens
     input  logic                                          i_gate_valid,
     input  logic        [BLK_IDX_W-1:0]                   i_gate_blk,
-    input  logic        [MEAS_OPEN-1:0][   NUM_PORTS-1:0] i_port_block,
+    input  logic        [MEAS_OPEN-1:0]                   i_member_open,
+    input  logic        [MEAS_OPEN-1:0]                   i_member_pending,
     input  logic        [MEAS_OPEN-1:0]                   i_member_point,
+    input  logic        [MEAS_OPEN-1:0]                   i_tic_passed,
     input  logic        [MEAS_OPEN-1:0][   BLK_IDX_W-1:0] i_snap_blk,
     input  logic        [MEAS_OPEN-1:0][  MEAS_VEC_W-1:0] i_snap_vec,
     output logic        [MEAS_OPEN-1:0]                   o_member_valid,
@@ -128,6 +132,7 @@ module grd_sched
     logic               snap_slot;
     logic               snap_taken;
     logic               snap_late;
+    logic               snap_overrun;
     meas_snap_t         snap;
   } done_info_t;
 
@@ -145,6 +150,9 @@ module grd_sched
   logic         [      CPE-1:0]                   upd_pend_r;
   logic         [      CPE-1:0]                   stop_pend_r;
   stop_reason_e [      CPE-1:0]                   stop_pend_reason_r;
+  logic         [      CPE-1:0][   MEAS_OPEN-1:0] stop_pend_after_r;
+  logic         [      CPE-1:0][   MEAS_OPEN-1:0] stopped_after_r;
+  logic         [      CPE-1:0]                   restart_r;
   logic         [      CPE-1:0]                   start_pass_r;
   logic         [      CPE-1:0][      PORT_W-1:0] pass_port_r;
   logic         [      CPE-1:0][             1:0] settle_r;
@@ -161,6 +169,7 @@ module grd_sched
   logic         [      CPE-1:0]                   upd_hit;
   logic         [      CPE-1:0]                   stop_req;
   stop_reason_e [      CPE-1:0]                   stop_req_reason;
+  logic         [      CPE-1:0][   MEAS_OPEN-1:0] stop_req_after;
   logic         [      CPE-1:0]                   stop_req_flush;
 
   // Pick and pass build
@@ -181,7 +190,8 @@ module grd_sched
   logic         [MEAS_OPEN-1:0][         CPE-1:0] member;
   logic         [MEAS_OPEN-1:0][         CPE-1:0] lost;
   logic         [MEAS_OPEN-1:0][         CPE-1:0] note_pend_r;
-  logic         [MEAS_OPEN-1:0][         CPE-1:0] port_gone_r;
+  logic         [MEAS_OPEN-1:0][         CPE-1:0] noted_r;
+  logic         [MEAS_OPEN-1:0][         CPE-1:0] stop_note;
   stop_reason_e [MEAS_OPEN-1:0][         CPE-1:0] note_reason_r;
   logic                                           note_slot;
   logic         [      CPE-1:0]                   note_pick;
@@ -325,6 +335,7 @@ module grd_sched
         done_info_r.snap_slot      <= i_done.snap_slot;
         done_info_r.snap_taken     <= i_done.snap_taken;
         done_info_r.snap_late      <= i_done.snap_late;
+        done_info_r.snap_overrun   <= i_done.snap_overrun;
         done_info_r.snap           <= i_done.snap;
       end
     end
@@ -356,6 +367,10 @@ module grd_sched
       else if (port_stop) stop_req_reason[l] = STOP_PORT;
       else if (i_stop_cfg[l]) stop_req_reason[l] = STOP_CONFIG;
       else stop_req_reason[l] = STOP_LOCK;
+
+      // A stop counts after a tic when the time base has already passed it.
+      // A lock stop ends the run at the pass after its dump, so it never does.
+      stop_req_after[l] = stop_req_reason[l] == STOP_LOCK ? '0 : i_tic_passed;
     end
   end
 
@@ -376,6 +391,9 @@ module grd_sched
       upd_pend_r         <= '0;
       stop_pend_r        <= '0;
       stop_pend_reason_r <= {CPE{STOP_NONE}};
+      stop_pend_after_r  <= '0;
+      stopped_after_r    <= '0;
+      restart_r          <= '0;
       start_pass_r       <= '0;
       pass_port_r        <= '0;
       stopped_r          <= '0;
@@ -397,6 +415,7 @@ module grd_sched
         if (decide_hit[l]) begin
           next_blk_r[l]   <= next_blk_after;
           start_pass_r[l] <= hdr_start;
+          restart_r[l]    <= run_r[l];
           pass_port_r[l]  <= hdr_port;
           upd_pend_r[l]   <= 1'b0;
         end
@@ -428,9 +447,10 @@ module grd_sched
             run_port_r[l] <= pass_port_r[l];
           end
           if (done_info_r.stop != STOP_NONE) begin
-            run_r[l]     <= 1'b0;
-            reason_r[l]  <= done_info_r.stop;
-            stopped_r[l] <= 1'b1;
+            run_r[l]           <= 1'b0;
+            reason_r[l]        <= done_info_r.stop;
+            stopped_r[l]       <= 1'b1;
+            stopped_after_r[l] <= '0;
             if (done_info_r.stop == STOP_OVERRUN) begin
               overrun_r[l]  <= 1'b1;
               evt_overrun_r <= 1'b1;
@@ -439,18 +459,20 @@ module grd_sched
               evt_cfg_error_r <= 1'b1;
             end
           end else if (stop_pend_r[l] || stop_req[l]) begin
-            run_r[l]     <= 1'b0;
-            reason_r[l]  <= stop_pend_r[l] ? stop_pend_reason_r[l] : stop_req_reason[l];
-            stopped_r[l] <= 1'b1;
+            run_r[l]           <= 1'b0;
+            reason_r[l]        <= stop_pend_r[l] ? stop_pend_reason_r[l] : stop_req_reason[l];
+            stopped_r[l]       <= 1'b1;
+            stopped_after_r[l] <= stop_pend_r[l] ? stop_pend_after_r[l] : stop_req_after[l];
           end
         end else if (abort_hit[l]) begin
           // Pick withdrawn before any fetch
           inflight_r[l]  <= 1'b0;
           stop_pend_r[l] <= 1'b0;
           if ((stop_pend_r[l] || stop_req[l]) && run_r[l]) begin
-            run_r[l]     <= 1'b0;
-            reason_r[l]  <= stop_pend_r[l] ? stop_pend_reason_r[l] : stop_req_reason[l];
-            stopped_r[l] <= 1'b1;
+            run_r[l]           <= 1'b0;
+            reason_r[l]        <= stop_pend_r[l] ? stop_pend_reason_r[l] : stop_req_reason[l];
+            stopped_r[l]       <= 1'b1;
+            stopped_after_r[l] <= stop_pend_r[l] ? stop_pend_after_r[l] : stop_req_after[l];
           end
         end else if (stop_req[l]) begin
           // Stop requests wait for the pass in flight
@@ -458,22 +480,31 @@ module grd_sched
             if (!stop_pend_r[l]) begin
               stop_pend_r[l]        <= 1'b1;
               stop_pend_reason_r[l] <= stop_req_reason[l];
+              stop_pend_after_r[l]  <= stop_req_after[l];
             end
           end else if (run_r[l]) begin
-            run_r[l]     <= 1'b0;
-            reason_r[l]  <= stop_req_reason[l];
-            stopped_r[l] <= 1'b1;
+            run_r[l]           <= 1'b0;
+            reason_r[l]        <= stop_req_reason[l];
+            stopped_r[l]       <= 1'b1;
+            stopped_after_r[l] <= stop_req_after[l];
+          end
+        end
+
+        // A stop still waiting when a tic opens was taken before it
+        for (int s = 0; s < MEAS_OPEN; s++) begin
+          if (i_member_open[s]) begin
+            stop_pend_after_r[l][s] <= 1'b0;
           end
         end
       end
     end
   end
 
-  // Tic membership. At the membership point a channel is a member when it
-  // runs, its START is in flight, or a queued START targets the tic's block or
-  // an earlier one. The queue compare is registered, which is safe because the
-  // membership point comes a few cycles after the last START that can pass
-  // the late check.
+  // Tic membership. At the membership point a channel may be a member when it
+  // runs, its START is in flight, a queued START targets the tic's block or an
+  // earlier one, or it has already stopped with a note. The queue compare is
+  // registered, which is safe because the membership point comes a few cycles
+  // after the last START that can pass the late check.
   always_comb begin
     for (int l = 0; l < CPE; l++) begin
       start_up[l] = port_bit(MAX_PORTS'(i_port_up), i_shadow_port[l], NUM_PORTS);
@@ -482,10 +513,13 @@ module grd_sched
       for (int l = 0; l < CPE; l++) begin
         logic queued;
         queued = i_queue_count[l] != 2'd0 && i_queue_head_start[l] && head_le_r[s][l];
-        member[s][l] = run_r[l] || start_pass_r[l] || queued || port_gone_r[s][l];
 
-        // A member that neither runs nor has its START queued or in flight
-        // has lost its START (flushed, or its port went down)
+        // A stop taken after the time base passed the tic gives a note
+        stop_note[s][l] = stopped_r[l] && stopped_after_r[l][s];
+        member[s][l] = run_r[l] || start_pass_r[l] || queued || noted_r[s][l] || stop_note[s][l];
+
+        // A possible member that neither runs nor has its START queued or in
+        // flight has lost its START (flushed, or its port went down)
         lost[s][l] = owed_r[s][l] && !run_r[l] && !inflight_r[l] && !stopped_r[l] &&
             !(queued && start_up[l]);
       end
@@ -500,29 +534,6 @@ module grd_sched
     end
   end
 
-  // A port that holds the membership point back and then goes down releases
-  // it, and its channels count as running at that point. They stop before
-  // our membership point is taken, so we keep them here and give them their
-  // port notes there.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      port_gone_r <= '0;
-    end else begin
-      for (int s = 0; s < MEAS_OPEN; s++) begin
-        for (int l = 0; l < CPE; l++) begin
-          if (i_member_point[s]) begin
-            port_gone_r[s][l] <= 1'b0;
-          end else if (stopped_r[l] && reason_r[l] == STOP_PORT && 32'(run_port_r[l]) < NUM_PORTS &&
-                       port_bit(
-                  MAX_PORTS'(i_port_block[s]), run_port_r[l], NUM_PORTS
-              )) begin
-            port_gone_r[s][l] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
   // The pass over the tic's block hands in its snapshot or note
   assign pass_token = done_valid_r && done_info_r.snap_valid &&
       ((owed_r[done_info_r.snap_slot] >> done_local_r) & CPE'(1)) != '0;
@@ -530,6 +541,7 @@ module grd_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owed_r         <= '0;
+      noted_r        <= '0;
       note_pend_r    <= '0;
       note_reason_r  <= {(MEAS_OPEN * CPE) {STOP_NONE}};
       member_valid_r <= '0;
@@ -538,27 +550,38 @@ module grd_sched
       member_valid_r <= i_member_point;
       for (int s = 0; s < MEAS_OPEN; s++) begin
         if (i_member_point[s]) begin
-          owed_r[s]         <= member[s] & ~port_gone_r[s];
+          // Gather the possible members; those stopped with a note owe nothing
+          owed_r[s]         <= member[s] & ~noted_r[s] & ~stop_note[s];
+          noted_r[s]        <= '0;
           member_count_r[s] <= MEAS_COUNT_W'($countones(member[s]));
           for (int l = 0; l < CPE; l++) begin
-            if (port_gone_r[s][l]) begin
+            if (stop_note[s][l] && !noted_r[s][l]) begin
               note_pend_r[s][l]   <= 1'b1;
-              note_reason_r[s][l] <= STOP_PORT;
+              note_reason_r[s][l] <= reason_r[l];
+            end
+          end
+        end else if (i_member_pending[s]) begin
+          // Notes before the membership point, for the first stop only
+          for (int l = 0; l < CPE; l++) begin
+            if (stop_note[s][l] && !noted_r[s][l]) begin
+              noted_r[s][l]       <= 1'b1;
+              note_pend_r[s][l]   <= 1'b1;
+              note_reason_r[s][l] <= reason_r[l];
             end
           end
         end else begin
           for (int l = 0; l < CPE; l++) begin
-            // A stop of a member before its pass, with the stop reason
+            // A stop before the pass gives a note when it came after the tic,
+            // and a withdrawal otherwise
             if (owed_r[s][l] && stopped_r[l]) begin
               owed_r[s][l]        <= 1'b0;
               note_pend_r[s][l]   <= 1'b1;
-              note_reason_r[s][l] <= reason_r[l];
+              note_reason_r[s][l] <= stopped_after_r[l][s] ? reason_r[l] : STOP_NONE;
             end
             if (lost[s][l]) begin
-              owed_r[s][l] <= 1'b0;
-              note_pend_r[s][l] <= 1'b1;
-              note_reason_r[s][l] <= i_queue_count[l] != 2'd0 && i_queue_head_start[l] &&
-                  head_le_r[s][l] ? STOP_PORT : STOP_HOST;
+              owed_r[s][l]        <= 1'b0;
+              note_pend_r[s][l]   <= 1'b1;
+              note_reason_r[s][l] <= STOP_NONE;
             end
           end
         end
@@ -572,8 +595,8 @@ module grd_sched
     end
   end
 
-  // Notes leave one a cycle, the first tic's first, behind pass tokens and
-  // while the merge has room
+  // Notes and withdrawals leave one at a time, the first tic's first, behind
+  // pass tokens and while the merge has room for them
   assign note_slot = !(|note_pend_r[0]);
   assign note_pick = note_pend_r[note_slot] & (~note_pend_r[note_slot] + 1'b1);
   assign note_take = |note_pend_r && !pass_token && i_token_room;
@@ -602,8 +625,12 @@ module grd_sched
       token_r       <= '0;
       token_r.slot  <= done_info_r.snap_slot;
       token_r.ch    <= CH_W'((32'(done_local_r) << ENG_SHIFT) | ENGINE);
+      token_r.pass  <= 1'b1;
       token_r.state <= done_info_r.snap;
-      if (done_info_r.stop == STOP_OVERRUN) begin
+      if (done_info_r.snap_late && ((restart_r >> done_local_r) & CPE'(1)) == '0) begin
+        // A START after the tic for a channel that was stopped: a withdrawal
+        token_r.reason <= 3'(STOP_NONE);
+      end else if (done_info_r.snap_overrun) begin
         token_r.reason <= 3'(STOP_OVERRUN);
       end else if (done_info_r.snap_taken) begin
         token_r.snap <= 1'b1;
@@ -677,9 +704,21 @@ module grd_sched
       done_valid_r && done_info_r.snap_valid |-> pass_token)
     else $error("%m: snapshot pass of a channel that owes no token");
   a_pass_token_reason: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pass_token && done_info_r.stop != STOP_OVERRUN && !done_info_r.snap_taken &&
+      pass_token && !done_info_r.snap_overrun && !done_info_r.snap_taken &&
           !done_info_r.snap_late |-> done_info_r.stop == STOP_CONFIG)
     else $error("%m: snapshot missing from a pass that ran at the tic");
+  a_overrun_stops: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_valid_r && done_info_r.snap_valid && done_info_r.snap_overrun |->
+          done_info_r.stop != STOP_NONE)
+    else $error("%m: pass over the tic's block overran without stopping");
+  a_one_token: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(|(owed_r & note_pend_r)) && !(|(owed_r & noted_r)))
+    else $error("%m: channel owes a token and has a note for the same tic");
+  for (genvar s = 0; s < MEAS_OPEN; s++) begin : g_slot_check
+    a_owed_after_gather: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_member_pending[s] |-> owed_r[s] == '0)
+      else $error("%m: token owed before the membership point");
+  end
   a_token_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pass_token |-> !note_take)
     else $error("%m: note and pass token in one cycle");

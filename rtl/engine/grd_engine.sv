@@ -541,6 +541,7 @@ module grd_engine
       o_done.snap_slot = end_pass.snap_slot;
       o_done.snap_taken = snap_hit[end_bank];
       o_done.snap_late = end_pass.first_vec > end_pass.snap_vec;
+      o_done.snap_overrun = stale_r[end_bank];
       o_done.snap.cfg_ver = end_pass.cfg_ver + 2'(snap_state[end_bank].new_cfg);
       o_done.snap.track       = snap_state[end_bank].new_cfg ? end_pass.cfg_new.track :
           end_pass.cfg_old.track;

@@ -1,11 +1,12 @@
 // Measurement assembler: tic slots, member records and the closing record
 //
 // A tic that is measured takes one of two slots. Channel control reports the
-// member count at the tic's membership point and then one token per member,
-// which is formatted into a record and queued for the measurement ring. The
-// oldest slot closes once all its members have delivered, and its closing
-// record goes through the same queue, so it always follows its member records.
-// A closing record is held back while the ring is full, where it would be lost.
+// count of possible members at the tic's membership point and one token for
+// each: a member's token is formatted into a record and queued for the
+// measurement ring, and a withdrawal only counts. The oldest slot closes once
+// all have delivered, and its closing record goes through the same queue, so
+// it always follows its member records. A closing record is held back while
+// the ring is full, where it would be lost.
 module grd_meas
   import grd_pkg::*;
 #(
@@ -53,18 +54,20 @@ module grd_meas
   logic [    MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] members_r;
   logic [    MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] snaps_r;
   logic [    MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] notes_r;
+  logic [    MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] voids_r;
   logic                                       head_r;
   logic                                       tail_r;
   logic [ MEAS_COUNT_W-1:0]                   skipped_r;
   logic [    MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] skipped_slot_r;
 
   // Tic intake and closing
-  logic                                       block_done;
+  logic                                       late;
   logic                                       measure;
   logic                                       skip;
   logic [ MEAS_COUNT_W-1:0]                   delivered;
   logic                                       close_due;
   logic                                       close_push;
+  logic                                       token_void;
   logic                                       token_push;
 
   // Record queue
@@ -80,16 +83,19 @@ module grd_meas
   logic                                       close_head;
   logic                                       shown_r;
 
-  // A tic is measured only while its block is still ahead of every channel
-  assign block_done = i_time[SMP_IDX_W-1:8] > i_tic_index[SMP_IDX_W-1:8];
-  assign measure = i_tic && i_ring_enable && !block_done && !(&open_r);
+  // A tic is measured only while the time base has not passed it, so that
+  // every stop after the tic comes after its slot is open
+  assign late = i_time > i_tic_index;
+  assign measure = i_tic && i_ring_enable && !late && !(&open_r);
   assign skip = i_tic && !measure;
 
-  assign delivered = snaps_r[head_r] + notes_r[head_r];
+  assign delivered = snaps_r[head_r] + notes_r[head_r] + voids_r[head_r];
   assign close_due = open_r[head_r] && known_r[head_r] && delivered == members_r[head_r];
 
-  // Tokens go first, and the closing record waits for a free entry
-  assign token_push = i_token_valid && queue_ready;
+  // Tokens go first, and the closing record waits for a free entry. A
+  // withdrawal makes no record.
+  assign token_void = !i_token.snap && i_token.reason == 3'd0;
+  assign token_push = i_token_valid && !token_void && queue_ready;
   assign close_push = close_due && queue_ready && !i_token_valid;
 
   always_ff @(posedge i_clk) begin
@@ -106,6 +112,7 @@ module grd_meas
         known_r[tail_r]   <= 1'b0;
         snaps_r[tail_r]   <= '0;
         notes_r[tail_r]   <= '0;
+        voids_r[tail_r]   <= '0;
         members_r[tail_r] <= '0;
         index_r[tail_r]   <= i_tic_index;
         count_r[tail_r]   <= i_tic_count;
@@ -128,6 +135,8 @@ module grd_meas
       if (i_token_valid) begin
         if (i_token.snap) begin
           snaps_r[i_token.slot] <= snaps_r[i_token.slot] + 1'b1;
+        end else if (token_void) begin
+          voids_r[i_token.slot] <= voids_r[i_token.slot] + 1'b1;
         end else begin
           notes_r[i_token.slot] <= notes_r[i_token.slot] + 1'b1;
         end
@@ -141,33 +150,31 @@ module grd_meas
 
   // Member record
   always_comb begin
-    meas_token_t token;
-    token = i_token;
     token_rec = '0;
-    token_rec[0][63:0] = index_r[token.slot];
-    token_rec[0][95:64] = count_r[token.slot];
-    token_rec[0][102:96] = token.ch;
-    token_rec[0][104+MFLAG_SNAP] = token.snap;
-    token_rec[0][104+MFLAG_NOTE] = !token.snap;
-    token_rec[0][114:112] = token.snap ? 3'd0 : token.reason;
-    if (token.snap) begin
-      token_rec[0][104+MFLAG_LOOP] = token.loop_valid;
-      token_rec[0][104+MFLAG_AV]   = token.loop_valid && token.loop_word0[13];
-      token_rec[0][104+MFLAG_CL]   = token.loop_valid && token.loop_word0[11];
-      token_rec[0][104+MFLAG_PL]   = token.loop_valid && token.loop_word0[10];
-      token_rec[0][117:116]        = token.state.cfg_ver;
-      token_rec[0][119:118]        = token.state.track;
-      token_rec[1][61:0]           = {token.state.code_chip, token.state.code_phase};
-      token_rec[1][95:64]          = token.state.epoch;
-      token_rec[1][109:96]         = token.state.ovl_idx;
-      token_rec[1][127:112]        = token.state.sc_count;
-      token_rec[2][47:0]           = token.state.carr_phase;
-      token_rec[2][79:48]          = token.state.carr_cycles;
-      token_rec[2][127:80]         = token.state.carr_rate;
-      token_rec[3][47:0]           = token.state.sc_phase;
-      if (token.loop_valid) begin
-        token_rec[3][63:48]  = token.loop_word0;
-        token_rec[3][127:64] = token.rho;
+    token_rec[0][63:0] = index_r[i_token.slot];
+    token_rec[0][95:64] = count_r[i_token.slot];
+    token_rec[0][102:96] = i_token.ch;
+    token_rec[0][104+MFLAG_SNAP] = i_token.snap;
+    token_rec[0][104+MFLAG_NOTE] = !i_token.snap;
+    token_rec[0][114:112] = i_token.snap ? 3'd0 : i_token.reason;
+    if (i_token.snap) begin
+      token_rec[0][104+MFLAG_LOOP] = i_token.loop_valid;
+      token_rec[0][104+MFLAG_AV]   = i_token.loop_valid && i_token.loop_word0[13];
+      token_rec[0][104+MFLAG_CL]   = i_token.loop_valid && i_token.loop_word0[11];
+      token_rec[0][104+MFLAG_PL]   = i_token.loop_valid && i_token.loop_word0[10];
+      token_rec[0][117:116]        = i_token.state.cfg_ver;
+      token_rec[0][119:118]        = i_token.state.track;
+      token_rec[1][61:0]           = {i_token.state.code_chip, i_token.state.code_phase};
+      token_rec[1][95:64]          = i_token.state.epoch;
+      token_rec[1][109:96]         = i_token.state.ovl_idx;
+      token_rec[1][127:112]        = i_token.state.sc_count;
+      token_rec[2][47:0]           = i_token.state.carr_phase;
+      token_rec[2][79:48]          = i_token.state.carr_cycles;
+      token_rec[2][127:80]         = i_token.state.carr_rate;
+      token_rec[3][47:0]           = i_token.state.sc_phase;
+      if (i_token.loop_valid) begin
+        token_rec[3][63:48]  = i_token.loop_word0;
+        token_rec[3][127:64] = i_token.rho;
       end
     end
   end
@@ -179,7 +186,7 @@ module grd_meas
     close_rec[0][95:64] = count_r[head_r];
     close_rec[0][102:96] = MEAS_CLOSE_CH;
     close_rec[0][104+MFLAG_CLOSE] = 1'b1;
-    close_rec[1][7:0] = members_r[head_r];
+    close_rec[1][7:0] = snaps_r[head_r] + notes_r[head_r];
     close_rec[1][15:8] = snaps_r[head_r];
     close_rec[1][23:16] = notes_r[head_r];
     close_rec[1][31:24] = skipped_slot_r[head_r];
@@ -220,15 +227,11 @@ module grd_meas
 
   assign o_rec = queue_out;
   assign o_free = MEAS_FREE_W'(QUEUE_DEPTH) - MEAS_FREE_W'(queue_count);
-  assign o_rec_drop = i_rst_n && i_token_valid && !queue_ready;
+  assign o_rec_drop = i_rst_n && i_token_valid && !token_void && !queue_ready;
   assign o_open_now = measure;
   assign o_open_slot = tail_r;
   assign o_open = open_r;
   assign o_open_index = index_r;
-
-  // Only the block of the time base matters here
-  logic unused_time;
-  assign unused_time = ^i_time[7:0];
 
   // Assembler checks
   // verilog_format: off
@@ -242,8 +245,15 @@ module grd_meas
   end
   a_token_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_token_valid && known_r[i_token.slot] |->
-      snaps_r[i_token.slot] + notes_r[i_token.slot] < members_r[i_token.slot])
-    else $error("%m: more tokens than members");
+      snaps_r[i_token.slot] + notes_r[i_token.slot] + voids_r[i_token.slot] <
+          members_r[i_token.slot])
+    else $error("%m: more tokens than possible members");
+  a_note_kept: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_token_valid && !i_token.pass && !token_void |-> queue_ready)
+    else $error("%m: note dropped at the record queue");
+  a_close_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      close_push |-> snaps_r[head_r] + notes_r[head_r] <= members_r[head_r])
+    else $error("%m: tic closed with more members than were gathered");
   a_queue_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH))
     else $error("%m: record queue count past its depth");

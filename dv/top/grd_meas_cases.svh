@@ -1,0 +1,1036 @@
+// Cases of the measurement tests
+
+class grd_meas_cases extends grd_meas_checks;
+
+  // Commands, starts, stops and a commit around the tic, a skipped tic of each kind, a tic on a
+  // block start and two tics close together
+  task case_snap();
+    longint unsigned base;
+    longint unsigned now;
+    longint unsigned b1;
+    longint unsigned k1;
+    longint unsigned k2;
+    longint unsigned k3;
+    bit skip[NC];
+    grd_tb_cfg_t next;
+    grd_cmd_words_t words;
+
+    // Channel 17 tracks in vector control with one epoch per integration, so its epoch can be
+    // placed on the tic and a commit switch with it
+    cfgs[17].track = TRACK_BJ;
+    cfgs[17].ctrl = CTRL_VECTOR;
+    cfgs[17].int_epochs = 1;
+    write_shadow(17, cfgs[17]);
+    cmds.shadow[17] = to_shadow(cfgs[17]);
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    k1 = 256 * b1 + 128;
+    foreach (skip[ch]) skip[ch] = ch >= 20 || ch == 17;
+    start_channels(base, 64, skip);
+
+    // Epoch of channel 17 on the tic: its START phase is the tic's distance back, modulo the code
+    begin
+      longint unsigned t0;
+      bit [127:0] span;
+      bit [127:0] moved;
+      bit [63:0] phase;
+      grd_cmd_words_t start;
+      t0 = base + 800 + 4 * (37 * 17 % 97) + 64 * 17;
+      start = start_words(17, t0, 0.0);
+      span = 128'(cfgs[17].len) << 48;
+      moved = 128'({start[7][15:0], start[6]}) * 128'(k1 - t0);
+      phase = 64'((span - moved % span) % span);
+      {start[13], start[12]} = phase;
+      send_cmd(start, "START of channel 17 with an epoch on the tic");
+      cmds.running[17] = 1;
+    end
+
+    // Ring disabled: the first tic is skipped
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 0);
+    wr(REG_TB_CTRL, 32'h10);
+    read_tb_now(now);
+    fire_tic((now + 300) & ~64'd3, 0);
+    meas_ring_enable(1);
+
+    // Commands around the first measured tic
+    wait_index(k1 - 1500);
+    words = make_cmd(OP_RATE, 2, k1, 48'h0000_0100_0000, rate_word(sat_rho[2] + 0.001), 0, 48'h4000_0000_0000,
+                     64'h0000_B333_3333_3333, 0, 4'b0011);
+    send_cmd(words, "RATE with steps at the tic on channel 2");
+    words = make_cmd(OP_RATE, 7, k1 - 64, 48'hFFFF_FF00_0000, rate_word(sat_rho[7]), 0, 0, -64'sh0001_E666_6666_6666, 0,
+                     4'b0010);
+    send_cmd(words, "RATE before the tic on channel 7");
+    words = make_cmd(OP_RATE, 9, k1 + 64, 48'h0, rate_word(sat_rho[1] - 0.002), rate_word(2.0 * (sat_rho[1] - 0.002)),
+                     0, 0, 64'h0000_2000_0000_0000, 4'b1100);
+    send_cmd(words, "RATE after the tic on channel 9");
+    send_cmd(start_words(21, k1, 0.0), "START at the tic on channel 21");
+    send_cmd(start_words(22, k1 - 32, 0.1), "START before the tic on channel 22");
+    send_cmd(start_words(20, k1 + 32, 0.0), "START after the tic on stopped channel 20");
+    send_cmd(start_words(11, k1 + 64, 0.25), "START after the tic on running channel 11");
+    run_settle[11].push_back(256 * b1);
+    send_cmd(start_words(12, 256 * (b1 + 2) + 16, 0.0), "START two blocks after the tic on channel 12");
+    run_settle[12].push_back(256 * (b1 + 2));
+    send_cmd(start_words(23, 256 * (b1 + 1) + 8, 0.0), "START in the block after the tic on channel 23");
+    for (int ch = 20; ch < NC; ch++) cmds.running[ch] = 1;
+    read_tb_now(now);
+    stop_channel(13, (now >> 8) + 1, 256 * ((now >> 8) - 3));
+
+    next = cfgs[17];
+    next.track = TRACK_DE;
+    next.shift = (cfgs[17].shift + 3) % 8;
+    for (int j = 0; j < TAPS; j++) next.sc_ofs[j] = (j - 3) * 32;
+    write_shadow(17, next);
+    wr(REG_COMMIT_ARM, 32'd1 << 17);
+    runners[17].commit_valid = 1;
+    runners[17].commit_tic   = k1;
+    runners[17].commit_cfg   = to_chan_cfg(next);
+
+    // First measured tic, a STOP after the time base passed it and one after its snapshot
+    fire_tic(k1, 1);
+    wait_index(k1 + 16);
+    read_tb_now(now);
+    check(now < 256 * (b1 + 1) - 40, $sformatf("testbench: STOP of channel 14 at %0d comes too late", now));
+    stop_channel(14, b1 - 1, 256 * (b1 - 1));
+    late_tic();
+    k2 = 256 * (b1 + 4);
+    tic_at(k2);
+    wait_index(256 * (b1 + 2) + 64);
+    stop_channel(15, b1 + 2, 256 * (b1 + 1));
+
+    // A tic on a block start, then two tics two blocks apart
+    fire_tic(k2, 1);
+    k3 = 256 * (b1 + 7) + 200;
+    fire_tic(k3, 1);
+    fire_tic(256 * (b1 + 9) + 4, 1);
+    wait_index(256 * (b1 + 14));
+    check_all();
+  endtask
+
+  // Port 1 goes down during an open tic: by a reset after the time base passed the tic, or by a
+  // stopped sample clock before its write index reaches the tic
+  task case_port_down(bit stopped_clock);
+    longint unsigned base;
+    longint unsigned now;
+    longint unsigned b1;
+    longint unsigned k1;
+    longint unsigned down_edge;
+    longint unsigned down_index;
+    bit skip[NC];
+    string what;
+    what = stopped_clock ? "stopped sample clock" : "port reset";
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    k1 = stopped_clock ? 256 * b1 + 128 : 256 * b1 + 8;
+    foreach (skip[ch]) skip[ch] = ch == 21;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+
+    // A START queued on port 1 for the tic's block, one on port 0 at the tic
+    wait_index(k1 - 1500);
+    send_cmd(start_words(21, k1 - 4, 0.0), "START before the tic on channel 21 (port 1)");
+    cmds.running[21] = 1;
+    send_cmd(start_words(22, k1, 0.0), "START at the tic on running channel 22 (port 0)");
+    run_settle[22].push_back(256 * b1);
+    tic_at(k1);
+
+    if (stopped_clock) begin
+      wait_index(k1 - 100);
+      smp_run[1] = 0;
+      down_edge  = smp_edges[1];
+      read_tb_now(down_index);
+      wait_tic_count(1);
+      repeat (PORT_WATCHDOG_CYCLES + 300) @(posedge clk);
+    end else begin
+      wait_tic_count(1);
+      wait_index(k1 + 120);
+      smp_rst_req[1] = 0;
+      down_edge = smp_edges[1];
+      read_tb_now(down_index);
+      check(down_index < 256 * (b1 + 1) - 40, $sformatf("testbench: port reset at %0d comes too late", down_index));
+      wait_samples(0, 100);
+    end
+    // The notes of the port's channels come together and wait for room, so none is dropped
+    plan.push_back('{k1, 1, 1, down_index >> 8, 1});
+    note($sformatf("%s on port 1 at index %0d, tic at %0d", what, down_index, k1));
+
+    // Channels on port 1 stopped with PORT; the queued START is flushed while the port is down
+    for (int ch = 0; ch < NC; ch++)
+      if (cfgs[ch].port == 1) begin
+        run_settle[ch].push_back(256 * (b1 - 1));
+        cmds.running[ch] = 0;
+      end
+    send_cmd(make_cmd(OP_STOP, 21, 0, 0, 0, 0, 0, 0, 0), "STOP of channel 21 while its port is down");
+    check_closed(k1, what);
+
+    // The port comes back and its channels start again
+    if (stopped_clock) smp_run[1] = 1;
+    else smp_rst_req[1] = 1;
+    wait_samples(0, 300);
+    reanchor_port(1, down_edge);
+    wr(REG_TB_CTRL, 32'h10);
+    read_tb_now(now);
+    for (int ch = 0; ch < NC; ch++)
+      if (cfgs[ch].port == 1) begin
+        send_cmd(start_words(ch, ((now + 600) & ~64'd3) + 32 * ch, 0.0), $sformatf("START again on channel %0d", ch));
+        cmds.running[ch] = 1;
+      end
+    read_tb_now(now);
+    fire_tic(((now + 2500) & ~64'hFF) + 64, 1);
+    wait_index(plan[plan.size()-1].index + 2000);
+    check_all();
+    check(meas_drops == 0, $sformatf("%s: %0d measurement records dropped with an empty ring", what, meas_drops));
+  endtask
+
+  // The tic with a port down closes while the port is still down
+  task check_closed(longint unsigned k, string what);
+    bit found;
+    repeat (4000) @(posedge clk);
+    meas_ring_consume();
+    found = 0;
+    foreach (meas_got[r]) if (meas_got[r].is_close() && meas_got[r].tic == k) found = 1;
+    check(found, $sformatf("%s: tic %0d not closed while the port is down (%0d records)", what, k, meas_got.size()));
+  endtask
+
+  // Ring of 63 records left unread over three tics of 25 records, then freed for a fourth
+  task case_ring_full();
+    longint unsigned base;
+    longint unsigned b1;
+    bit skip[NC];
+    bit [31:0] value;
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, 12, 1);
+    wr(REG_TB_CTRL, 32'h10);
+    for (int k = 0; k < 3; k++) fire_tic(256 * (b1 + 3 * k) + 64, 1);
+    wait_index(256 * (b1 + 10));
+    repeat (3000) @(posedge clk);
+    rd(ring_reg(RING_MEAS, REG_RING_STATUS), value);
+    check(value[1] == 1, $sformatf("measurement ring not FULL after three tics (RING_STATUS 0x%h)", value));
+    rd(ring_reg(RING_MEAS, REG_RING_DROPS), value);
+    note($sformatf("measurement ring full: %0d records dropped", value));
+    meas_ring_consume();
+    fire_tic(256 * (b1 + 12) + 64, 1);
+    wait_index(256 * (b1 + 17));
+    check_all(3, 3);
+  endtask
+
+  // Ring 1 of 64 slots wraps over nine tics of 25 records, read by the host between tics. The
+  // tics move through the block, one of them on its first sample.
+  task case_ring_wrap();
+    longint unsigned base;
+    longint unsigned b1;
+    longint unsigned written;
+    bit skip[NC];
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, 12, 1);
+    wr(REG_TB_CTRL, 32'h10);
+    for (int k = 0; k < 9; k++) begin
+      fire_tic(256 * (b1 + 3 * k) + 28 * k, 1);
+      wait_index(256 * (b1 + 3 * k + 3) - 128);
+      meas_ring_consume();
+    end
+    wait_index(256 * (b1 + 29));
+    check_all();
+
+    written = 64'(meas_got.size()) * 16 * MEAS_BEATS;
+    check(written >= 3 * 4096, $sformatf("%0d measurement records, fewer than three turns of the ring",
+                                         meas_got.size()));
+    check(meas_drops == 0, $sformatf("%0d measurement records dropped while the host kept up", meas_drops));
+    rd_expect(ring_reg(RING_MEAS, REG_RING_WPTR), 32'(written % 4096), "ring 1 WPTR after the wraps");
+    rd_expect(ring_reg(RING_MEAS, REG_RING_RPTR), 32'(written % 4096), "ring 1 RPTR after the wraps");
+    note($sformatf("ring 1 wrapped %0d times", written / 4096));
+  endtask
+
+  // All 96 channels of the large build on one tic in mid-block and one on a block start
+  task case_large();
+    longint unsigned base;
+    longint unsigned b1;
+    longint unsigned k1;
+    int stepped;
+    int restarted;
+    bit skip[NC];
+    grd_cmd_words_t words;
+
+    begin_run(base);
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 16, skip);
+    b1 = (base + 3200) >> 8;
+    k1 = 256 * b1 + 36;
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+    wait_index(k1 - 1000);
+    stepped = NC / 2 + 2;
+    restarted = NC - 19;
+    words = make_cmd(OP_RATE, stepped, k1, 48'h0000_0300_0000, rate_word(sat_rho[stepped%8] + 0.002), 0,
+                     48'h0100_0000_0000, 64'h0000_4000_0000_0000, 0, 4'b0011);
+    send_cmd(words, $sformatf("RATE with steps at the tic on channel %0d", stepped));
+    send_cmd(start_words(restarted, k1 + 8, 0.0), $sformatf("START after the tic on running channel %0d", restarted));
+    run_settle[restarted].push_back(256 * b1);
+    fire_tic(k1, 1);
+    fire_tic(256 * (b1 + 4), 1);
+    wait_index(256 * (b1 + 10));
+    check_all();
+  endtask
+
+  // Rate in use of channel ch for the pass over block b, from the runner run through b - 1
+  function bit [47:0] loop_code_term(int ch, longint unsigned b);
+    grd_chan_runner r;
+    r = runners[ch];
+    r.run(fe.ports, b - 1);
+    scratch.load_ctx(r.ctx, r.cfg);
+    if (r.upd_pending) scratch.apply_update(r.upd_next);
+    scratch.hold_vector_loop();
+    return scratch.code_rate_loop;
+  endfunction
+
+  // RATE at the tic, four samples before and four after, with and without steps, STARTs on either
+  // side of the tic, and code rates in use that the pass over the tic's block stops on, before
+  // and after the tic
+  task case_steps();
+    longint unsigned base;
+    longint unsigned now;
+    longint unsigned b1;
+    longint unsigned k1;
+    bit skip[NC];
+    int stopped[$];
+    grd_cmd_words_t words;
+
+    // Channels 9 to 13 close the DLL through profile 1, so that their loop code term is nonzero
+    begin
+      bit [31:0] profile[LOOP_PROFILE_WORDS];
+      foreach (profile[w]) profile[w] = 0;
+      profile[6] = 32'h0000_0001;
+      write_profile(1, profile);
+    end
+    for (int ch = 9; ch <= 13; ch++) begin
+      cfgs[ch].ctrl = CTRL_SCALAR;
+      cfgs[ch].loop[0] = 1;
+      write_shadow(ch, cfgs[ch]);
+      cmds.shadow[ch] = to_shadow(cfgs[ch]);
+    end
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    k1 = 256 * b1 + 132;
+    foreach (skip[ch]) skip[ch] = ch >= 20 && ch <= 21;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+
+    wait_index(k1 - 1500);
+    words = make_cmd(OP_RATE, 2, k1, 48'h0000_0200_0000, rate_word(sat_rho[2] + 0.0005), 48'h0000_0001_0000_0000,
+                     48'h5000_0000_0000, 64'h0000_C000_0000_0001, 64'h0000_3000_0000_0000, 4'b0111);
+    send_cmd(words, "RATE with steps at the tic on channel 2");
+    words = make_cmd(OP_RATE, 3, k1 - 4, 48'hFFFF_FE00_0000, rate_word(sat_rho[3] - 0.0005), 0, 48'hA000_0000_0001,
+                     -64'sh0001_8000_0000_0003, 0, 4'b0011);
+    send_cmd(words, "RATE with steps four samples before the tic on channel 3");
+    words = make_cmd(OP_RATE, 4, k1 + 4, 48'h0000_0000_0100, rate_word(sat_rho[4]), 0, 48'h0000_0000_1000,
+                     64'h0001_FFFF_FFFF_FFFF, 0, 4'b0011);
+    send_cmd(words, "RATE with steps four samples after the tic on channel 4");
+    words = make_cmd(OP_RATE, 5, k1 - 4, 48'h0000_0300_0000, rate_word(sat_rho[5] + 0.001), 0, 0, 0, 0, 4'b0000);
+    send_cmd(words, "RATE without steps four samples before the tic on channel 5");
+    words = make_cmd(OP_RATE, 6, k1 + 4, 48'hFFFF_FD00_0000, rate_word(sat_rho[6] - 0.001), 0, 0, 0, 0, 4'b0000);
+    send_cmd(words, "RATE without steps four samples after the tic on channel 6");
+    words = make_cmd(OP_RATE, 8, k1 - 4, 48'h0000_0010_0000, rate_word(sat_rho[0]), 0, 48'h0800_0000_0000,
+                     64'h0000_0800_0000_0000, 0, 4'b0011);
+    send_cmd(words, "RATE with steps four samples before the tic on channel 8");
+    words = make_cmd(OP_RATE, 8, 256 * (b1 + 1) + 4, 48'h0000_0020_0000, rate_word(sat_rho[0]), 0,
+                     48'h0400_0000_0000, -64'sh0000_0800_0000_0000, 0, 4'b0011);
+    send_cmd(words, "second RATE with steps in the block after the tic on channel 8");
+    send_cmd(start_words(20, k1 - 4, 0.0), "START four samples before the tic on channel 20");
+    send_cmd(start_words(21, k1 + 4, 0.0), "START four samples after the tic on channel 21");
+    cmds.running[20] = 1;
+    cmds.running[21] = 1;
+    tic_at(k1);
+
+    // Code rates that stop a channel: the loop term for the tic's block is known once block
+    // b1 - 1 is complete, and the command rate is chosen to push the rate in use past half a chip
+    wait_index(256 * b1 + 8);
+    for (int p = 0; p < NP; p++) feed_upto(p, smp_edges[p]);
+    for (int ch = 9; ch < NC && stopped.size() < 2; ch++) begin
+      bit [47:0] term;
+      if ((ch >= 20 && ch <= 21) || cfgs[ch].ctrl == CTRL_VECTOR) continue;
+      term = loop_code_term(ch, b1);
+      if (term == 0 || !runners[ch].running || runners[ch].cmd_next < runners[ch].cmds.size()) continue;
+      words = make_cmd(OP_RATE, ch, (stopped.size() == 0) ? k1 - 8 : k1 + 8, 0,
+                       term[47] ? 48'h0 : 48'h7FFF_FFFF_FFFF, 0, 0, 0, 0, 4'b0000);
+      send_cmd(words, $sformatf("RATE with a code rate in use past half a chip %s the tic on channel %0d",
+                                (stopped.size() == 0) ? "before" : "after", ch));
+      stopped.push_back(ch);
+    end
+    check(stopped.size() == 2, $sformatf("testbench: %0d channels with a loop code term for the CONFIG stops",
+                                         stopped.size()));
+    read_tb_now(now);
+    check(now + 8 < k1, $sformatf("testbench: the CONFIG commands end at %0d, too close to the tic", now));
+
+    fire_tic(k1, 1);
+    fire_tic(256 * (b1 + 3) + 64, 1);
+    wait_index(256 * (b1 + 9));
+    check_all();
+  endtask
+
+  // A tic late in a block, the next one on the following block start while the first is
+  // open, a third fired while both are open, and a late one. The third fires within 100 samples
+  // of the first tic's block completing, while at most 100 of the 24 passes over that block
+  // (64 streaming cycles each at four samples per clock) can have ended, so the first tic is
+  // still open.
+  task case_two_open();
+    longint unsigned base;
+    longint unsigned now;
+    longint unsigned b1;
+    longint unsigned k3;
+    bit skip[NC];
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+    wait_index(256 * b1 - 1500);
+    fire_tic(256 * b1 + 200, 1);
+    read_tb_now(now);
+    check(now + 8 < 256 * (b1 + 1), $sformatf("testbench: second tic written at %0d, too late", now));
+    fire_tic(256 * (b1 + 1), 1);
+    read_tb_now(now);
+    k3 = (now + 40) & ~64'd3;
+    check(k3 <= 256 * (b1 + 1) + 100, $sformatf("testbench: third tic at %0d comes too late", k3));
+    fire_tic(k3, 0);
+    late_tic();
+    fire_tic(256 * (b1 + 5) + 64, 1);
+    wait_index(256 * (b1 + 10));
+    check_all();
+  endtask
+
+  // Measurements off: with TIC_EN clear no tic fires, with ring 1 disabled tics fire and are
+  // skipped; neither offers a record, and the channels' dumps match the model throughout
+  task case_meas_off();
+    longint unsigned base;
+    longint unsigned now;
+    longint unsigned b1;
+    bit skip[NC];
+    bit [31:0] value;
+    int bursts;
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 0);
+    wr(REG_IRQ_STATUS, 32'h3FFF);
+
+    // TIC_EN clear
+    wait_index(256 * b1 - 1500);
+    tic_at(256 * b1 + 64);
+    wait_index(256 * (b1 + 3));
+    rd_expect(REG_TIC_COUNT, 0, "TIC_COUNT with TIC_EN clear");
+    rd(REG_IRQ_STATUS, value);
+    check(value[3] == 0, $sformatf("IRQ_TIC set with TIC_EN clear (IRQ_STATUS 0x%h)", value));
+
+    // Ring 1 disabled
+    read_tb_now(now);
+    tic_at((now + 400) & ~64'd3);
+    wr(REG_TB_CTRL, 32'h10);
+    plan.push_back('{(now + 400) & ~64'd3, 0, -1, 0, 1});
+    wait_tic_count(1);
+    fire_tic(256 * (b1 + 6) + 128, 0);
+    wait_index(256 * (b1 + 9));
+    rd(REG_IRQ_STATUS, value);
+    check(value[3] == 1, $sformatf("IRQ_TIC not set by the tics with ring 1 disabled (IRQ_STATUS 0x%h)", value));
+    rd_expect(ring_reg(RING_MEAS, REG_RING_WPTR), 0, "RING_WPTR of ring 1 while disabled");
+    rd_expect(ring_reg(RING_MEAS, REG_RING_DROPS), 0, "RING_DROPS of ring 1 while disabled");
+    rd_expect(ring_reg(RING_MEAS, REG_RING_STATUS), 0, "RING_STATUS of ring 1 while disabled");
+    bursts = 0;
+    foreach (mem_bursts[b]) if (mem_bursts[b].id == RING_MEAS) bursts++;
+    check(bursts == 0, $sformatf("%0d bursts on ring 1 with measurements off", bursts));
+
+    // On again: the next closing record counts both skipped tics
+    meas_ring_enable(1);
+    fire_tic(256 * (b1 + 11) + 40, 1);
+    wait_index(256 * (b1 + 15));
+    check_all();
+  endtask
+
+  // An error response on the fifth burst of ring 1: the ring stops with ERROR, the response and
+  // IRQ_AXI_ERROR, the tic fired while it is disabled is skipped, and once ENABLE is set again the
+  // writer goes on from the failing slot
+  task case_axi_error();
+    longint unsigned base;
+    longint unsigned b1;
+    bit skip[NC];
+    bit [31:0] value;
+    int irq_before;
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+    wr(REG_IRQ_STATUS, 32'h3FFF);
+    wr(REG_IRQ_ENABLE, 32'd1 << 9);
+    irq_before = irq_rise.size();
+
+    // The failing AW is the fifth with awid 1; its number is the AW count when it is presented
+    fork
+      begin
+        int seen;
+        int pending;
+        seen = 0;
+        pending = -1;
+        while (meas_err_num < 0) begin
+          @(negedge clk);
+          if (rst_n && m_awvalid === 1'b1 && m_awid == AXI_ID_W'(RING_MEAS) && int'(mem_aw_count) != pending) begin
+            pending = int'(mem_aw_count);
+            seen++;
+            if (seen == 5) begin
+              mem_err_burst[mem_aw_count] = AXI_RESP_SLVERR;
+              meas_err_num = int'(mem_aw_count);
+            end
+          end
+        end
+      end
+    join_none
+
+    fire_tic(256 * b1 + 96, 1);
+    wait_index(256 * (b1 + 3));
+    repeat (2000) @(posedge clk);
+    check(meas_err_num >= 0, "testbench: no fifth burst on ring 1");
+    rd(ring_reg(RING_MEAS, REG_RING_STATUS), value);
+    check(value[0] == 1 && value[3:2] == AXI_RESP_SLVERR,
+          $sformatf("ring 1 status 0x%h after SLVERR, expected ERROR with response 2", value));
+    rd(ring_reg(RING_MEAS, REG_RING_CTRL), value);
+    check(value[0] == 0, $sformatf("ring 1 still enabled after SLVERR (RING_CTRL 0x%h)", value));
+    rd(ring_reg(RING_MEAS, REG_RING_WPTR), value);
+    check(value == 4 * 16 * MEAS_BEATS, $sformatf("ring 1 WPTR 0x%h after an error on its fifth record", value));
+    rd(REG_IRQ_STATUS, value);
+    check(value[9] == 1, $sformatf("IRQ_AXI_ERROR not set (IRQ_STATUS 0x%h)", value));
+    check(irq_rise.size() > irq_before && irq === 1'b1, "o_irq not raised by the ring 1 error");
+    rd(ring_reg(RING_DUMP, REG_RING_STATUS), value);
+    check(value[0] == 0, $sformatf("dump ring status 0x%h after the ring 1 error", value));
+
+    // A tic while ring 1 is stopped is skipped
+    fire_tic(256 * (b1 + 5) + 16, 0);
+    wait_index(256 * (b1 + 8));
+    wr(REG_IRQ_STATUS, 32'd1 << 9);
+    repeat (4) @(posedge clk);
+    check(irq === 1'b0, "o_irq still high after IRQ_AXI_ERROR was cleared");
+    meas_ring.enable = 1;
+    meas_reenable_cycle = cycle;
+    wr(ring_reg(RING_MEAS, REG_RING_CTRL), (32'(meas_ring.size_log2) << 8) | 32'h1);
+    rd(ring_reg(RING_MEAS, REG_RING_STATUS), value);
+    check(value[0] == 0, $sformatf("ERROR of ring 1 not cleared by ENABLE (RING_STATUS 0x%h)", value));
+
+    fire_tic(256 * (b1 + 9) + 200, 1);
+    wait_index(256 * (b1 + 14));
+    check_all(1, 1);
+  endtask
+
+  // Ring 1 held by the memory while every token of a tic arrives: the assembler keeps six member
+  // records beside the two entries kept for closing records and drops the rest, the closing record
+  // waits and counts every member
+  task case_queue_full();
+    longint unsigned base;
+    longint unsigned b1;
+    bit skip[NC];
+    int members;
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+    fire_tic(256 * b1 + 128, 1);
+    wait_index(256 * (b1 + 1) - 8);
+    mem_stall = 1;
+    repeat (3500) @(posedge clk);
+    mem_stall = 0;
+    fire_tic(256 * (b1 + 5) + 64, 1);
+    wait_index(256 * (b1 + 10));
+    check_all(1, 0);
+
+    // The assembler keeps six member records; how many more the writer holds in front of the bus
+    // is not specified, so only a drop is required of the rest
+    members = meas.tics[0].members.num();
+    check(meas_drops > 0 && int'(meas_drops) <= members - 6,
+          $sformatf("%0d records dropped with %0d member records held back, expected 1 to %0d", meas_drops, members,
+                    members - 6));
+  endtask
+
+  // Core reset while a tic is open: no closing record for it, and the block measures again
+  task case_core_reset();
+    longint unsigned base;
+    longint unsigned b1;
+    longint unsigned k1;
+    bit skip[NC];
+    bit [31:0] value;
+    int old_records;
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    k1 = 256 * b1 + 128;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+    fire_tic(k1, 1);
+    wait_index(256 * (b1 + 1) - 260);
+    consuming = 0;
+    wait (!consumer_running);
+    wait_index(256 * (b1 + 1) + 30);
+    first_cycle_access(32'h5EA5_0001);
+    rd_expect(REG_TIC_COUNT, 0, "TIC_COUNT after core reset");
+    rd_expect(ring_reg(RING_MEAS, REG_RING_CTRL), 0, "ring 1 RING_CTRL after core reset");
+    rd_expect(ring_reg(RING_MEAS, REG_RING_WPTR), 0, "ring 1 RING_WPTR after core reset");
+
+    // Records of the open tic that reached memory are member records only
+    old_records = 0;
+    foreach (mem_bursts[b])
+      if (mem_bursts[b].id == RING_MEAS) begin
+        grd_beat_t beats[MEAS_BEATS];
+        grd_meas_rec rec;
+        for (int k = 0; k < MEAS_BEATS; k++) beats[k] = mem_data[(mem_bursts[b].addr >> 4) + 32'(k)];
+        rec = new();
+        rec.unpack(beats);
+        check(rec.tic == k1 && !rec.is_close(), $sformatf("record before the core reset: %s", rec.show()));
+        old_records++;
+      end
+    note($sformatf("core reset with tic %0d open, %0d of its member records written", k1, old_records));
+    meas_burst_from = mem_bursts.size();
+
+    // Everything again from the reset state
+    models_after_core_reset();
+    for (int p = 0; p < NP; p++) wait_port_up(p);
+    setup_ring();
+    for (int ch = 0; ch < NC; ch++) write_shadow(ch, cfgs[ch]);
+    wait_samples(0, 100);
+    plan.delete();
+    meas_got.delete();
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+    fire_tic(256 * b1 + 160, 1);
+    wait_index(256 * (b1 + 5));
+    rd(ring_reg(RING_MEAS, REG_RING_STATUS), value);
+    check(value == 0, $sformatf("ring 1 status 0x%h after the core reset", value));
+    check_all();
+  endtask
+
+  // Edge of port p that captures sample index, counted from the port's anchor
+  function longint unsigned edge_of(int p, longint unsigned index);
+    return anchor_edge[p] + (index - anchor_w[p]);
+  endfunction
+
+  // Anchor every port at its last fed edge, for ports that no longer run in step
+  task anchor_from_model();
+    for (int p = 0; p < NP; p++) begin
+      feed_upto(p, smp_edges[p]);
+      anchor_edge[p] = fed_edge[p] - 1;
+      anchor_w[p] = fe.ports[p].w - 1;
+    end
+  endtask
+
+  // STOP on the register path with word 0 of the command already written. The verdict falls
+  // between the first and the last cycle of the CMD_ISSUE write.
+  task timed_stop(int ch, output longint unsigned first, output longint unsigned last);
+    grd_cmd_words_t words;
+    bit [1:0] resp;
+    words = make_cmd(OP_STOP, ch, 0, 0, 0, 0, 0, 0, 0);
+    first = cycle;
+    axil_write(REG_CMD_ISSUE, 32'h1, resp);
+    last = cycle;
+    cmds.apply(words, REJ_NONE);
+    check(resp == AXI_RESP_OKAY, $sformatf("STOP of channel %0d answered %0d", ch, resp));
+    runners[ch].stop_valid = 1;
+    cmds.running[ch] = 0;
+  endtask
+
+  // STOPs a few cycles either side of the time base passing the tic. PPS_NEXT is the tic plus one,
+  // so o_pps rises at most four cycles after the first cycle with T > K. A STOP whose write ended
+  // more than six cycles before the rise was taken with T <= K and makes no member. One written
+  // after the rise gives a HOST note. Port 1's clock is held just short of the tic meanwhile, so the
+  // STOPs after the rise also come before every port has passed K. The tic lies early in its
+  // block, so no pass over it can have started.
+  task case_stop_edge();
+    longint unsigned base;
+    longint unsigned b1;
+    longint unsigned k1;
+    longint unsigned rise;
+    longint unsigned first[NC];
+    longint unsigned last[NC];
+    int stopped[4] = '{5, 10, 6, 15};
+    bit skip[NC];
+    bit [31:0] value;
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    k1 = 256 * b1 + 16;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_PPS_WIDTH, 64);
+    wr(REG_PPS_NEXT_LO, 32'(k1 + 1));
+    wr(REG_PPS_NEXT_HI, 32'((k1 + 1) >> 32));
+    wr(REG_TB_CTRL, 32'h30);
+    tic_at(k1);
+    plan.push_back('{k1, 1, -1, 0, 1});
+    for (int k = 1; k < CMD_WORDS; k++) wr(REG_CMD_DATA + 16'(4 * k), 0);
+
+    // Two STOPs before, two after
+    wait_index(k1 - 200);
+    wait (smp_edges[1] > edge_of(1, k1 - 8));
+    smp_run[1] = 0;
+    wr(REG_CMD_DATA, 32'(OP_STOP) | (32'(stopped[0]) << 8));
+    wait (smp_edges[0] > edge_of(0, k1 - 3));
+    timed_stop(stopped[0], first[stopped[0]], last[stopped[0]]);
+    wr(REG_CMD_DATA, 32'(OP_STOP) | (32'(stopped[1]) << 8));
+    wait (smp_edges[0] > edge_of(0, k1 - 1));
+    timed_stop(stopped[1], first[stopped[1]], last[stopped[1]]);
+    wr(REG_CMD_DATA, 32'(OP_STOP) | (32'(stopped[2]) << 8));
+    while (pps !== 1'b1) @(posedge clk);
+    rise = cycle;
+    timed_stop(stopped[2], first[stopped[2]], last[stopped[2]]);
+    wr(REG_CMD_DATA, 32'(OP_STOP) | (32'(stopped[3]) << 8));
+    timed_stop(stopped[3], first[stopped[3]], last[stopped[3]]);
+    repeat (200) @(posedge clk);
+    smp_run[1] = 1;
+    note($sformatf("o_pps rose %0d cycles after the edge of sample %0d", rise - smp_log[0][edge_of(0, k1)].core_cycle,
+                   k1));
+
+    foreach (stopped[s]) begin
+      int ch;
+      ch = stopped[s];
+      runners[ch].stop_block = b1 - 1;
+      run_settle[ch].push_back(256 * (b1 - 1));
+      if (last[ch] + 6 < rise) begin
+        stop_t_lo[ch] = 0;
+        stop_t_hi[ch] = k1;
+      end else if (first[ch] >= rise) begin
+        stop_t_lo[ch] = k1 + 1;
+        stop_t_hi[ch] = k1 + 1;
+      end else begin
+        fail($sformatf("testbench: STOP of channel %0d written in cycles %0d to %0d, too close to o_pps at %0d", ch,
+                       first[ch], last[ch], rise));
+      end
+      note($sformatf("STOP of channel %0d written %0d to %0d cycles from o_pps", ch, longint'(first[ch] - rise),
+                     longint'(last[ch] - rise)));
+    end
+    check(stop_t_hi[stopped[0]] == k1 && stop_t_hi[stopped[1]] == k1 && stop_t_lo[stopped[2]] > k1 &&
+          stop_t_lo[stopped[3]] > k1, "testbench: the STOPs did not fall two before and two after the tic");
+    wait_tic_count(1);
+    fire_tic(256 * (b1 + 3) + 100, 1);
+    wait_index(256 * (b1 + 8));
+    foreach (stopped[s]) begin
+      rd(ch_reg(stopped[s], REG_CH_STATE), value);
+      check(value[0] == 0 && value[3:1] == STOP_HOST,
+            $sformatf("channel %0d CH_STATE 0x%h after its STOP, expected stopped with HOST", stopped[s], value));
+    end
+    check_all();
+  endtask
+
+  // Port 1 goes down while port 0 holds the time base at the tic: port 0's clock stops right
+  // after the sample before K, so T stays at K. Port 1's running channels and its queued START
+  // are no members, because T had not passed K when the port went down.
+  task case_held_down();
+    longint unsigned base;
+    longint unsigned now;
+    longint unsigned b1;
+    longint unsigned k1;
+    longint unsigned held_cycle;
+    longint unsigned down_edge;
+    bit skip[NC];
+    bit [31:0] status;
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    k1 = 256 * b1 + 128;
+    foreach (skip[ch]) skip[ch] = ch == 21;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+
+    wait_index(k1 - 1500);
+    send_cmd(start_words(21, k1 - 4, 0.0), "START before the tic on channel 21 (port 1)");
+    cmds.running[21] = 1;
+    tic_at(k1);
+
+    // Port 0 held at K, port 1 reset behind it
+    wait (smp_edges[0] > edge_of(0, k1 - 1));
+    smp_run[0] = 0;
+    held_cycle = cycle;
+    wait_tic_count(1);
+    read_tb_now(now);
+    check(now == k1, $sformatf("testbench: time base at %0d, not held at the tic %0d", now, k1));
+    smp_rst_req[1] = 0;
+    down_edge = smp_edges[1];
+    do rd(port_reg(1, REG_PORT_STATUS), status); while (status[0]);
+    read_tb_now(now);
+    check(now == k1, $sformatf("testbench: time base at %0d when port 1 went down, not held at %0d", now, k1));
+    check(cycle - held_cycle < 1500, $sformatf("testbench: port 0 held for %0d cycles", cycle - held_cycle));
+    smp_run[0] = 1;
+    plan.push_back('{k1, 1, 1, k1 >> 8, 0});
+    note($sformatf("port 1 down with the time base held at the tic %0d for %0d cycles", k1, cycle - held_cycle));
+
+    for (int ch = 0; ch < NC; ch++)
+      if (cfgs[ch].port == 1) begin
+        run_settle[ch].push_back(256 * (b1 - 1));
+        cmds.running[ch] = 0;
+      end
+    send_cmd(make_cmd(OP_STOP, 21, 0, 0, 0, 0, 0, 0, 0), "STOP of channel 21 while its port is down");
+    check_closed(k1, "port 1 down behind the held time base");
+
+    // Port 1 comes back past every index it wrote before
+    wait_index(k1 + 600);
+    smp_rst_req[1] = 1;
+    wait_samples(0, 300);
+    reanchor_port(1, down_edge);
+    wr(REG_TB_CTRL, 32'h10);
+    read_tb_now(now);
+    for (int ch = 0; ch < NC; ch++)
+      if (cfgs[ch].port == 1) begin
+        send_cmd(start_words(ch, ((now + 600) & ~64'd3) + 32 * ch, 0.0), $sformatf("START again on channel %0d", ch));
+        cmds.running[ch] = 1;
+      end
+    read_tb_now(now);
+    fire_tic(((now + 2500) & ~64'hFF) + 64, 1);
+    wait_index(plan[plan.size()-1].index + 2000);
+    check_all();
+    check(meas_drops == 0, $sformatf("%0d measurement records dropped with an empty ring", meas_drops));
+    begin
+      int on_port0;
+      on_port0 = 0;
+      foreach (meas.tics[0].members[ch]) if (cfgs[ch].port == 0) on_port0++;
+      check(on_port0 == 12 && meas.tics[0].members.num() == 12,
+            $sformatf("testbench: the held tic has %0d members, %0d of them on port 0, expected the 12 of port 0",
+                      meas.tics[0].members.num(), on_port0));
+    end
+  endtask
+
+  // Port 1 goes down after the time base passed an early tic, with all twelve of its channels
+  // running and ring 1 empty. The write channels are held while the twelve notes arrive, so they
+  // must wait for room in the assembler and none may be dropped.
+  task case_port_notes();
+    longint unsigned base;
+    longint unsigned now;
+    longint unsigned b1;
+    longint unsigned k1;
+    longint unsigned down_edge;
+    longint unsigned down_index;
+    bit skip[NC];
+    int on_port;
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    k1 = 256 * b1 + 8;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+    on_port = 0;
+    for (int ch = 0; ch < NC; ch++) if (cfgs[ch].port == 1) on_port++;
+    check(on_port == 12, $sformatf("testbench: %0d channels on port 1", on_port));
+
+    fire_tic(k1, 1);
+    wait_index(k1 + 120);
+    mem_stall = 1;
+    smp_rst_req[1] = 0;
+    down_edge = smp_edges[1];
+    read_tb_now(down_index);
+    repeat (600) @(posedge clk);
+    mem_stall = 0;
+    read_tb_now(now);
+    check(now < 256 * (b1 + 1) - 20, $sformatf("testbench: write channels held until %0d, into the passes", now));
+    plan[0].down_port = 1;
+    plan[0].down_block = down_index >> 8;
+    plan[0].down_past_tic = 1;
+    for (int ch = 0; ch < NC; ch++)
+      if (cfgs[ch].port == 1) begin
+        run_settle[ch].push_back(256 * (b1 - 1));
+        cmds.running[ch] = 0;
+      end
+    check_closed(k1, "port notes");
+
+    smp_rst_req[1] = 1;
+    wait_samples(0, 300);
+    reanchor_port(1, down_edge);
+    wr(REG_TB_CTRL, 32'h10);
+    read_tb_now(now);
+    for (int ch = 0; ch < NC; ch++)
+      if (cfgs[ch].port == 1) begin
+        send_cmd(start_words(ch, ((now + 600) & ~64'd3) + 32 * ch, 0.0), $sformatf("START again on channel %0d", ch));
+        cmds.running[ch] = 1;
+      end
+    read_tb_now(now);
+    fire_tic(((now + 2500) & ~64'hFF) + 64, 1);
+    wait_index(plan[plan.size()-1].index + 2000);
+    check_all();
+    check(meas_drops == 0, $sformatf("%0d measurement records dropped with an empty ring", meas_drops));
+    begin
+      int port_notes;
+      port_notes = 0;
+      foreach (meas.tics[0].members[ch])
+        if (meas.tics[0].members[ch].flags[MFLAG_NOTE] && meas.tics[0].members[ch].reason == STOP_PORT) port_notes++;
+      check(port_notes == 12, $sformatf("testbench: the model has %0d PORT notes, expected 12", port_notes));
+    end
+  endtask
+
+  // Port 1 runs ahead of the time base until its passes over the tic's block read overwritten
+  // words, and one of its channels also stops on the code rate check before the tic in that pass.
+  // Passes wait for the time base to reach the end of their block, so port 0's clock is held
+  // while port 1 runs at 95 Msps: twice at the start to put port 1 about 480 samples ahead, which
+  // its passes survive, and once just before the end of the tic's block, which takes it past
+  // three blocks ahead. Every port 1 member gives an OVERRUN note, and the channel that also stopped on
+  // the code rate records CONFIG.
+  task case_overrun_config();
+    localparam real FAST_PERIOD = 1.0e9 / 95.0e6;
+    longint unsigned base;
+    longint unsigned now;
+    longint unsigned b1;
+    longint unsigned k1;
+    longint unsigned target;
+    longint unsigned base_port[NP];
+    longint unsigned ahead;
+    bit skip[NC];
+    bit [31:0] value;
+    int stopped;
+    grd_cmd_words_t words;
+
+    // Channels 9, 11 and 13 on port 1 close the DLL through profile 1
+    begin
+      bit [31:0] profile[LOOP_PROFILE_WORDS];
+      foreach (profile[w]) profile[w] = 0;
+      profile[6] = 32'h0000_0001;
+      write_profile(1, profile);
+    end
+    for (int ch = 9; ch <= 13; ch += 2) begin
+      cfgs[ch].ctrl = CTRL_SCALAR;
+      cfgs[ch].loop[0] = 1;
+      write_shadow(ch, cfgs[ch]);
+      cmds.shadow[ch] = to_shadow(cfgs[ch]);
+    end
+
+    begin_run(base);
+    for (int k = 0; k < 2; k++) begin
+      wait_samples(0, 100);
+      hold_reference(1000, FAST_PERIOD);
+    end
+    wait_samples(0, 10);
+    anchor_from_model();
+    ahead = fe.ports[1].w - fe.ports[0].w;
+    check(ahead > 400 && ahead < 560, $sformatf("testbench: port 1 is %0d samples ahead after the first holds", ahead));
+    for (int p = 0; p < NP; p++) base_port[p] = (anchor_w[p] + 3) & ~64'd3;
+    for (int ch = 0; ch < NC; ch++) begin
+      send_cmd(start_words(ch, base_port[cfgs[ch].port] + 800 + 4 * (37 * ch % 97) + 64 * ch, 0.0),
+               $sformatf("START channel %0d", ch));
+      cmds.running[ch] = 1;
+    end
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+    b1 = (base_port[1] + 9000) >> 8;
+    k1 = 256 * b1 + 200;
+    target = 256 * b1 + 160;
+
+    // Once port 1 has completed block b1 - 1, the loop term of the pass over b1 is known
+    wait (smp_edges[1] > edge_of(1, 256 * b1 + 8));
+    for (int p = 0; p < NP; p++) feed_upto(p, smp_edges[p]);
+    stopped = -1;
+    for (int ch = 9; ch <= 13 && stopped < 0; ch += 2) begin
+      bit [47:0] term;
+      term = loop_code_term(ch, b1);
+      if (term == 0 || !runners[ch].running || runners[ch].cmd_next < runners[ch].cmds.size()) continue;
+      words = make_cmd(OP_RATE, ch, target, 0, term[47] ? 48'h0 : 48'h7FFF_FFFF_FFFF, 0, 0, 0, 0, 4'b0000);
+      send_cmd(words, $sformatf("RATE with a code rate in use past half a chip before the tic on channel %0d", ch));
+      stopped = ch;
+    end
+    check(stopped >= 0, "testbench: no channel on port 1 with a loop code term for the CONFIG stop");
+    note($sformatf("channel %0d stops on the code rate at %0d in block %0d", stopped, target, b1));
+    tic_at(k1);
+    plan.push_back('{k1, 1, -1, 0, 1});
+    wait_tic_count(1);
+
+    // Port 0 held at four samples before the end of the tic's block
+    wait (smp_edges[0] > edge_of(0, 256 * (b1 + 1) - 5));
+    hold_reference(1900, FAST_PERIOD);
+    for (int p = 0; p < NP; p++) feed_upto(p, smp_edges[p]);
+    ahead = fe.ports[1].w - 256 * (b1 + 4);
+    check(fe.ports[1].w >= 256 * (b1 + 4) + 48,
+          $sformatf("testbench: port 1 at %0d after the second hold, short of overrunning block %0d", fe.ports[1].w,
+                    b1));
+    note($sformatf("port 1 at %0d when its passes over block %0d may start, %0d past the overrun", fe.ports[1].w, b1,
+                   ahead));
+    for (int ch = 0; ch < NC; ch++) begin
+      runners[ch].run(fe.ports, b1 - 1);
+      if (cfgs[ch].port == 1 && runners[ch].running) begin
+        overrun_valid[ch] = 1;
+        overrun_block[ch] = b1;
+        runners[ch].stop_valid = 1;
+        runners[ch].stop_block = b1 - 1;
+        run_settle[ch].push_back(256 * b1);
+        cmds.running[ch] = 0;
+      end
+    end
+    check(overrun_valid[stopped], $sformatf("testbench: channel %0d not running into block %0d", stopped, b1));
+
+    wait_index(256 * (b1 + 3));
+    for (int ch = 0; ch < NC; ch++)
+      if (overrun_valid[ch]) begin
+        rd(ch_reg(ch, REG_CH_STATE), value);
+        if (ch == stopped)
+          check(value[0] == 0 && value[3:1] == STOP_CONFIG,
+                $sformatf("channel %0d CH_STATE 0x%h, expected stopped with CONFIG", ch, value));
+        else
+          check(value[0] == 0 && value[3:1] == STOP_OVERRUN && value[10],
+                $sformatf("channel %0d CH_STATE 0x%h, expected stopped with OVERRUN", ch, value));
+      end
+    rd(REG_IRQ_STATUS, value);
+    check(value[IRQ_OVERRUN], $sformatf("IRQ_OVERRUN not set (IRQ_STATUS 0x%h)", value));
+    fire_tic(256 * (b1 + 5) + 64, 1);
+    wait_index(256 * (b1 + 10));
+    check_all();
+  endtask
+
+  // Port 0's sample clock stops for a number of core cycles, well inside the port watchdog,
+  // while port 1 runs at the given period
+  task hold_reference(int cycles, real period);
+    smp_run[0] = 0;
+    smp_period[1] = period;
+    repeat (cycles) @(posedge clk);
+    smp_period[1] = SMP_PERIOD / (1.0 + PPM * 1.0e-6);
+    smp_run[0] = 1;
+  endtask
+
+  task run(string name);
+    case (name)
+      "snap": case_snap();
+      "port_reset": case_port_down(0);
+      "stopped_clock": case_port_down(1);
+      "ring_full": case_ring_full();
+      "ring_wrap": case_ring_wrap();
+      "large": case_large();
+      "steps": case_steps();
+      "two_open": case_two_open();
+      "meas_off": case_meas_off();
+      "axi_error": case_axi_error();
+      "queue_full": case_queue_full();
+      "core_reset": case_core_reset();
+      "stop_edge": case_stop_edge();
+      "held_down": case_held_down();
+      "port_notes": case_port_notes();
+      "overrun_config": case_overrun_config();
+      default: fail($sformatf("unknown case %s", name));
+    endcase
+  endtask
+endclass
