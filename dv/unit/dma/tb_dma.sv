@@ -551,33 +551,42 @@ module tb_dma;
   // An error on one of the next bursts, the ring stopped, then enabled again
   task automatic error_episode(bit [1:0] resp, bit twice, string what);
     int unsigned first;
+    int unsigned last;
+    bit pending;
     longint unsigned limit;
     first = mem_aw_count + test_rng.range(2, 6);
+    last = twice ? first + 1 : first;
     mem_err_burst[first] = resp;
     if (twice) mem_err_burst[first+1] = (resp == AXI_RESP_SLVERR) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
-    limit = cycle + 20000;
-    while (stops_seen < stops_expected || !m_error) begin
-      @(posedge clk);
-      if (cycle > limit) begin
-        fail($sformatf("%s: no stop after the error response", what));
-        return;
+
+    // A second error whose burst was not yet issued at the first stop stops
+    // the ring again after ENABLE, and is handled the same way
+    do begin
+      limit = cycle + 20000;
+      while (stops_seen < stops_expected || !m_error) begin
+        @(posedge clk);
+        if (cycle > limit) begin
+          fail($sformatf("%s: no stop after the error response", what));
+          return;
+        end
       end
-    end
-    ring_enable <= 1'b0;
-    wait_cycles(2);
-    check(ring_status[RING_DUMP].error === 1'b1, $sformatf("%s: ERROR not set", what));
-    check(ring_resp[RING_DUMP] == m_resp, $sformatf("%s: last response %0d, expected %0d", what,
-                                                    ring_resp[RING_DUMP], m_resp));
-    wait (flights.size() == 0);
-    wait_cycles(test_rng.range(5, 60));
-    check(ring_status[RING_DUMP].wptr == 24'(m_wptr),
-          $sformatf("%s: WPTR 0x%0h after the error, expected 0x%0h", what, ring_status[RING_DUMP].wptr, m_wptr));
-    check(ring_status[RING_DUMP].error === 1'b1, $sformatf("%s: ERROR cleared while disabled", what));
-    @(posedge clk);
-    ring_enable <= 1'b1;
-    wait_cycles(4);
-    check(ring_status[RING_DUMP].error === 1'b0, $sformatf("%s: ERROR still set after ENABLE", what));
-    note($sformatf("%s: ring stopped at WPTR 0x%0h and enabled again", what, m_wptr));
+      ring_enable <= 1'b0;
+      wait_cycles(2);
+      check(ring_status[RING_DUMP].error === 1'b1, $sformatf("%s: ERROR not set", what));
+      check(ring_resp[RING_DUMP] == m_resp, $sformatf("%s: last response %0d, expected %0d", what,
+                                                      ring_resp[RING_DUMP], m_resp));
+      wait (flights.size() == 0);
+      wait_cycles(test_rng.range(5, 60));
+      check(ring_status[RING_DUMP].wptr == 24'(m_wptr),
+            $sformatf("%s: WPTR 0x%0h after the error, expected 0x%0h", what, ring_status[RING_DUMP].wptr, m_wptr));
+      check(ring_status[RING_DUMP].error === 1'b1, $sformatf("%s: ERROR cleared while disabled", what));
+      pending = mem_aw_count <= last;
+      @(posedge clk);
+      ring_enable <= 1'b1;
+      wait_cycles(4);
+      check(ring_status[RING_DUMP].error === 1'b0, $sformatf("%s: ERROR still set after ENABLE", what));
+      note($sformatf("%s: ring stopped at WPTR 0x%0h and enabled again", what, m_wptr));
+    end while (pending);
   endtask
 
   // A size below the range acts as 4 KB, so the ring wraps after 32 records
