@@ -483,14 +483,23 @@ hand-off source.
 Measurements
 ------------
 
-At each tic every member channel delivers exactly one token, its snapshot or
-a note that says why it has none, and the assembler (``grd_meas``) writes the
-record set when all have arrived. Channel control fixes the members at the
-membership point, the first cycle in which every port that is up has passed
-the tic's index. Since an accepted START is never in the past, the set cannot
-change after that, and passes over the tic's block are held until then. The
-engine takes the snapshot in the channel's own pass over that block, at the
-first sample of the tic's vector, so all snapshots of a tic share one sample
-index whatever order the engines reach it in. ``grd_meas_merge`` queues the
-tokens of each engine, adds the loop fields of the channel's last dump before
-the tic's block, and feeds the assembler one token a cycle.
+At each tic every member channel delivers exactly one token, its snapshot or a
+note that says why it has none, and the assembler (``grd_meas``) writes the
+record set when all have arrived. Whether a stopped channel is a member
+depends on the time base when channel control takes the stop. A stop by the
+host, a port or a commit after the time base passed the tic gives a note, and
+an earlier one leaves the channel out. Channel control gathers the possible
+members once every port that is up and the time base have passed the tic's
+index, and holds passes over the tic's block until then. An accepted START is
+never below its port's write index, and a port comes up at the time base, so
+once the time base has passed the tic no later START can reach it. When every
+port is down the time base stands still, so the gathering goes ahead without
+it and the tic closes with the notes it has, usually none. A run started on a
+port that comes back after that may pass through the tic, but it is no member.
+The engine takes the snapshot in the channel's own pass over the tic's block,
+at the first sample of the tic's vector, so all snapshots of a tic share one
+sample index whatever order the engines reach it in. A channel takes one
+snapshot per pass, so a tic that fires in the block of a tic still open is
+skipped. ``grd_meas_merge`` queues the tokens of each engine, adds the loop
+fields of the channel's last dump before the tic's block, and feeds the
+assembler one token a cycle.

@@ -1393,8 +1393,11 @@ Membership
 
 Membership is decided in sample time, against the time base ``T``. A channel
 is a member of tic ``K`` when its run reaches ``K``, or when a stop taken
-after ``T`` passed ``K`` ends its run before it gets there. Every member
-delivers exactly one token, at the first of the events below. Its pass over
+after ``T`` passed ``K`` ends its run before it gets there. The exception is
+a run whose START was accepted after the gathering (below), or was still
+queued while its port was down at or after the gathering. Such a run is no
+member, even when it reaches ``K``. Every member delivers exactly one token,
+at the first of the events below. Its pass over
 ``b_K`` is the pass that covers the block as a running channel, or the pass
 that applies a START with a target in ``b_K``.
 
@@ -1446,42 +1449,74 @@ token. A STOP that reaches a running channel before its pass over ``b_K`` is
 under way ends it before ``b_K``, and one that arrives later ends it after
 the snapshot.
 
-A START that never takes effect gives no token: a queued START that a STOP
-flushes, or whose port goes down while it waits, makes no member, and a pass
-that applies it later delivers nothing for the tic either. A channel that is
-restarted by a START in a block after ``b_K`` runs its old run through ``K``
-and delivers the snapshot of the old run. A START in ``b_K`` with a target at
-or below ``K``, or in an earlier block, gives the snapshot of the new run. A
-stop that follows the member's token changes nothing for that tic.
+A queued START that a STOP flushes makes no member, and neither does one
+whose port is down at the gathering or goes down after it while the START
+still waits. A pass that applies such a START later delivers nothing for the
+tic, even when the port has come back and the run reaches ``K``. A channel
+that is restarted by a START in a block after ``b_K`` runs its old run
+through ``K`` and delivers the snapshot of the old run. A START in ``b_K``
+with a target at or below ``K``, or in an earlier block, gives the snapshot
+of the new run. A stop that follows the member's token changes nothing for
+that tic.
 
-Channel control gathers the tic's possible members once the time base and
-every port that is up have passed ``K``, and a few cycles later still, so that
-every command checked before has reached its queue. They are the channels
-that run, have a START pass under way or have a START queued for ``b_K`` or an
-earlier block, and the channels that have already stopped with a note.
-Passes over ``b_K`` and later blocks are held back until then. An accepted
-START is never below its port's write index, and a port that comes up after
-that point comes up past ``K``, so no START accepted later can reach ``K``. A
-possible member that turns out not to be a member delivers a withdrawal in
-place of a token, which makes no record and is not counted.
+Channel control gathers the tic's possible members once every port that is
+up has passed ``K`` and either the time base has passed ``K`` or no port is
+up. It waits a few cycles more, so that every command checked before has
+reached its queue. The possible members are the channels that run, have a
+START pass under way or have a START queued for ``b_K`` or an earlier block
+on a port that is up, and the channels that have already stopped with a note.
+Passes over ``b_K`` and later blocks are held back until the gathering. An
+accepted START is never below its port's write index, and a port that comes
+up takes the time base as its write index, so once ``T`` has passed ``K`` no
+START accepted later can reach ``K``. A possible member that turns out not to
+be a member delivers a withdrawal in place of a token, which makes no record
+and is not counted.
 
 A tic is never left open by a stopped sample clock. The port goes down within
 2,048 core cycles, so it holds the gathering back for no longer than that. Its
 running channels stop at their next pass boundary (after their snapshot when
 they are in the pass over ``b_K``), with ``PORT`` notes when ``T`` had passed
-``K``, and its queued STARTs are withdrawn. Only while every port is down and
-``T`` has not passed ``K`` does a tic wait, for the first port that comes back.
+``K``, and its queued STARTs are withdrawn.
+
+When every port is down, ``T`` holds its value and the gathering does not wait
+for it. If ``T`` has not passed ``K`` at that point, no channel can have
+reached ``K``, because a pass over ``b_K`` waits for ``T`` to pass the end of
+the block. The members are then exactly the channels whose stop gave a note
+(which needs ``T`` to have passed ``K`` earlier and a failover to have taken
+it back), and every other gathered channel withdraws when its stop is taken.
+The tic closes once its notes are in and every other gathered channel has
+stopped, which is at once when nothing was gathered. Its closing record
+counts the notes as its members, no snapshots, and the skipped tics as
+usual. For example, when the sample clocks of both ports of the small build
+stop right after the tic fires, ``T`` holds at ``K``, every running channel
+stops with ``PORT`` and no note, and the tic closes with zero members, zero
+snapshots and zero notes. A tic that is signalled while every port is
+already down (``TIC_NEXT`` written equal to the held ``T``) closes the same
+way.
+
+A port that comes back after such a gathering comes up at the held ``T``, at
+or below ``K``, so a START accepted then can have a target at or below ``K``
+and its run can pass through ``K``. That run began after the gathering, so it
+is no member, and its pass over ``b_K`` delivers nothing for the tic, whether
+the tic has closed by then or not. The next tic fires when ``T`` reaches
+``TIC_NEXT`` as usual.
+
 A core reset ends every open tic without a closing record.
 
 Measured and skipped tics
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A tic is measured when, at the cycle it is signalled, ``ENABLE`` of ring 1 is
-set, the time base has not passed the tic (``T <= K``) and fewer than two tics
-are open. Every other tic is skipped: it has no members and writes no record,
-and the closing record of the next measured tic counts it. A tic fired late
-because ``TIC_NEXT`` was written below ``T`` is therefore skipped, because
-channels may already have passed its sample. With measurements off
+set, the time base has not passed the tic (``T <= K``), fewer than two tics
+are open and no open tic lies in the same block (``b_K``). Every other tic is
+skipped: it has no members and writes no record, and the closing record of
+the next measured tic counts it. A tic fired late because ``TIC_NEXT`` was
+written below ``T`` is therefore skipped, because channels may already have
+passed its sample. A channel takes at most one snapshot per pass, so a second
+tic in the block of an open one is skipped too. That needs ``TIC_NEXT`` to
+be written into the block of the tic that has just fired (for example tics
+at ``256 b + 40`` and ``256 b + 200``, where the second is skipped while the
+first is open). With measurements off
 (``TIC_EN`` clear or ring 1 disabled) no tic is measured, no record is offered
 to ring 1 and nothing else in the block changes.
 

@@ -14,9 +14,12 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
    * - Tic membership at the boundary
      - Membership follows the time base in the cycle in which channel
        control takes each stop. A testbench that does not know that cycle
-       cannot predict a stop taken within a few samples of ``K``. A tic also
-       waits while every port is down and the time base has not passed
-       ``K``.
+       cannot predict a stop taken within a few samples of ``K``. When every
+       port goes down before the time base passes ``K``, the tic closes
+       without snapshots, and a channel started on a port that comes back
+       can then run through ``K`` with no record for that tic. A tic fired
+       in the block of an open tic (after a write of ``TIC_NEXT``) is
+       skipped, because a channel takes one snapshot per pass.
    * - Snapshot tokens and a stalled measurement ring
      - Notes wait in channel control for room in the assembler, so they are
        never dropped. The tokens of a pass over the tic's block cannot wait,

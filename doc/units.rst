@@ -182,8 +182,8 @@ vector-tracking command port.
      - A measured tic opened in a slot, with its index ``K``
    * - ``o_member_valid``, ``o_member_count``
      - ``[2]``
-     - Member count of a slot, once per tic, a few cycles after its
-       membership point
+     - Count of a slot's possible members, once per tic, a few cycles after
+       they are gathered
    * - ``o_token_valid``, ``o_token``, ``i_token_room``
      - ``[E]``, ``meas_token_t``
      - Tokens of each engine's channels; a pass token is always sent, a note
@@ -196,12 +196,21 @@ vector-tracking command port.
      - 1
      - One-cycle event pulses
 
-Each scheduler keeps, per open tic, one bit per channel for the token it
-still owes. The bits are set at the membership point. A pass over the tic's
-block of a channel that owes a token carries ``snap_valid`` and turns its pass
-end into the token. A stop of a member before that pass, or the loss of the
-queued START that made it a member, turns into a note. Until a tic's
-membership point, passes over its block and later ones are held back.
+Each scheduler keeps, in ``grd_sched_tokens``, one bit per open tic and
+channel for the token the channel still owes. ``grd_chan`` tells the
+schedulers when to gather a tic's possible members. That is three cycles
+after every port that is up has passed the tic's index ``K`` and the time base
+has too, or, while no port is up, without waiting for the time base, which
+holds then. The bits are set at that point for the channels that run, have a
+START pass in flight or a START queued for the tic's block or an earlier one
+on a port that is up. A pass over the tic's block of a channel that owes a
+token carries ``snap_valid`` and turns its pass end into the token. A stop of
+a member before that pass turns into a note when the time base had passed
+``K`` by the time the stop was taken, and into a withdrawal otherwise. The
+loss of the queued START that made it a member is a withdrawal. A channel
+that stops after the time base passed ``K`` but before the gathering sends
+its note at once. Until the gathering, passes over the tic's block and later
+ones are held back.
 
 Measurements (``grd_meas_merge``, ``grd_meas``)
 -----------------------------------------------

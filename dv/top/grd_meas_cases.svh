@@ -1,6 +1,7 @@
 // Cases of the measurement tests
 
 class grd_meas_cases extends grd_meas_checks;
+  longint unsigned clock_stop_edge[NP];
 
   // Commands, starts, stops and a commit around the tic, a skipped tic of each kind, a tic on a
   // block start and two tics close together
@@ -153,7 +154,7 @@ class grd_meas_cases extends grd_meas_checks;
       wait_samples(0, 100);
     end
     // The notes of the port's channels come together and wait for room, so none is dropped
-    plan.push_back('{k1, 1, 1, down_index >> 8, 1});
+    plan.push_back(make_plan(k1, 1, 1, down_index >> 8, 1));
     note($sformatf("%s on port 1 at index %0d, tic at %0d", what, down_index, k1));
 
     // Channels on port 1 stopped with PORT; the queued START is flushed while the port is down
@@ -412,6 +413,112 @@ class grd_meas_cases extends grd_meas_checks;
     check_all();
   endtask
 
+  // A second tic written into the block of an open one is skipped, because a pass takes one
+  // snapshot. A RATE with steps, a restart and a STOP between the two tics change the channels
+  // that the next measured tic sees, and its closing record counts the skipped tic.
+  task case_same_block();
+    longint unsigned base;
+    longint unsigned now;
+    longint unsigned b1;
+    longint unsigned k1;
+    longint unsigned k2;
+    bit skip[NC];
+    grd_cmd_words_t words;
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    k1 = 256 * b1 + 40;
+    k2 = 256 * b1 + 200;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+
+    wait_index(k1 - 1500);
+    words = make_cmd(OP_RATE, 2, k1 + 32, 48'h0000_0100_0000, rate_word(sat_rho[2] + 0.001), 0, 48'h2000_0000_0000,
+                     64'h0000_9000_0000_0000, 0, 4'b0011);
+    send_cmd(words, "RATE with steps between the tics on channel 2");
+    send_cmd(start_words(11, k1 + 64, 0.25), "START between the tics on running channel 11");
+    run_settle[11].push_back(256 * b1);
+    fire_tic(k1, 1);
+
+    read_tb_now(now);
+    check(now + 40 < k2, $sformatf("testbench: second tic written at %0d, too late", now));
+    stop_channel(14, b1 - 1, 256 * (b1 - 1));
+    fire_tic(k2, 0);
+    read_tb_now(now);
+    check(now < 256 * (b1 + 1), $sformatf("testbench: second tic seen at %0d, after its block", now));
+    fire_tic(256 * (b1 + 5) + 64, 1);
+    wait_index(256 * (b1 + 10));
+    check_all();
+  endtask
+
+  // Port 1 runs some 160 samples behind port 0, so the tic early in block b waits for port 1's
+  // passes over b while the next tic, early in block b + 1, has fired. A channel of port 0 that
+  // has had its pass over b is stopped then, and its HOST note for the later tic reaches the ring
+  // before the earlier tic's closing record.
+  task case_interleave();
+    localparam int STOPPED = 4;
+    longint unsigned base;
+    longint unsigned b1;
+    longint unsigned k1;
+    longint unsigned k2;
+    longint unsigned behind;
+    longint unsigned limit;
+    int first_member;
+    int first_close;
+    bit skip[NC];
+    bit [31:0] value;
+
+    begin_run(base);
+    repeat (2) begin
+      smp_run[1] = 0;
+      repeat (1000) @(posedge clk);
+      smp_run[1] = 1;
+      wait_samples(1, 20);
+    end
+    behind = index_now(0) - index_now(1);
+    check(behind > 140 && behind < 200, $sformatf("testbench: port 1 is %0d samples behind after the holds", behind));
+    check(cfgs[STOPPED].port == 0, "testbench: the stopped channel is not on port 0");
+    b1 = (base + 7000) >> 8;
+    k1 = 256 * b1 + 8;
+    k2 = 256 * (b1 + 1) + 8;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+
+    wait_index(k1 - 1500);
+    fire_tic(k1, 1);
+    fire_tic(k2, 1);
+
+    // CH_BLOCK moves past b once the pass over b is under way, and that pass completes
+    wait_index(k2 + 8);
+    limit = cycle + 4000;
+    do begin
+      rd(ch_reg(STOPPED, REG_CH_BLOCK), value);
+      if (cycle > limit) fail($sformatf("testbench: channel %0d never reached block %0d", STOPPED, b1 + 1));
+    end while (value < 32'(b1 + 1) && cycle <= limit);
+    stop_channel(STOPPED, b1, 256 * (b1 - 1));
+    check(stop_t_lo[STOPPED] > k2 && stop_t_hi[STOPPED] + 40 < k2 + behind,
+          $sformatf("testbench: STOP of channel %0d taken between %0d and %0d, not after the tic %0d or too late",
+                    STOPPED, stop_t_lo[STOPPED], stop_t_hi[STOPPED], k2));
+    fire_tic(256 * (b1 + 5) + 64, 1);
+    wait_index(256 * (b1 + 10));
+    check_all();
+
+    first_member = -1;
+    first_close = -1;
+    foreach (meas_got[r]) begin
+      if (first_member < 0 && meas_got[r].tic == k2 && !meas_got[r].is_close()) first_member = r;
+      if (first_close < 0 && meas_got[r].tic == k1 && meas_got[r].is_close()) first_close = r;
+    end
+    note($sformatf("first member record of tic %0d at %0d, closing record of tic %0d at %0d", k2, first_member, k1,
+                   first_close));
+    check(first_member >= 0 && first_close >= 0 && first_member < first_close,
+          $sformatf("no member record of tic %0d before the closing record of tic %0d", k2, k1));
+  endtask
+
   // Measurements off: with TIC_EN clear no tic fires, with ring 1 disabled tics fire and are
   // skipped; neither offers a record, and the channels' dumps match the model throughout
   task case_meas_off();
@@ -441,7 +548,7 @@ class grd_meas_cases extends grd_meas_checks;
     read_tb_now(now);
     tic_at((now + 400) & ~64'd3);
     wr(REG_TB_CTRL, 32'h10);
-    plan.push_back('{(now + 400) & ~64'd3, 0, -1, 0, 1});
+    plan.push_back(make_plan((now + 400) & ~64'd3, 0));
     wait_tic_count(1);
     fire_tic(256 * (b1 + 6) + 128, 0);
     wait_index(256 * (b1 + 9));
@@ -686,7 +793,7 @@ class grd_meas_cases extends grd_meas_checks;
     wr(REG_PPS_NEXT_HI, 32'((k1 + 1) >> 32));
     wr(REG_TB_CTRL, 32'h30);
     tic_at(k1);
-    plan.push_back('{k1, 1, -1, 0, 1});
+    plan.push_back(make_plan(k1, 1));
     for (int k = 1; k < CMD_WORDS; k++) wr(REG_CMD_DATA + 16'(4 * k), 0);
 
     // Two STOPs before, two after
@@ -781,7 +888,7 @@ class grd_meas_cases extends grd_meas_checks;
     check(now == k1, $sformatf("testbench: time base at %0d when port 1 went down, not held at %0d", now, k1));
     check(cycle - held_cycle < 1500, $sformatf("testbench: port 0 held for %0d cycles", cycle - held_cycle));
     smp_run[0] = 1;
-    plan.push_back('{k1, 1, 1, k1 >> 8, 0});
+    plan.push_back(make_plan(k1, 1, 1, k1 >> 8, 0));
     note($sformatf("port 1 down with the time base held at the tic %0d for %0d cycles", k1, cycle - held_cycle));
 
     for (int ch = 0; ch < NC; ch++)
@@ -853,9 +960,7 @@ class grd_meas_cases extends grd_meas_checks;
     mem_stall = 0;
     read_tb_now(now);
     check(now < 256 * (b1 + 1) - 20, $sformatf("testbench: write channels held until %0d, into the passes", now));
-    plan[0].down_port = 1;
-    plan[0].down_block = down_index >> 8;
-    plan[0].down_past_tic = 1;
+    plan[0].port_down(1, down_index >> 8, 1);
     for (int ch = 0; ch < NC; ch++)
       if (cfgs[ch].port == 1) begin
         run_settle[ch].push_back(256 * (b1 - 1));
@@ -958,7 +1063,7 @@ class grd_meas_cases extends grd_meas_checks;
     check(stopped >= 0, "testbench: no channel on port 1 with a loop code term for the CONFIG stop");
     note($sformatf("channel %0d stops on the code rate at %0d in block %0d", stopped, target, b1));
     tic_at(k1);
-    plan.push_back('{k1, 1, -1, 0, 1});
+    plan.push_back(make_plan(k1, 1));
     wait_tic_count(1);
 
     // Port 0 held at four samples before the end of the tic's block
@@ -1002,6 +1107,330 @@ class grd_meas_cases extends grd_meas_checks;
     check_all();
   endtask
 
+  // Clock of port p stops right after the edge that captures sample index - 1, so W[p] stays at
+  // index. The edge count at the stop is kept for the port's return.
+  task stop_clock_at(int p, longint unsigned index);
+    wait (smp_edges[p] > edge_of(p, index - 1));
+    smp_run[p] = 0;
+    clock_stop_edge[p] = smp_edges[p];
+  endtask
+
+  // Write index of port p from the edges since its anchor
+  function longint unsigned index_now(int p);
+    return anchor_w[p] + (smp_edges[p] - anchor_edge[p]);
+  endfunction
+
+  task wait_port_down(int p, int max_cycles = 4000);
+    bit [31:0] status;
+    longint unsigned limit;
+    limit = cycle + longint'(max_cycles);
+    do begin
+      rd(port_reg(p, REG_PORT_STATUS), status);
+      if (cycle > limit) begin
+        fail($sformatf("port %0d still up after %0d cycles without samples", p, max_cycles));
+        return;
+      end
+    end while (status[0]);
+  endtask
+
+  // Every port is down: the time base holds and the tic closes without a port coming back
+  task check_all_down(longint unsigned k, longint unsigned held, string what);
+    longint unsigned now;
+    bit [31:0] value;
+    read_tb_now(now);
+    check(now == held, $sformatf("%s: time base at %0d with every port down, expected it held at %0d", what, now,
+                                 held));
+    rd(REG_TB_STATUS, value);
+    check(value[2] == 0, $sformatf("%s: TB_STATUS 0x%h, LIVE set with every port down", what, value));
+    check_closed(k, what);
+    for (int p = 0; p < NP; p++) begin
+      rd(port_reg(p, REG_PORT_STATUS), value);
+      check(value[0] == 0, $sformatf("testbench: %s: port %0d up while the tic was to close", what, p));
+    end
+  endtask
+
+  // Runs ended by their port going down, after their pass over block last; the design flushes
+  // their queues
+  task port_stop(int ch, longint unsigned last);
+    bit [31:0] value;
+    rd(ch_reg(ch, REG_CH_STATE), value);
+    check(value[0] == 0 && value[3:1] == STOP_PORT,
+          $sformatf("channel %0d CH_STATE 0x%h with its port down, expected stopped with PORT", ch, value));
+    runners[ch].stop_valid = 1;
+    runners[ch].stop_block = last;
+    port_stopped[ch] = 1;
+    run_settle[ch].push_back(256 * last);
+    cmds.running[ch] = 0;
+    cmds.queue[ch].delete();
+    cmds.newest_valid[ch] = 0;
+  endtask
+
+  // Commands given so far are the only ones the tic's gathering can have seen
+  function void gathered(grd_tic_plan entry);
+    for (int ch = 0; ch < NC; ch++) entry.cmds_known[ch] = runners[ch].cmds.size();
+  endfunction
+
+  // Port p comes back at the held time base: its first new sample gets index, so the model's
+  // buffer goes on without a gap
+  task resume_port(int p, longint unsigned index);
+    feed_upto(p, clock_stop_edge[p]);
+    fe.ports[p].go_down();
+    fe.ports[p].come_up(index);
+    anchor_edge[p] = clock_stop_edge[p];
+    anchor_w[p] = index;
+    smp_run[p] = 1;
+    wait_port_up(p);
+  endtask
+
+  // W[p] read while every clock is held, against the port model
+  task check_write_index(int p, string what);
+    longint unsigned w[NP];
+    smp_pause();
+    read_write_indexes(32'h0, w);
+    feed_upto(p, smp_edges[p]);
+    check(w[p] == fe.ports[p].w, $sformatf("%s: W[%0d] is %0d, the model has %0d", what, p, w[p], fe.ports[p].w));
+    smp_resume();
+  endtask
+
+  // Both ports back, every channel not in keep started again, and a tic measured as usual
+  task after_return(bit keep[NC]);
+    longint unsigned now;
+    wr(REG_TB_CTRL, 32'h10);
+    read_tb_now(now);
+    for (int ch = 0; ch < NC; ch++)
+      if (!keep[ch]) begin
+        send_cmd(start_words(ch, ((now + 600) & ~64'd3) + 32 * ch, 0.0), $sformatf("START again on channel %0d", ch));
+        cmds.running[ch] = 1;
+      end
+    read_tb_now(now);
+    fire_tic(((now + 2500) & ~64'hFF) + 64, 1);
+    wait_index(plan[plan.size()-1].index + 2000);
+    check_all();
+    check(meas_drops == 0, $sformatf("%0d measurement records dropped with an empty ring", meas_drops));
+    check(meas.tics[meas.tics.size()-1].members.num() == NC,
+          $sformatf("testbench: the tic after the return has %0d members, expected %0d",
+                    meas.tics[meas.tics.size()-1].members.num(), NC));
+  endtask
+
+  // Both sample clocks stop with W = K, so the tic fires and the time base holds at it. Both
+  // ports go down, their running channels stop without notes and a START queued on port 0 before
+  // the tic waits. The tic closes with no member. Port 0 comes back at K, so the queued START
+  // runs through K and a START accepted then lands in the tic's block, and neither gives a
+  // record.
+  task case_all_down();
+    longint unsigned base;
+    longint unsigned now;
+    longint unsigned b1;
+    longint unsigned k1;
+    longint unsigned target;
+    bit skip[NC];
+    grd_tic_plan entry;
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    k1 = 256 * b1 + 128;
+    foreach (skip[ch]) skip[ch] = ch == 20 || ch == 22;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+
+    wait_index(k1 - 1500);
+    send_cmd(start_words(20, k1 - 4, 0.0), "START before the tic on channel 20 (port 0)");
+    cmds.running[20] = 1;
+    tic_at(k1);
+    entry = make_plan(k1, 1);
+    plan.push_back(entry);
+
+    fork
+      stop_clock_at(0, k1);
+      stop_clock_at(1, k1);
+    join
+    wait_tic_count(1);
+    wait_port_down(0);
+    wait_port_down(1);
+    check_all_down(k1, k1, "both clocks stopped at the tic");
+
+    entry.port_down(0, b1, 0);
+    entry.port_down(1, b1, 0);
+    gathered(entry);
+    for (int ch = 0; ch < NC; ch++) if (!skip[ch]) port_stop(ch, b1 - 1);
+
+    resume_port(0, k1);
+    read_tb_now(now);
+    target = (now + 40) & ~64'd3;
+    check(target < 256 * (b1 + 1) - 32, $sformatf("testbench: port 0 back at %0d, too late for the tic's block", now));
+    send_cmd(start_words(22, target, 0.0), "START in the tic's block on channel 22 after port 0 came back");
+    cmds.running[22] = 1;
+
+    smp_run[1] = 1;
+    wait_samples(0, 300);
+    reanchor_port(1, clock_stop_edge[1]);
+    check_write_index(0, "port 0 back at the held time base");
+    note($sformatf("both ports down with the time base held at the tic %0d, port 0 back at it", k1));
+
+    after_return(skip);
+    check(meas.tics[0].members.num() == 0,
+          $sformatf("testbench: the model gives the tic %0d members, expected none", meas.tics[0].members.num()));
+  endtask
+
+  // Port 1 runs ahead of the time base, passes K and stops first, then port 0 stops with
+  // W = K. Port 1 goes down while port 0 still holds the time base at K, so no port ever had T
+  // past K and the tic closes with no member once port 0 is down too. Port 0 comes back at K and
+  // port 1 after the time base has passed every index that it wrote.
+  task case_all_down_ahead();
+    localparam real FAST_PERIOD = 1.0e9 / 95.0e6;
+    longint unsigned base;
+    longint unsigned b1;
+    longint unsigned k1;
+    longint unsigned ahead;
+    longint unsigned stopped_index;
+    bit skip[NC];
+    bit [31:0] value;
+    grd_tic_plan entry;
+
+    begin_run(base);
+    wait_samples(0, 100);
+    hold_reference(800, FAST_PERIOD);
+    wait_samples(0, 10);
+    anchor_from_model();
+    ahead = fe.ports[1].w - fe.ports[0].w;
+    check(ahead > 80 && ahead < 200, $sformatf("testbench: port 1 is %0d samples ahead after the hold", ahead));
+    b1 = (base + 7000) >> 8;
+    k1 = 256 * b1 + 128;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+
+    wait_index(k1 - 1500);
+    tic_at(k1);
+    entry = make_plan(k1, 1);
+    plan.push_back(entry);
+
+    stop_clock_at(1, k1 + 60);
+    stopped_index = index_now(0);
+    check(stopped_index + 20 < k1,
+          $sformatf("testbench: port 0 at %0d when port 1 stopped past the tic", stopped_index));
+    stop_clock_at(0, k1);
+    wait_tic_count(1);
+    wait_port_down(1);
+    rd(port_reg(0, REG_PORT_STATUS), value);
+    check(value[0] == 1, "testbench: port 0 went down before port 1");
+    wait_port_down(0);
+    check_all_down(k1, k1, "port 1 stopped past the tic, port 0 at it");
+
+    entry.port_down(0, b1, 0);
+    entry.port_down(1, (k1 + 60) >> 8, 0);
+    gathered(entry);
+    for (int ch = 0; ch < NC; ch++) port_stop(ch, b1 - 1);
+
+    resume_port(0, k1);
+    wait_index(k1 + 200);
+    smp_run[1] = 1;
+    wait_samples(0, 300);
+    reanchor_port(1, clock_stop_edge[1]);
+    check_write_index(0, "port 0 back at the held time base");
+    note($sformatf("port 1 stopped %0d samples past the tic %0d, port 0 at it", 60, k1));
+
+    after_return(skip);
+    check(meas.tics[0].members.num() == 0,
+          $sformatf("testbench: the model gives the tic %0d members, expected none", meas.tics[0].members.num()));
+  endtask
+
+  // Port 1 falls behind, then port 0 stops past K and goes down first: its channels give PORT
+  // notes and the time base fails over to port 1, below K. Port 1 goes down too, and its channels
+  // still give notes because T had passed K since the tic. With every port down a second tic is
+  // written at the held time base, which closes with no member. Port 1 comes back there, and a
+  // START at K accepted then makes no member of the closed tic.
+  task case_all_down_failover();
+    longint unsigned base;
+    longint unsigned now;
+    longint unsigned b1;
+    longint unsigned k1;
+    longint unsigned k2;
+    longint unsigned behind;
+    bit skip[NC];
+    bit [31:0] value;
+    grd_tic_plan entry;
+    grd_tic_plan held;
+
+    begin_run(base);
+    smp_run[1] = 0;
+    repeat (1500) @(posedge clk);
+    smp_run[1] = 1;
+    wait_samples(1, 10);
+    behind = index_now(0) - index_now(1);
+    check(behind > 100 && behind < 160, $sformatf("testbench: port 1 is %0d samples behind after the hold", behind));
+    b1 = (base + 7000) >> 8;
+    k1 = 256 * b1 + 128;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+
+    wait_index(k1 - 1500);
+    tic_at(k1);
+    entry = make_plan(k1, 1);
+    plan.push_back(entry);
+
+    // Port 1 stops some 24 samples after port 0, so port 0 goes down first
+    stop_clock_at(0, k1 + 60);
+    k2 = (index_now(1) + 27) & ~64'd3;
+    check(k2 + 8 < k1, $sformatf("testbench: port 1 would stop at %0d, not below the tic", k2));
+    stop_clock_at(1, k2);
+    wait_tic_count(1);
+    wait_port_down(0);
+    read_tb_now(now);
+    rd(port_reg(1, REG_PORT_STATUS), value);
+    check(value[0] == 1, "testbench: port 1 went down before the time base was read");
+    check(now == k2, $sformatf("time base at %0d after port 0 went down, expected port 1's index %0d", now, k2));
+    wait_port_down(1);
+    check_all_down(k1, k2, "port 0 stopped past the tic, port 1 below it");
+
+    entry.port_down(0, (k1 + 60) >> 8, 1);
+    entry.port_down(1, k2 >> 8, 1);
+    for (int ch = 0; ch < NC; ch++) port_stop(ch, (cfgs[ch].port == 0 ? (k1 + 60) >> 8 : k2 >> 8) - 1);
+
+    // A tic at the held time base with every port down
+    tic_at(k2);
+    held = make_plan(k2, 1);
+    held.port_down(0, (k1 + 60) >> 8, 0);
+    held.port_down(1, k2 >> 8, 0);
+    plan.push_back(held);
+    wait_tic_count(2);
+    check_all_down(k2, k2, "tic written at the held time base");
+    gathered(entry);
+    gathered(held);
+
+    resume_port(1, k2);
+    read_tb_now(now);
+    check(now + 12 < k1, $sformatf("testbench: port 1 back at %0d, too late for a START at the tic", now));
+    send_cmd(start_words(1, k1, 0.0), "START at the closed tic on channel 1 after port 1 came back");
+    cmds.running[1] = 1;
+    skip[1] = 1;
+
+    wait_index(k1 + 200);
+    smp_run[0] = 1;
+    wait_samples(1, 300);
+    reanchor_port(0, clock_stop_edge[0]);
+    check_write_index(1, "port 1 back at the held time base");
+    note($sformatf("port 0 stopped past the tic %0d, port 1 at %0d", k1, k2));
+
+    after_return(skip);
+    begin
+      int port_notes;
+      port_notes = 0;
+      foreach (meas.tics[0].members[ch])
+        if (meas.tics[0].members[ch].flags[MFLAG_NOTE] && meas.tics[0].members[ch].reason == STOP_PORT) port_notes++;
+      check(port_notes == NC && meas.tics[0].members.num() == NC,
+            $sformatf("testbench: the model gives the tic %0d members, %0d of them PORT notes, expected %0d",
+                      meas.tics[0].members.num(), port_notes, NC));
+      check(meas.tics[1].members.num() == 0,
+            $sformatf("testbench: the model gives the held tic %0d members, expected none",
+                      meas.tics[1].members.num()));
+    end
+  endtask
+
   // Port 0's sample clock stops for a number of core cycles, well inside the port watchdog,
   // while port 1 runs at the given period
   task hold_reference(int cycles, real period);
@@ -1022,6 +1451,8 @@ class grd_meas_cases extends grd_meas_checks;
       "large": case_large();
       "steps": case_steps();
       "two_open": case_two_open();
+      "same_block": case_same_block();
+      "interleave": case_interleave();
       "meas_off": case_meas_off();
       "axi_error": case_axi_error();
       "queue_full": case_queue_full();
@@ -1030,6 +1461,9 @@ class grd_meas_cases extends grd_meas_checks;
       "held_down": case_held_down();
       "port_notes": case_port_notes();
       "overrun_config": case_overrun_config();
+      "all_down": case_all_down();
+      "all_down_ahead": case_all_down_ahead();
+      "all_down_failover": case_all_down_failover();
       default: fail($sformatf("unknown case %s", name));
     endcase
   endtask

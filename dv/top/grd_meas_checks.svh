@@ -74,23 +74,26 @@ class grd_meas_checks;
     send_cmd(make_cmd(OP_STOP, ch, 0, 0, 0, 0, 0, 0, 0), $sformatf("STOP channel %0d", ch));
     read_tb_now(now);
     stop_t_hi[ch] = now;
+    port_stopped[ch] = 0;
     runners[ch].stop_valid = 1;
     runners[ch].stop_block = stop_block;
     run_settle[ch].push_back(settle);
     cmds.running[ch] = 0;
   endtask
 
+  function grd_tic_plan make_plan(longint unsigned k, bit measured, int down_port = -1,
+                                  longint unsigned down_block = 0, bit down_past_tic = 1);
+    grd_tic_plan entry;
+    entry = new(k, measured);
+    if (down_port >= 0) entry.port_down(down_port, down_block, down_past_tic);
+    return entry;
+  endfunction
+
   // Fire a tic at k and wait for it
   task fire_tic(longint unsigned k, bit measured, int down_port = -1, longint unsigned down_block = 0,
                 bit down_past_tic = 1);
-    grd_tic_plan_t entry;
     tic_at(k);
-    entry.index = k;
-    entry.measured = measured;
-    entry.down_port = down_port;
-    entry.down_block = down_block;
-    entry.down_past_tic = down_past_tic;
-    plan.push_back(entry);
+    plan.push_back(make_plan(k, measured, down_port, down_block, down_past_tic));
     wait_tic_count(plan.size());
   endtask
 
@@ -104,11 +107,13 @@ class grd_meas_checks;
   // Expected token of one channel for tic t, from its runner run up to the tic's block. A channel
   // that stops before that block is a member only when the stop was a STOP or its port going down,
   // taken after the time base passed the tic.
-  function void expect_member(int ch, grd_meas_tic t, grd_tic_plan_t tic_plan);
+  function void expect_member(int ch, grd_meas_tic t, grd_tic_plan tic_plan);
     grd_chan_runner  r;
     longint unsigned b;
     longint unsigned last;
     longint unsigned run_start;
+    int              port;
+    int              known;
     bit              on_down;
     bit              pending;
     bit              host_stop;
@@ -119,13 +124,15 @@ class grd_meas_checks;
 
     r = runners[ch];
     b = t.index >> 8;
-    on_down = tic_plan.down_port >= 0 && cfgs[ch].port == tic_plan.down_port && tic_plan.down_block <= b;
-    last = on_down ? tic_plan.down_block - 1 : b - 1;
+    port = cfgs[ch].port;
+    on_down = tic_plan.down[port] && tic_plan.down_block[port] <= b;
+    last = on_down ? tic_plan.down_block[port] - 1 : b - 1;
     r.run(fe.ports, last);
-    if (r.cmds.size() == 0) return;
-    has_cmd   = r.cmd_next < r.cmds.size() && (r.cmds[r.cmd_next].cmd.target >> 8) <= b;
+    known = (tic_plan.cmds_known[ch] < 0) ? r.cmds.size() : tic_plan.cmds_known[ch];
+    if (known == 0) return;
+    has_cmd   = r.cmd_next < known && (r.cmds[r.cmd_next].cmd.target >> 8) <= b;
     pending   = has_cmd && r.cmds[r.cmd_next].cmd.op == OP_START;
-    host_stop = r.stop_valid && r.stop_block <= last;
+    host_stop = r.stop_valid && r.stop_block <= last && !port_stopped[ch];
 
     // An overrun in the pass over the tic's block is a note even where the pass also stops on the
     // code rate; one in an earlier pass ends the run before the tic
@@ -143,7 +150,7 @@ class grd_meas_checks;
       return;
     end
     if (on_down) begin
-      if (r.running && !pending && tic_plan.down_past_tic) t.add_note(ch, STOP_PORT);
+      if (r.running && !pending && tic_plan.down_past_tic[port]) t.add_note(ch, STOP_PORT);
       return;
     end
     if (!pending && !r.running) return;
@@ -438,6 +445,7 @@ class grd_meas_checks;
       stop_t_lo[ch] = 0;
       stop_t_hi[ch] = 0;
       overrun_valid[ch] = 0;
+      port_stopped[ch] = 0;
     end
     anchor_ports();
     base = (anchor_w[0] + 3) & ~64'd3;

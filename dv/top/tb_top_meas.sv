@@ -6,24 +6,45 @@ module tb_top_meas;
   localparam bit [31:0] MEAS_BASE = 32'h9000_0000;
   localparam int MEAS_LOG2 = 14;
 
-  // Tics in the order they fired; a port that went down during the tic, with its first
-  // incomplete block and whether the time base had passed the tic then
-  typedef struct {
+  // A tic as the testbench fired it. Each port that went down while it was open has its first
+  // incomplete block and whether the time base had passed the tic then. Commands accepted after
+  // the tic's gathering make no member, so only the first cmds_known of a channel count (-1: all).
+  class grd_tic_plan;
     longint unsigned index;
     bit              measured;
-    int              down_port;
-    longint unsigned down_block;
-    bit              down_past_tic;
-  } grd_tic_plan_t;
+    bit              down[NP];
+    longint unsigned down_block[NP];
+    bit              down_past_tic[NP];
+    int              cmds_known[NC];
+
+    function new(longint unsigned index, bit measured);
+      this.index = index;
+      this.measured = measured;
+      for (int p = 0; p < NP; p++) begin
+        down[p] = 0;
+        down_block[p] = 0;
+        down_past_tic[p] = 0;
+      end
+      for (int ch = 0; ch < NC; ch++) cmds_known[ch] = -1;
+    endfunction
+
+    function void port_down(int p, longint unsigned block, bit past_tic);
+      down[p] = 1;
+      down_block[p] = block;
+      down_past_tic[p] = past_tic;
+    endfunction
+  endclass
 
   grd_meas_model   meas;
   grd_chan_model   scratch;
-  grd_tic_plan_t   plan[$];
+  grd_tic_plan     plan[$];
   // Time base before and after each channel's STOP, and the block of a pass that overran
   longint unsigned stop_t_lo[NC];
   longint unsigned stop_t_hi[NC];
   bit              overrun_valid[NC];
   longint unsigned overrun_block[NC];
+  // The channel's STOP in its runner stands for its port going down
+  bit              port_stopped[NC];
   bit              consuming = 1;
   bit              consumer_running = 0;
   string           test_case;

@@ -223,8 +223,10 @@ module grd_chan
   assign upd_local = LOCAL_W'(upd_ch >> ENG_SHIFT);
 
   // Membership point of each open tic, where the schedulers gather its
-  // possible members: the time base and every port that is up have passed
-  // the tic's sample. We wait three more cycles, because a START checked
+  // possible members: every port that is up has passed the tic's sample, and
+  // so has the time base unless no port is up. The time base holds while every
+  // port is down, so waiting for it there would leave the tic open until a
+  // port came back. We wait three more cycles, because a START checked
   // against the last write index at or below the tic reaches its queue up to
   // three cycles after the check. The exact cycle decides nothing, since every
   // stop is placed against the tic by the time base when it is taken. A stop
@@ -234,7 +236,7 @@ module grd_chan
     for (int t = 0; t < MEAS_OPEN; t++) begin
       snap_blk[t] = tic_index_r[t][SMP_IDX_W-1:8];
       snap_vec[t] = tic_index_r[t][7:2];
-      written[t] = &(above_r[t] | ~i_port_up) && time_above_r[t];
+      written[t] = &(above_r[t] | ~i_port_up) && (time_above_r[t] || !(|i_port_up));
       member_point[t] = pending_r[t] && written[t] && wait_r[t] == 2'd3;
       opening[t] = i_meas_open && i_meas_open_slot == 1'(t);
       tic_passed[t] = !opening[t] && (passed_r[t] || i_time > tic_index_r[t]);

@@ -5,10 +5,9 @@
 // A channel is held back while it is in flight from its pick until its
 // write-back, for a few cycles after that, while its loop update is
 // outstanding, a configuration copy is pending or a stop waits for its pass.
-// Here we keep each channel's run state, its next block and its stop reason,
-// and the tokens it owes to the open tics. A channel owes a token from the
-// tic's membership point when it may be a member, and the token turns into a
-// withdrawal when the channel turns out to be none.
+// Here we keep each channel's run state, its next block and its stop reason.
+// The tokens that the channels owe to the open tics are kept in
+// grd_sched_tokens.
 module grd_sched
   import grd_pkg::*;
   import grd_chan_pkg::*;
@@ -137,79 +136,61 @@ module grd_sched
   } done_info_t;
 
   // Per-channel state
-  logic         [      CPE-1:0]                   run_r;
-  stop_reason_e [      CPE-1:0]                   reason_r;
-  logic         [      CPE-1:0]                   overrun_r;
-  logic         [      CPE-1:0][   BLK_IDX_W-1:0] next_blk_r;
-  logic         [      CPE-1:0][      PORT_W-1:0] run_port_r;
-  logic         [      CPE-1:0][             1:0] cfg_ver_r;
-  logic         [      CPE-1:0][     EPOCH_W-1:0] epoch_r;
-  logic         [      CPE-1:0][            31:0] dumps_r;
-  logic         [      CPE-1:0]                   inflight_r;
-  logic         [      CPE-1:0]                   upd_out_r;
-  logic         [      CPE-1:0]                   upd_pend_r;
-  logic         [      CPE-1:0]                   stop_pend_r;
-  stop_reason_e [      CPE-1:0]                   stop_pend_reason_r;
-  logic         [      CPE-1:0][   MEAS_OPEN-1:0] stop_pend_after_r;
-  logic         [      CPE-1:0][   MEAS_OPEN-1:0] stopped_after_r;
-  logic         [      CPE-1:0]                   restart_r;
-  logic         [      CPE-1:0]                   start_pass_r;
-  logic         [      CPE-1:0][      PORT_W-1:0] pass_port_r;
-  logic         [      CPE-1:0][             1:0] settle_r;
-  logic         [      CPE-1:0]                   stopped_r;
-  logic                                           evt_overrun_r;
-  logic                                           evt_cfg_error_r;
+  logic         [      CPE-1:0]                run_r;
+  stop_reason_e [      CPE-1:0]                reason_r;
+  logic         [      CPE-1:0]                overrun_r;
+  logic         [      CPE-1:0][BLK_IDX_W-1:0] next_blk_r;
+  logic         [      CPE-1:0][   PORT_W-1:0] run_port_r;
+  logic         [      CPE-1:0][          1:0] cfg_ver_r;
+  logic         [      CPE-1:0][  EPOCH_W-1:0] epoch_r;
+  logic         [      CPE-1:0][         31:0] dumps_r;
+  logic         [      CPE-1:0]                inflight_r;
+  logic         [      CPE-1:0]                upd_out_r;
+  logic         [      CPE-1:0]                upd_pend_r;
+  logic         [      CPE-1:0]                stop_pend_r;
+  stop_reason_e [      CPE-1:0]                stop_pend_reason_r;
+  logic         [      CPE-1:0][MEAS_OPEN-1:0] stop_pend_after_r;
+  logic         [      CPE-1:0][MEAS_OPEN-1:0] stopped_after_r;
+  logic         [      CPE-1:0]                restart_r;
+  logic         [      CPE-1:0]                start_pass_r;
+  logic         [      CPE-1:0][   PORT_W-1:0] pass_port_r;
+  logic         [      CPE-1:0][          1:0] settle_r;
+  logic         [      CPE-1:0]                stopped_r;
+  logic                                        evt_overrun_r;
+  logic                                        evt_cfg_error_r;
 
   // Per-channel events of this cycle
-  logic         [      CPE-1:0]                   hold;
-  logic         [      CPE-1:0]                   done_hit;
-  logic         [      CPE-1:0]                   abort_hit;
-  logic         [      CPE-1:0]                   pick_hit;
-  logic         [      CPE-1:0]                   decide_hit;
-  logic         [      CPE-1:0]                   upd_hit;
-  logic         [      CPE-1:0]                   stop_req;
-  stop_reason_e [      CPE-1:0]                   stop_req_reason;
-  logic         [      CPE-1:0][   MEAS_OPEN-1:0] stop_req_after;
-  logic         [      CPE-1:0]                   stop_req_flush;
+  logic         [      CPE-1:0]                hold;
+  logic         [      CPE-1:0]                done_hit;
+  logic         [      CPE-1:0]                abort_hit;
+  logic         [      CPE-1:0]                pick_hit;
+  logic         [      CPE-1:0]                decide_hit;
+  logic         [      CPE-1:0]                upd_hit;
+  logic         [      CPE-1:0]                stop_req;
+  stop_reason_e [      CPE-1:0]                stop_req_reason;
+  logic         [      CPE-1:0][MEAS_OPEN-1:0] stop_req_after;
+  logic         [      CPE-1:0]                stop_req_flush;
 
   // Pick and pass build
-  logic                                           build_idle;
-  logic                                           pick_valid;
-  logic         [  LOCAL_W-1:0]                   pick_local;
-  logic         [NUM_PORTS-1:0][   BLK_IDX_W-1:0] lim_blk;
-  logic         [  LOCAL_W-1:0]                   cur;
-  logic                                           decided;
-  logic                                           aborted;
-  logic                                           hdr_start;
-  logic         [   PORT_W-1:0]                   hdr_port;
-  logic         [BLK_IDX_W-1:0]                   next_blk_after;
+  logic                                        build_idle;
+  logic                                        pick_valid;
+  logic         [  LOCAL_W-1:0]                pick_local;
+  logic         [NUM_PORTS-1:0][BLK_IDX_W-1:0] lim_blk;
+  logic         [  LOCAL_W-1:0]                cur;
+  logic                                        decided;
+  logic                                        aborted;
+  logic                                        hdr_start;
+  logic         [   PORT_W-1:0]                hdr_port;
+  logic         [BLK_IDX_W-1:0]                next_blk_after;
 
-  // Tic membership: tokens owed per open tic, and notes waiting to leave
-  logic         [MEAS_OPEN-1:0][         CPE-1:0] owed_r;
-  logic         [MEAS_OPEN-1:0][         CPE-1:0] head_le_r;
-  logic         [MEAS_OPEN-1:0][         CPE-1:0] member;
-  logic         [MEAS_OPEN-1:0][         CPE-1:0] lost;
-  logic         [MEAS_OPEN-1:0][         CPE-1:0] note_pend_r;
-  logic         [MEAS_OPEN-1:0][         CPE-1:0] noted_r;
-  logic         [MEAS_OPEN-1:0][         CPE-1:0] stop_note;
-  stop_reason_e [MEAS_OPEN-1:0][         CPE-1:0] note_reason_r;
-  logic                                           note_slot;
-  logic         [      CPE-1:0]                   note_pick;
-  logic         [  LOCAL_W-1:0]                   note_local;
-  stop_reason_e                                   note_reason;
-  logic                                           note_take;
-  logic                                           pass_token;
-  logic         [      CPE-1:0]                   start_up;
-  logic         [MEAS_OPEN-1:0]                   member_valid_r;
-  logic         [MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] member_count_r;
-  logic                                           token_valid_r;
-  meas_token_t                                    token_r;
+  // Tokens owed to the open tics
+  logic         [MEAS_OPEN-1:0][      CPE-1:0] owed;
 
   // Write-back
-  logic         [  LOCAL_W-1:0]                   done_local;
-  logic         [  LOCAL_W-1:0]                   done_local_r;
-  logic                                           done_valid_r;
-  done_info_t                                     done_info_r;
+  logic         [  LOCAL_W-1:0]                done_local;
+  logic         [  LOCAL_W-1:0]                done_local_r;
+  logic                                        done_valid_r;
+  done_info_t                                  done_info_r;
 
   // A channel waits while it is in flight, after its pass end until its
   // eligibility has caught up, and for its update, copy or stop
@@ -269,7 +250,7 @@ module grd_sched
       .i_shadow_port     (i_shadow_port),
       .i_frozen          (i_frozen),
       .i_commit_tic      (i_commit_tic),
-      .i_owed            (owed_r),
+      .i_owed            (owed),
       .i_snap_blk        (i_snap_blk),
       .i_snap_vec        (i_snap_vec),
       .o_cur             (cur),
@@ -500,157 +481,46 @@ module grd_sched
     end
   end
 
-  // Tic membership. At the membership point a channel may be a member when it
-  // runs, its START is in flight, a queued START targets the tic's block or an
-  // earlier one, or it has already stopped with a note. The queue compare is
-  // registered, which is safe because the membership point comes a few cycles
-  // after the last START that can pass the late check.
-  always_comb begin
-    for (int l = 0; l < CPE; l++) begin
-      start_up[l] = port_bit(MAX_PORTS'(i_port_up), i_shadow_port[l], NUM_PORTS);
-    end
-    for (int s = 0; s < MEAS_OPEN; s++) begin
-      for (int l = 0; l < CPE; l++) begin
-        logic queued;
-        queued = i_queue_count[l] != 2'd0 && i_queue_head_start[l] && head_le_r[s][l];
-
-        // A stop taken after the time base passed the tic gives a note
-        stop_note[s][l] = stopped_r[l] && stopped_after_r[l][s];
-        member[s][l] = run_r[l] || start_pass_r[l] || queued || noted_r[s][l] || stop_note[s][l];
-
-        // A possible member that neither runs nor has its START queued or in
-        // flight has lost its START (flushed, or its port went down)
-        lost[s][l] = owed_r[s][l] && !run_r[l] && !inflight_r[l] && !stopped_r[l] &&
-            !(queued && start_up[l]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < MEAS_OPEN; s++) begin
-      for (int l = 0; l < CPE; l++) begin
-        head_le_r[s][l] <= i_queue_head_blk[l] <= i_snap_blk[s];
-      end
-    end
-  end
-
-  // The pass over the tic's block hands in its snapshot or note
-  assign pass_token = done_valid_r && done_info_r.snap_valid &&
-      ((owed_r[done_info_r.snap_slot] >> done_local_r) & CPE'(1)) != '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      owed_r         <= '0;
-      noted_r        <= '0;
-      note_pend_r    <= '0;
-      note_reason_r  <= {(MEAS_OPEN * CPE) {STOP_NONE}};
-      member_valid_r <= '0;
-      member_count_r <= '0;
-    end else begin
-      member_valid_r <= i_member_point;
-      for (int s = 0; s < MEAS_OPEN; s++) begin
-        if (i_member_point[s]) begin
-          // Gather the possible members; those stopped with a note owe nothing
-          owed_r[s]         <= member[s] & ~noted_r[s] & ~stop_note[s];
-          noted_r[s]        <= '0;
-          member_count_r[s] <= MEAS_COUNT_W'($countones(member[s]));
-          for (int l = 0; l < CPE; l++) begin
-            if (stop_note[s][l] && !noted_r[s][l]) begin
-              note_pend_r[s][l]   <= 1'b1;
-              note_reason_r[s][l] <= reason_r[l];
-            end
-          end
-        end else if (i_member_pending[s]) begin
-          // Notes before the membership point, for the first stop only
-          for (int l = 0; l < CPE; l++) begin
-            if (stop_note[s][l] && !noted_r[s][l]) begin
-              noted_r[s][l]       <= 1'b1;
-              note_pend_r[s][l]   <= 1'b1;
-              note_reason_r[s][l] <= reason_r[l];
-            end
-          end
-        end else begin
-          for (int l = 0; l < CPE; l++) begin
-            // A stop before the pass gives a note when it came after the tic,
-            // and a withdrawal otherwise
-            if (owed_r[s][l] && stopped_r[l]) begin
-              owed_r[s][l]        <= 1'b0;
-              note_pend_r[s][l]   <= 1'b1;
-              note_reason_r[s][l] <= stopped_after_r[l][s] ? reason_r[l] : STOP_NONE;
-            end
-            if (lost[s][l]) begin
-              owed_r[s][l]        <= 1'b0;
-              note_pend_r[s][l]   <= 1'b1;
-              note_reason_r[s][l] <= STOP_NONE;
-            end
-          end
-        end
-      end
-      if (pass_token) begin
-        owed_r[done_info_r.snap_slot][done_local_r] <= 1'b0;
-      end
-      if (note_take) begin
-        note_pend_r[note_slot][note_local] <= 1'b0;
-      end
-    end
-  end
-
-  // Notes and withdrawals leave one at a time, the first tic's first, behind
-  // pass tokens and while the merge has room for them
-  assign note_slot = !(|note_pend_r[0]);
-  assign note_pick = note_pend_r[note_slot] & (~note_pend_r[note_slot] + 1'b1);
-  assign note_take = |note_pend_r && !pass_token && i_token_room;
-
-  always_comb begin
-    note_local  = '0;
-    note_reason = STOP_NONE;
-    for (int l = 0; l < CPE; l++) begin
-      if (note_pick[l]) begin
-        note_local  = note_local | LOCAL_W'(l);
-        note_reason = note_reason_r[note_slot][l];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      token_valid_r <= 1'b0;
-    end else begin
-      token_valid_r <= pass_token || note_take;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (pass_token) begin
-      token_r       <= '0;
-      token_r.slot  <= done_info_r.snap_slot;
-      token_r.ch    <= CH_W'((32'(done_local_r) << ENG_SHIFT) | ENGINE);
-      token_r.pass  <= 1'b1;
-      token_r.state <= done_info_r.snap;
-      if (done_info_r.snap_late && ((restart_r >> done_local_r) & CPE'(1)) == '0) begin
-        // A START after the tic for a channel that was stopped: a withdrawal
-        token_r.reason <= 3'(STOP_NONE);
-      end else if (done_info_r.snap_overrun) begin
-        token_r.reason <= 3'(STOP_OVERRUN);
-      end else if (done_info_r.snap_taken) begin
-        token_r.snap <= 1'b1;
-      end else if (done_info_r.snap_late) begin
-        token_r.reason <= MEAS_NOTE_START;
-      end else begin
-        token_r.reason <= 3'(STOP_CONFIG);
-      end
-    end else if (note_take) begin
-      token_r        <= '0;
-      token_r.slot   <= note_slot;
-      token_r.ch     <= CH_W'((32'(note_local) << ENG_SHIFT) | ENGINE);
-      token_r.reason <= 3'(note_reason);
-    end
-  end
-
-  assign o_token_valid  = token_valid_r;
-  assign o_token        = token_r;
-  assign o_member_valid = member_valid_r;
-  assign o_member_count = member_count_r;
+  // Tic tokens
+  grd_sched_tokens #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_ENGINES(NUM_ENGINES),
+      .ENGINE     (ENGINE),
+      .CPE        (CPE)
+  ) u_tokens (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_port_up         (i_port_up),
+      .i_shadow_port     (i_shadow_port),
+      .i_queue_count     (i_queue_count),
+      .i_queue_head_start(i_queue_head_start),
+      .i_queue_head_blk  (i_queue_head_blk),
+      .i_run             (run_r),
+      .i_start_pass      (start_pass_r),
+      .i_inflight        (inflight_r),
+      .i_stopped         (stopped_r),
+      .i_stopped_after   (stopped_after_r),
+      .i_reason          (reason_r),
+      .i_restart         (restart_r),
+      .i_done_valid      (done_valid_r),
+      .i_done_local      (done_local_r),
+      .i_done_stop       (done_info_r.stop),
+      .i_snap_valid      (done_info_r.snap_valid),
+      .i_snap_slot       (done_info_r.snap_slot),
+      .i_snap_taken      (done_info_r.snap_taken),
+      .i_snap_late       (done_info_r.snap_late),
+      .i_snap_overrun    (done_info_r.snap_overrun),
+      .i_snap            (done_info_r.snap),
+      .i_member_pending  (i_member_pending),
+      .i_member_point    (i_member_point),
+      .i_snap_blk        (i_snap_blk),
+      .o_owed            (owed),
+      .o_member_valid    (o_member_valid),
+      .o_member_count    (o_member_count),
+      .o_token_valid     (o_token_valid),
+      .o_token           (o_token),
+      .i_token_room      (i_token_room)
+  );
 
   // Runs started, for the loop fields of the measurements
   always_comb begin
@@ -700,28 +570,10 @@ module grd_sched
   a_upd_expected: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_upd_valid |-> ((upd_out_r >> i_upd_ch) & CPE'(1)) != '0)
     else $error("%m: loop update for a channel with none outstanding");
-  a_pass_token_owed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      done_valid_r && done_info_r.snap_valid |-> pass_token)
-    else $error("%m: snapshot pass of a channel that owes no token");
-  a_pass_token_reason: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pass_token && !done_info_r.snap_overrun && !done_info_r.snap_taken &&
-          !done_info_r.snap_late |-> done_info_r.stop == STOP_CONFIG)
-    else $error("%m: snapshot missing from a pass that ran at the tic");
   a_overrun_stops: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       done_valid_r && done_info_r.snap_valid && done_info_r.snap_overrun |->
           done_info_r.stop != STOP_NONE)
     else $error("%m: pass over the tic's block overran without stopping");
-  a_one_token: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(|(owed_r & note_pend_r)) && !(|(owed_r & noted_r)))
-    else $error("%m: channel owes a token and has a note for the same tic");
-  for (genvar s = 0; s < MEAS_OPEN; s++) begin : g_slot_check
-    a_owed_after_gather: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_member_pending[s] |-> owed_r[s] == '0)
-      else $error("%m: token owed before the membership point");
-  end
-  a_token_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pass_token |-> !note_take)
-    else $error("%m: note and pass token in one cycle");
   for (genvar l = 0; l < CPE; l++) begin : g_check
     a_block_step: assert property (@(posedge i_clk) disable iff (!i_rst_n)
         decide_hit[l] |=> next_blk_r[l] == $past(o_pass.block) + 1'b1)

@@ -62,6 +62,7 @@ module grd_meas
 
   // Tic intake and closing
   logic                                       late;
+  logic [    MEAS_OPEN-1:0]                   same_block;
   logic                                       measure;
   logic                                       skip;
   logic [ MEAS_COUNT_W-1:0]                   delivered;
@@ -84,9 +85,16 @@ module grd_meas
   logic                                       shown_r;
 
   // A tic is measured only while the time base has not passed it, so that
-  // every stop after the tic comes after its slot is open
+  // every stop after the tic comes after its slot is open. A channel takes
+  // one snapshot per pass, so a second tic in the block of an open one is
+  // skipped; its tokens would never come.
   assign late = i_time > i_tic_index;
-  assign measure = i_tic && i_ring_enable && !late && !(&open_r);
+  always_comb begin
+    for (int t = 0; t < MEAS_OPEN; t++) begin
+      same_block[t] = open_r[t] && index_r[t][SMP_IDX_W-1:8] == i_tic_index[SMP_IDX_W-1:8];
+    end
+  end
+  assign measure = i_tic && i_ring_enable && !late && !(&open_r) && !(|same_block);
   assign skip = i_tic && !measure;
 
   assign delivered = snaps_r[head_r] + notes_r[head_r] + voids_r[head_r];
