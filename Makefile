@@ -29,14 +29,19 @@ ci:
 	  { echo "ci: a test summary is missing"; status=1; }; \
 	exit $$status
 
-# The same tests on Verilator, which also starts every run from a random state.
+# The same tests on Verilator, first seeds only, from a random start state.
 # Tests of the large top are left to the simulator, because Verilator takes
-# about ten minutes to build it.
+# about ten minutes to build it. So are the acquisition engine's large-build
+# unit tests, whose testbench takes half an hour to build, and the longest
+# top-level runs, whose logic the other tests reach too: each takes 5 to 15
+# minutes under Verilator with coverage.
 VERILATOR_SKIP = perf_large perf_large_10ms perf_loop perf_loop_10ms top_commit_race_large \
-	top_large_range top_acq_time_large top_meas_large
+	top_large_range top_acq_time_large top_meas_large \
+	$(shell awk '$$3 == "dv/acq/tb_acq_large.f" { print $$1 }' dv/acq/tests.list) \
+	props_top_acq_handoff top_vector_filter top_vector_blended top_lock_reacq top_acq_reacq
 
 test-verilator:
-	@$(MAKE) --no-print-directory test SIM=verilator X=$$(echo $(VERILATOR_SKIP) | tr ' ' ,)
+	@$(MAKE) --no-print-directory test SIM=verilator FIRST_SEED=1 X=$$(echo $(VERILATOR_SKIP) | tr ' ' ,)
 
 # The Verilator tests with line, branch and cover-point coverage, merged and
 # checked against 90% and the cover points of dv/coverage. A top-level build
@@ -71,7 +76,7 @@ elab: build-lists
 
 test:
 	@SIM_BUILD='$(SIM_BUILD)' SIM_RUN='$(SIM_RUN)' TEST_TIMEOUT=$(TIMEOUT) \
-	  dv/scripts/run_tests.sh -o $(TEST_OUT) -j $(J) $(if $(T),-t $(T)) $(if $(X),-x $(X))
+	  dv/scripts/run_tests.sh -o $(TEST_OUT) -j $(J) $(if $(T),-t $(T)) $(if $(X),-x $(X)) $(if $(FIRST_SEED),-f)
 
 # Post-correlation SNR loss against a double-precision correlation
 snr:

@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
 # Run the tests listed in dv/**/tests.list, one run per test and seed
 #
-# usage: run_tests.sh -o OUTDIR [-j JOBS] [-t NAME[,NAME...]] [-x NAME[,NAME...]]
+# usage: run_tests.sh -o OUTDIR [-j JOBS] [-t NAME[,NAME...]] [-x NAME[,NAME...]] [-f]
 # The simulator comes from the environment: SIM_BUILD (once per top and file
 # list, may be empty) and SIM_RUN are command templates with @FILELIST@, @TOP@,
 # @SEED@ and @DIR@ in them. A test line may end in plusargs for its runs, so
 # that tests sharing a top share its build. TEST_TIMEOUT is the wall-clock
-# limit of each build or run.
+# limit of each build or run. With -f only the first seed of each test runs.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -59,13 +59,14 @@ if [[ ${1:-} == --build || ${1:-} == --run ]]; then
   exit 0
 fi
 
-out="" jobs=4 only="" skip=""
-while getopts "o:j:t:x:" opt; do
+out="" jobs=4 only="" skip="" first=""
+while getopts "o:j:t:x:f" opt; do
   case $opt in
     o) out=$OPTARG ;;
     j) jobs=$OPTARG ;;
     t) only=$OPTARG ;;
     x) skip=$OPTARG ;;
+    f) first=1 ;;
     *) exit 2 ;;
   esac
 done
@@ -88,6 +89,7 @@ for list in "${lists[@]}"; do
     [[ -f $filelist ]] || { echo "$list: $name: no file list $filelist" >&2; exit 2; }
     [[ -z ${seen[$name]:-} ]] || { echo "$list: test $name listed twice" >&2; exit 2; }
     seen[$name]=1
+    [[ -z $first ]] || seeds=${seeds%%,*}
     tests+=("$name $top $filelist $seeds ${args:-}")
   done < "$list"
 done
