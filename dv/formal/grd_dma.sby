@@ -155,6 +155,14 @@ module top
   grd_dma_props u_props (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_dump_valid(i_dump_valid),
+      .o_dump_ready(o_dump_ready),
+      .i_meas_valid(i_meas_valid),
+      .o_meas_ready(o_meas_ready),
+      .i_acq_valid(i_acq_valid),
+      .o_acq_ready(o_acq_ready),
+      .i_ring_cfg(i_ring_cfg),
+      .o_ring_full(o_ring_full),
       .o_m_awvalid(o_m_awvalid),
       .i_m_awready(i_m_awready),
       .o_m_awid(o_m_awid),

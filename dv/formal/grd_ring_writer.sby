@@ -1,23 +1,35 @@
 [tasks]
 prove
+room
 cover
 
 [options]
 prove: mode prove
+room: mode prove
+room: depth 4
 cover: mode cover
 cover: depth 24
 
 [engines]
 prove: abc pdr
+room: smtbmc yices
 cover: smtbmc yices
 
-# a_room is checked in simulation only. Neither PDR nor BMC settled it in
-# minutes, even on the smallest ring.
+# PDR does not settle the room properties, which are pointer arithmetic, so
+# they are proved by induction over four steps, taking the record accounting
+# proved by PDR as given. Writes after a size change are checked in simulation
+# only.
 [script]
 read_slang --ignore-assertions grd_pkg.sv grd_ring_writer.sv --top grd_ring_writer -G BEATS=4 -G MAX_OUTSTANDING=2
 read_slang grd_pkg.sv grd_ring_writer_props.sv top.sv --top top
 prep -top top
-chformal -remove top/u_props.a_room
+flatten
+connect -set u_props.i_issue_ptr u_dut.issue_ptr_r
+connect -set u_props.i_owed u_dut.owed_r
+connect -set u_props.i_ignore u_dut.ignore_r
+chformal -remove top/u_props.a_room_later
+prove: chformal -remove top/u_props.a_room*
+room: chformal -assert2assume top/u_props.a_one_aw top/u_props.a_one_w top/u_props.a_burst_beats
 
 [files]
 rtl/grd_pkg.sv
@@ -86,7 +98,9 @@ module top
   );
 
   grd_ring_writer_props #(
-      .BEATS(BEATS)
+      .BEATS          (BEATS),
+      .MAX_OUTSTANDING(2),
+      .OWED_W         (2)
   ) u_props (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -101,8 +115,12 @@ module top
       .i_w_ready  (i_w_ready),
       .o_w_last   (o_w_last),
       .i_b_valid  (i_b_valid),
+      .i_b_resp   (i_b_resp),
       .o_status   (o_status),
-      .o_full     (o_full)
+      .o_full     (o_full),
+      .i_issue_ptr(),
+      .i_owed     (),
+      .i_ignore   ()
   );
 
 endmodule

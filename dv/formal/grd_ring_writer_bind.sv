@@ -1,6 +1,8 @@
 // Properties of every grd_ring_writer in a simulation
 bind grd_ring_writer grd_ring_writer_props #(
-    .BEATS(BEATS)
+    .BEATS          (BEATS),
+    .MAX_OUTSTANDING(MAX_OUTSTANDING),
+    .OWED_W         (OWED_W)
 ) u_ring_writer_props (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
@@ -15,6 +17,10 @@ bind grd_ring_writer grd_ring_writer_props #(
     .i_w_ready  (i_w_ready),
     .o_w_last   (o_w_last),
     .i_b_valid  (i_b_valid),
+    .i_b_resp   (i_b_resp),
     .o_status   (o_status),
-    .o_full     (o_full)
+    .o_full     (o_full),
+    .i_issue_ptr(issue_ptr_r),
+    .i_owed     (owed_r),
+    .i_ignore   (ignore_r)
 );

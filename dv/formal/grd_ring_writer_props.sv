@@ -2,8 +2,10 @@
 module grd_ring_writer_props
   import grd_pkg::*;
 #(
-    parameter  int BEATS   = DUMP_BEATS,
-    localparam int BEAT_W  = $clog2(BEATS) + 1,
+    parameter int BEATS = DUMP_BEATS,
+    parameter int MAX_OUTSTANDING = 8,
+    parameter int OWED_W = 4,
+    localparam int BEAT_W = $clog2(BEATS) + 1,
     localparam int COUNT_W = 5
 ) (
     input logic                          i_clk,
@@ -19,8 +21,15 @@ module grd_ring_writer_props
     input logic                          i_w_ready,
     input logic                          o_w_last,
     input logic                          i_b_valid,
+    input logic         [           1:0] i_b_resp,
     input ring_status_t                  o_status,
-    input logic                          o_full
+    input logic                          o_full,
+
+    // Issue pointer, bursts owed and responses to ignore inside, for the room
+    // proof
+    input logic [$bits(i_cfg.rptr)-1:0] i_issue_ptr,
+    input logic [           OWED_W-1:0] i_owed,
+    input logic [           OWED_W-1:0] i_ignore
 );
 
   localparam int PTR_W = $bits(i_cfg.rptr);
@@ -44,6 +53,13 @@ module grd_ring_writer_props
   logic      [COUNT_W-1:0] to_w;
   logic      [ BEAT_W-1:0] beat_r;
   logic                    stale_r;
+  logic                    b_error;
+  logic                    restart;
+  logic                    steady_r;
+  logic                    steady;
+  logic                    sized;
+  logic      [ OWED_W-1:0] live;
+  logic      [  PTR_W-1:0] live_bytes;
   ring_cfg_t               cfg_r;
 
   assign size_log2 = i_cfg.size_log2 < 5'd12 ? 5'd12 : i_cfg.size_log2 > 5'd24 ? 5'd24
@@ -61,6 +77,19 @@ module grd_ring_writer_props
   assign to_aw = taken_r - COUNT_W'(o_status.drops) - aws_r;
   assign to_w = taken_r - COUNT_W'(o_status.drops) - wlasts_r;
 
+  // A CLEAR or an error response restarts the ring at WPTR, and the
+  // responses still owed are then ignored
+  assign b_error = i_b_valid && i_ignore == '0 && i_b_resp != AXI_RESP_OKAY;
+  assign restart = relayout || b_error;
+
+  // Records issued since, and not yet answered, sit in ring order from WPTR
+  // on, so the one waiting for its AW is the last of them. This holds while
+  // the size has not changed since reset, outside the cycle of a CLEAR.
+  assign sized = steady_r && i_cfg.size_log2 == cfg_r.size_log2;
+  assign steady = steady_r && !relayout;
+  assign live = i_owed - i_ignore;
+  assign live_bytes = PTR_W'(live) * REC_BYTES;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       taken_r  <= '0;
@@ -69,7 +98,11 @@ module grd_ring_writer_props
       bs_r     <= '0;
       beat_r   <= '0;
       stale_r  <= 1'b0;
+      steady_r <= 1'b1;
     end else begin
+      if (i_cfg.size_log2 != cfg_r.size_log2) begin
+        steady_r <= 1'b0;
+      end
       taken_r  <= taken_r + COUNT_W'(take);
       aws_r    <= aws_r + COUNT_W'(aw_fire);
       wlasts_r <= wlasts_r + COUNT_W'(w_fire && o_w_last);
@@ -78,10 +111,10 @@ module grd_ring_writer_props
         beat_r <= o_w_last ? '0 : beat_r + 1'b1;
       end
 
-      // A record staged before a clear keeps its old address
+      // A record staged before a restart keeps its old address
       if (aw_fire) begin
-        stale_r <= relayout && take;
-      end else if (relayout && (take || to_aw != '0)) begin
+        stale_r <= restart && take;
+      end else if (restart && (take || to_aw != '0)) begin
         stale_r <= 1'b1;
       end
     end
@@ -115,9 +148,31 @@ module grd_ring_writer_props
       !i_rst_n || !o_w_valid || (o_w_last == (beat_r == BEAT_W'(BEATS - 1))))
     else $error("%m: burst not of BEATS beats");
   a_room: assert property (@(posedge i_clk)
-      !i_rst_n || !aw_fire || stale_r || relayout
+      !i_rst_n || !steady || !aw_fire || stale_r
         || (((offset - rptr) & mask) >= unread && ((offset - rptr) & mask) + REC_BYTES <= mask))
     else $error("%m: record written over unread records or into the free slot");
+  a_room_later: assert property (@(posedge i_clk)
+      !i_rst_n || steady_r || !aw_fire || stale_r || relayout
+        || (((offset - rptr) & mask) >= unread && ((offset - rptr) & mask) + REC_BYTES <= mask))
+    else $error("%m: record written over unread records or into the free slot");
+  a_room_owed: assert property (@(posedge i_clk)
+      !i_rst_n || (32'(i_owed) <= MAX_OUTSTANDING && i_ignore <= i_owed
+        && taken_r - COUNT_W'(o_status.drops) - bs_r == COUNT_W'(i_owed)
+        && aws_r - bs_r <= COUNT_W'(i_owed) && wlasts_r - bs_r <= COUNT_W'(i_owed)))
+    else $error("%m: bursts owed differ from the records issued less those answered");
+  a_room_issue: assert property (@(posedge i_clk)
+      !i_rst_n || !sized || ((i_issue_ptr - o_status.wptr) & mask) == (live_bytes & mask))
+    else $error("%m: issue pointer not WPTR plus the records in flight");
+  a_room_free: assert property (@(posedge i_clk)
+      !i_rst_n || !steady || o_full || ((i_issue_ptr - rptr) & mask) <= mask - REC_BYTES)
+    else $error("%m: room offered with no free record slot");
+  a_room_order: assert property (@(posedge i_clk)
+      !i_rst_n || !sized || !o_aw_valid || stale_r
+        || (live != '0 && offset == ((o_status.wptr + live_bytes - REC_BYTES) & mask)))
+    else $error("%m: staged record not at the end of the records in flight");
+  a_room_fill: assert property (@(posedge i_clk)
+      !i_rst_n || !steady || 32'(unread) + 32'(live_bytes) <= 32'(mask))
+    else $error("%m: unread and issued records fill the ring");
 
   c_written_past_read: cover property (@(posedge i_clk)
       i_rst_n && aw_fire && !stale_r && rptr != '0 && unread != '0);

@@ -11,3 +11,9 @@ dv/formal/grd_dma_props.sv
 dv/formal/grd_dma_bind.sv
 dv/formal/grd_sched_pick_props.sv
 dv/formal/grd_sched_pick_bind.sv
+dv/formal/grd_sched_props.sv
+dv/formal/grd_sched_bind.sv
+dv/formal/grd_meas_merge_props.sv
+dv/formal/grd_meas_merge_bind.sv
+dv/formal/grd_meas_props.sv
+dv/formal/grd_meas_bind.sv

@@ -1,0 +1,110 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang --ignore-assertions grd_pkg.sv grd_ram_pkg.sv grd_ram_1r1w.sv grd_fifo.sv grd_meas.sv --top grd_meas
+read_slang grd_pkg.sv grd_meas_props.sv top.sv --top top
+prep -top top
+flatten
+connect -set u_props.i_queue_valid u_dut.queue_valid
+connect -set u_props.i_queue_ready u_dut.queue_ready
+connect -set u_props.i_queue_data u_dut.queue_data
+
+[files]
+rtl/grd_pkg.sv
+rtl/common/grd_ram_pkg.sv
+rtl/common/grd_ram_1r1w.sv
+rtl/common/grd_fifo.sv
+rtl/meas/grd_meas.sv
+dv/formal/grd_meas_props.sv
+
+[file top.sv]
+module top
+  import grd_pkg::*;
+(
+    input logic                                          i_clk,
+    input logic                                          i_rst_n,
+    input logic                                          i_tic,
+    input logic        [SMP_IDX_W-1:0]                   i_tic_index,
+    input logic        [         31:0]                   i_tic_count,
+    input logic        [SMP_IDX_W-1:0]                   i_time,
+    input logic                                          i_ring_enable,
+    input logic                                          i_ring_full,
+    input logic        [MEAS_OPEN-1:0]                   i_member_valid,
+    input logic        [MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] i_member_count,
+    input logic                                          i_token_valid,
+    input meas_token_t                                   i_token,
+    input logic                                          i_rec_ready,
+    input logic                                          i_track
+);
+
+  logic                                         o_open_now;
+  logic                                         o_open_slot;
+  logic [  MEAS_OPEN-1:0]                       o_open;
+  logic [  MEAS_OPEN-1:0][     SMP_IDX_W-1:0]   o_open_index;
+  logic                                         o_rec_valid;
+  logic [ MEAS_BEATS-1:0][    AXI_DATA_W-1:0]   o_rec;
+  logic                                         o_rec_drop;
+  logic [MEAS_FREE_W-1:0]                       o_free;
+  logic                                         first_r = 1'b1;
+
+  always_ff @(posedge i_clk) first_r <= 1'b0;
+
+  am_reset_first: assume property (@(posedge i_clk) !first_r || !i_rst_n);
+
+  grd_meas u_dut (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tic         (i_tic),
+      .i_tic_index   (i_tic_index),
+      .i_tic_count   (i_tic_count),
+      .i_time        (i_time),
+      .i_ring_enable (i_ring_enable),
+      .i_ring_full   (i_ring_full),
+      .o_open_now    (o_open_now),
+      .o_open_slot   (o_open_slot),
+      .o_open        (o_open),
+      .o_open_index  (o_open_index),
+      .i_member_valid(i_member_valid),
+      .i_member_count(i_member_count),
+      .i_token_valid (i_token_valid),
+      .i_token       (i_token),
+      .o_rec_valid   (o_rec_valid),
+      .i_rec_ready   (i_rec_ready),
+      .o_rec         (o_rec),
+      .o_rec_drop    (o_rec_drop),
+      .o_free        (o_free)
+  );
+
+  grd_meas_props #(
+      .NUM_CHANNELS (4),
+      .INDEX_CHECK_W(4)
+  ) u_props (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tic_index   (i_tic_index),
+      .o_open_now    (o_open_now),
+      .o_open_slot   (o_open_slot),
+      .o_open        (o_open),
+      .i_member_valid(i_member_valid),
+      .i_member_count(i_member_count),
+      .i_token_valid (i_token_valid),
+      .i_token       (i_token),
+      .o_rec_drop    (o_rec_drop),
+      .i_queue_valid (),
+      .i_queue_ready (),
+      .i_queue_data  (),
+      .i_track       (i_track)
+  );
+
+endmodule
