@@ -90,42 +90,45 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
      - The engine ignores the subcarrier rate terms in the slaved modes, so
        software must keep the subcarrier command rate at ``BOC_RATIO`` times
        the code command rate for a commit into ``TRACK_DE``.
-   * - Line and branch coverage not measured
-     - ``make coverage`` (Verilator's line and branch points, the test plan's
-       cover points in ``dv/coverage/grd_cover.sv`` and the 90% check in
-       ``dv/scripts/coverage.py``) is written, but no run of it has finished:
-       its builds of the top-level testbenches compile several times longer
-       than the plain ones, and on a loaded machine the run outlasted the
-       time available. It is therefore not part of ``make ci``, and the 90%
-       goal is unmeasured. The measurement tests, and so the ``cp_meas_*``
-       cover points, are out of its reach until ``tb_top_meas`` builds under
-       Verilator.
+   * - CI time
+     - ``make ci`` aims at half an hour and takes about an hour on 8 cores
+       (seven jobs): the simulator's tests about 10 minutes, the Verilator
+       runs with coverage 36 minutes on a loaded machine, then synthesis
+       lint, the formal proofs and the mutants. The builds of ``tb_acq`` and
+       ``tb_top_acq`` are the longest part, because these testbenches still
+       hold their cases as module tasks, which Verilator inlines into one
+       function.
    * - Formal proofs that are bounded, missing or simulation only
      - ``make formal`` proves the asynchronous FIFO's order only to 44
        steps, which covers a few entries through one reset session. The ring
-       writer's ``a_room`` (no record written over unread ones) settled
-       neither by PDR nor by BMC and runs in simulation only. The
-       measurement assembler, the rule of one pass at a time per channel and
-       the DMA arbiter's progress have no proof.
+       writer's room rule is proved up to the first change of ``SIZE_LOG2``
+       and checked after it in simulation only. The token merge's passage
+       (every token out once, unchanged and in time) settled neither by PDR
+       nor by BMC and runs in simulation only. The specification's 64-cycle
+       bound on a tic's closing record is neither proved nor checked by a
+       property. The scheduler is proved with two channels on one port.
    * - ``make pnr``, equivalence of routed netlists and gate-level simulation
        not run
      - Both tops meet 2.5 ns before layout (``make synth``), but no layout
        was run this time. A release target, the equivalence check of each
        routed netlist and a netlist simulation from an unknown state are
        still to be added.
-   * - Large-build tests on Verilator
-     - Building the large top takes longer than the 900 s test limit under
-       load, so ``perf_large``, ``perf_large_10ms``, ``perf_loop``,
-       ``perf_loop_10ms``, ``top_commit_race_large``, ``top_large_range``,
-       ``top_acq_time_large`` and ``top_meas_large`` run on the simulator
-       only.
-   * - Measurement tests on Verilator
-     - Verilator inlines every task call of ``tb_top_meas`` into the one
-       coroutine of its initial block, over 200,000 lines of C++, which took
-       more than half an hour to compile on a loaded machine. The
-       ``top_meas_*`` tests therefore run on the simulator only, and the
-       measurement units get no line or branch coverage. Moving the cases
-       into a class would let Verilator compile them as methods.
+   * - Tests left out of the Verilator runs
+     - ``make test-verilator`` and ``make coverage`` run the first seed of
+       each test. The tests of the large top (``perf_*``,
+       ``top_commit_race_large``, ``top_large_range``,
+       ``top_acq_time_large``, ``top_meas_large``) run on the simulator
+       only, because Verilator takes about ten minutes to build the large
+       top, so ``grd_gnss_large`` gets no coverage of its own. So do the
+       acquisition engine's large-build unit tests (``acq_*_large`` on
+       ``tb_acq_large.f``), whose testbench, like the measurement testbench
+       before its cases moved into a class, inlines every case into one
+       function and took half an hour to build with coverage, and the five
+       longest top-level runs (``props_top_acq_handoff``,
+       ``top_vector_filter``, ``top_vector_blended``, ``top_lock_reacq``,
+       ``top_acq_reacq``), which take 5 to 15 minutes each under Verilator
+       with coverage. The same builds of ``tb_acq`` and ``tb_top_acq`` still
+       take 12 to 30 minutes.
    * - PPS at a reference failover
      - A failover can move the time base by one sample either way, so a PPS
        edge at that moment can move by a cycle.

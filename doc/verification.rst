@@ -10,11 +10,11 @@ come from the design.
 
 Tests run on fixed seeds with assertions on, under the simulator and under
 Verilator, which also starts every run from a random register state.
-``make test`` runs them on the simulator, ``make test-verilator`` on
-Verilator, and ``make ci`` runs ``make lint``, both test targets,
-``make elab``, ``make formal`` and ``make mutants``. ``make coverage`` runs
-the Verilator tests with coverage on, and it is not part of ``make ci`` yet
-(see Coverage). Each test is one line of a ``tests.list``
+``make test`` runs them on the simulator and ``make test-verilator`` on
+Verilator. ``make coverage`` runs the Verilator tests with coverage on and
+checks the figures (see Coverage). ``make ci`` runs ``make lint``,
+``make test``, ``make coverage``, ``make elab``, ``make formal`` and
+``make mutants``. Each test is one line of a ``tests.list``
 file under ``dv/`` and prints ``TEST PASSED`` or fails, and a cycle watchdog
 fails a test that hangs.
 
@@ -81,12 +81,16 @@ throughput, ``grd_gnss_large``.
        model's results in Python.
    * - Lock supervisor (``dv/loop``)
      - ``grd_loop``
-     - ``lock_*`` (C/N0, phase, bit sync, false lock, bump-jumping, loss,
-       ambiguity, random)
+     - ``lock_*`` (C/N0, phase, bit sync, symbol sync, false lock,
+       bump-jumping, loss, ambiguity, random)
      - Loop word 0, beat 15, the update's stop and re-jump, ``LOCK_STATUS``
        after every dump, and the reacquisition request's channel, port, code
        slot, ``LEN`` and BOC fields against the stopping dump, all against the
-       lock model, with case checks against the stimulus.
+       lock model, with case checks against the stimulus. ``lock_symsync``
+       runs the overlay search on generated pilot codes of 20 to 40 chips and
+       a 10-chip code with data, with sign errors, lost phase lock, ``FIRST``
+       and stale versions in mid-search, and checks every slip and the symbol
+       start found against the stimulus's true alignment.
    * - Correlation-level plant (``dv/loop/plant``)
      - ``grd_loop`` in closed loop
      - ``loop_accuracy``, ``false_lock``
@@ -161,9 +165,13 @@ throughput, ``grd_gnss_large``.
      - A data transition inside coherent integration with bit sync and an
        aligned 20-epoch commit, a loss of lock with the LOCK stop and
        ``IRQ_REACQ``, and the ambiguity flag through a forced false lock. In
-       ``top_lock_reacq`` a BOCs(1,1) channel loses lock after its satellite
-       jumps, and its request waits in the acquisition queue until
-       ``REACQ_EN`` is set. The search must use the stopping dump's port, code
+       ``top_lock_symsync`` and ``top_lock_symsync_data`` a satellite with an
+       overlay code is started at a wrong ``OVL_OFFSET``, the search slips it
+       into place, and the host commits a long integration aligned to
+       ``BR``, whose dumps must close on symbol edges with the generator's
+       data signs. In ``top_lock_reacq`` a BOCs(1,1) channel loses lock after
+       its satellite jumps, and with ``REACQ_EN`` set its request starts a
+       search at once. The search must use the stopping dump's port, code
        slot, ``LEN`` and BOC fields (the registers and the channel's shadow
        hold other values meanwhile) with ``START`` at the write index plus 16,
        and its hand-off START must bring the channel back into lock.
@@ -179,15 +187,24 @@ throughput, ``grd_gnss_large``.
        control with a change of mode and the FLL-to-PLL handover.
    * - ``top_acq_*``
      - A search handing off to a channel that pulls in and tracks, a
-       reacquisition, a full acquisition ring, a port reset during capture,
-       and the search time of both builds against the formula.
+       reacquisition, a full acquisition ring and one that wraps three times,
+       a reacquisition queue filled from losses of lock (requests with
+       ``REACQ_EN`` clear left to the host, a fifth request dropped, the
+       entries served in order with decoys in the registers), a port reset
+       during capture, and the search time of both builds against the
+       formula.
    * - ``top_meas_*``
      - Tic snapshots sharing one index around starts, stops, commits and
        RATE steps at the tic and four samples either side, code-rate stops
        before and after the tic, a port reset and a stopped clock during an
        open tic, two open tics and a third one skipped, measurements off,
-       a full ring, an error response and a held bus on ring 1, a core reset
-       with a tic open, and the large build. Every record is compared field
+       a full ring, a ring that wraps three times, an error response and a
+       held bus on ring 1, a core reset with a tic open, and the large build.
+       Directed cases pin membership down at the boundary: STOPs written
+       just before and after the time base passes the tic, a port going down
+       while another holds the tic back, twelve ``PORT`` notes at once with
+       an empty ring, and a pass over the tic's block that both overruns and
+       stops on the code rate. Every record is compared field
        by field to the measurement model, and each snapshot's phases are
        recomputed from its START, the accepted commands and the loop terms
        of the dump records.
@@ -197,15 +214,18 @@ Formal proofs
 
 The properties that simulation misses most easily are written as concurrent
 assertions in one property module per unit (``dv/formal/*_props.sv``). A
-property module sees only the unit's ports and keeps a few counters of its
-own, and the rules that the specification sets for the unit's inputs are
-written in it as ``assume property``. ``make formal`` proves them with
-SymbiYosys at small sizes, one ``.sby`` file per unit, and ``make ci`` runs
-it. The same modules are bound into simulation by the ``props_*`` tests of
-``dv/formal/tests.list``, which run the unit testbenches and the
-``top_acq_handoff`` case with every property module bound, on both
+property module sees the unit's ports and keeps a few counters of its own,
+and the rules that the specification sets for the unit's inputs are written
+in it as ``assume property``. Where a proof needs a signal inside the unit,
+the module takes it as an extra input: the bind file connects it by name in
+simulation, and the ``.sby`` file connects it after flattening. ``make
+formal`` proves the properties with SymbiYosys at small sizes, one ``.sby``
+file per unit, and ``make ci`` runs it. The same modules are bound into
+simulation by the ``props_*`` tests of ``dv/formal/tests.list``, which run
+the unit testbenches, the ``top_acq_handoff`` case, five ``top_meas`` cases
+and ``top_e2e_backlog`` with every property module bound, on both
 simulators. There the assumptions are checked like assertions, so a
-testbench that breaks a rule of the specification fails.
+testbench or a unit that breaks a rule of the specification fails.
 
 Order and loss are checked with one tracked entry. The proof picks any
 position in the stream, the property module records what was written there
@@ -249,15 +269,25 @@ simulation.
        unchanged.
      - full
      - ``abc pdr``
-   * - ``grd_ring_writer``, 4-beat records
+   * - ``grd_ring_writer``, 4-beat records, two bursts outstanding
      - Every record taken is either counted in ``RING_DROPS`` or written as
        exactly one AW and one W burst of ``BEATS`` beats with ``WLAST`` on
        the last
      - full
      - ``abc pdr``
+   * - ``grd_ring_writer``, the same, every ring size
+     - No record is written over unread records or into the free slot, from
+       reset up to the first change of ``SIZE_LOG2``, across ``CLEAR`` and
+       error responses. Helper properties state that the issue pointer is
+       ``WPTR`` plus the records in flight that still count, and that the
+       record waiting for its AW is the last of them.
+     - full, induction over 4 steps, taking the row above as given
+     - ``smtbmc yices``
    * - ``grd_dma``, three record rings
      - One writer owns AW and W at a time. The W beats of every burst follow
-       its ``AWLEN`` and no AW falls inside another burst's beats.
+       its ``AWLEN`` and no AW falls inside another burst's beats. A record
+       that a writer has staged has its AW accepted within 25 cycles in
+       which AW and W are both ready, and a bound of 24 fails.
      - full
      - ``abc pdr``
    * - ``grd_sched_pick``, 4 channels on 2 ports
@@ -267,23 +297,68 @@ simulation.
        over by four picks of other channels.
      - full
      - ``abc pdr``
+   * - ``grd_sched`` with its pick, pass build and tokens, 2 channels on
+       1 port, every other input free
+     - No pass is handed to the engine and no context is loaded for a
+       channel while its last pass is with the engine or the loop update of
+       that pass's dump is outstanding
+     - full
+     - ``abc pdr``
+   * - ``grd_meas_merge``, 8 channels on 2 engines
+     - No pass token meets a full queue and no note a full note register,
+       so no token is lost where it enters
+     - full
+     - ``abc pdr``
+   * - ``grd_meas``, 8-record queue, tokens of 4 channels
+     - Every token is counted once: a snapshot or a note enters the record
+       queue as one record with its channel and flags in the cycle it
+       arrives, or is counted as dropped, and a withdrawal makes neither. A
+       measured tic is closed exactly once, only when its member count is in
+       and every possible member has delivered, with the counts of its
+       snapshots and notes, and in tic order. It is closed in the first cycle
+       in which it is the oldest open tic, complete, the queue has room and no
+       token arrives.
+     - full
+     - ``abc pdr``
+
+The proofs of the channel and measurement units assume what channel control
+and the engines guarantee. In ``grd_meas`` every possible member delivers one token per tic,
+before or after the member count arrives, and never more tokens than the
+count. The proof follows one measured tic, which it picks freely, and tells
+records apart by the low four bits of their tic index, so every measured tic
+takes the next value of those bits there. Records are seen where they enter
+the record queue, whose order the ``grd_fifo`` proof covers. In
+``grd_meas_merge`` a note comes only after a cycle in which room was
+offered, the pass tokens of one engine come at least four cycles apart (a
+pass takes 64) and a channel gives no second token for a slot while its
+first is inside. In ``grd_sched`` the engine ends only the passes it was
+given, and a loop update arrives at least two cycles after the pass end
+that carried its dump, which the loop engine's pipeline guarantees.
 
 Each file also has a cover task (``smtbmc``, 16 to 40 steps) whose cover
 points show that the assumptions still allow the interesting cases: a full
 FIFO, the tracked entry well after the first, a ring command after a hand-off,
-a verdict to the ring, two rings with bursts outstanding, a W burst ahead
-of its AW and each channel picked last in a round. For each unit a one-line fault on a copy of the RTL was shown to
-fail its proof. The whole run takes about two minutes on two cores.
+a verdict to the ring, two rings with bursts outstanding, a W burst ahead of
+its AW, each channel picked last in a round, the longest wait for the write
+channels, a pass after a loop update, a token ahead of the member count, a
+tic closed with a dropped record and one closed behind another open tic. For
+each unit a one-line fault on a copy of the RTL was shown to fail its proof.
+The whole run takes about four minutes on two cores.
 
-Some properties are checked in simulation only. ``a_room`` of
-``grd_ring_writer`` (no record is written over unread records or into the
-free slot) was settled by neither PDR nor BMC within minutes, even on the
-4 KB ring. A second write session of the asynchronous FIFO and a full ring
-are deeper than the cover traces. The asynchronous FIFO proof also assumes
-that at power-on each side is clocked in reset before the other side leaves
-reset, because a side that was never reset shows its partner arbitrary
-pointers. The rest of the scheduler and the measurement assembler have no
-proofs yet.
+Some properties are checked in simulation only. ``grd_ring_writer`` checks the
+writes after a change of ``SIZE_LOG2`` in ``a_room_later``. In
+``grd_meas_merge``, ``a_passed_once`` (every token leaves once and unchanged)
+and ``a_passed_in_time`` (within 8 cycles per engine plus 8 while the
+assembler has room) settled neither by PDR in ten minutes nor by BMC, which
+reached 11 steps in eight minutes with the token's width. The specification's
+bound of 64 cycles from a tic's last token to its closing record is neither
+proved nor checked by a property, only the closing rule above. A second write
+session of the asynchronous FIFO and a full ring are deeper than the cover
+traces. The asynchronous FIFO proof also assumes that at power-on each side is
+clocked in reset before the other side leaves reset, because a side that was
+never reset shows its partner arbitrary pointers. The command ring reader has
+the read channels to itself, so it waits on no arbiter and has no progress
+property.
 
 Testbench models
 ----------------
@@ -403,16 +478,21 @@ builds with ``--coverage-line`` and ``--coverage-user`` (``COVERAGE=1`` in
 keeps the points of the files under ``rtl/`` and drops the exclusions. The
 line figure counts every RTL line that a point covers, and a line is hit when
 any point on it is. Verilator has no separate switch for branches: its line
-coverage also places a point on each arm of an ``if``, ``case`` and ``?:``,
-and the branch figure counts those arms. Points are summed over instances, so
-a unit testbench and the top-level tests count for the same lines.
+coverage also places a point on both arms of every ``if`` and ``?:``, and the
+branch figure counts those arms. The items of a ``case`` are line points.
+A continuous assignment has no line point, so the line figure covers the
+procedural code, and a ``?:`` in an assignment counts as a branch. Points are
+summed over instances, so a unit testbench and the top-level tests
+count for the same lines.
 
 The testbenches, the models and the simulation models of the RAM macros in
-``rtl/macros`` are not counted. The large-build tests run on the simulator
-only, which counts no coverage, so ``grd_gnss_large`` is not measured, and the
-large build's engines and ports count only where the small build or a unit
-testbench reaches the same lines. A run that fails stops on ``$fatal``, which
-writes no coverage file, so its coverage is left out and the report names it.
+``rtl/macros`` are not counted, and ``dv/coverage/coverage.vlt`` keeps
+Verilator from placing line and branch points in them. The large-build tests
+run on the simulator only, which counts no coverage, so ``grd_gnss_large`` is
+not measured, and the large build's engines and ports count only where the
+small build or a unit testbench reaches the same lines. A run that fails
+stops on ``$fatal``, which writes no coverage file, so its coverage is left
+out and the report names it.
 
 The target fails when either figure is below 90%, when a cover point is never
 hit, when a passing run left no coverage file, when a file cannot be read,
@@ -426,11 +506,34 @@ starts on such a line is left out. Only code that cannot be reached is
 excluded, such as the default arm of a case statement whose items cover every
 value.
 
-No run of ``make coverage`` has finished yet, so there is no line, branch
-or cover-point figure, and the target is not part of ``make ci``. The
-measurement tests do not run under Verilator (see the known issues), so the
-measurement units and the ``cp_meas_*`` points cannot be reached by it as the
-test list stands.
+``make ci`` runs ``make coverage`` with ``J=7`` on 8 cores. Its last full run
+merged 130 of 131 runs (the one left out is the known failure
+``top_e2e_single``) and met every goal:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Goal
+     - ``make coverage``
+   * - Lines
+     - 90%
+     - 97.2% (8,176 of 8,415)
+   * - Branches
+     - 90%
+     - 97.7% (2,238 of 2,291)
+   * - Cover points
+     - All 40
+     - 40 hit
+
+The least covered files are the notch filter's constant table
+``grd_notch_table`` (49% of lines, entries that no test reads),
+``grd_notch_coef`` (74% of lines), ``grd_cfg_store`` (82% of lines) and
+``grd_sched`` (81% of branches). The Verilator runs are a subset of the
+simulator's (see the known issues), so these figures do not include the
+large top, the acquisition engine's large-build unit tests or the five
+longest top-level runs. The coverage stage took 36 minutes of that run on a
+loaded machine, most of it in the builds of ``tb_acq`` and ``tb_top_acq``.
 
 Targets
 -------
@@ -524,8 +627,8 @@ on seed 1.
 Not run yet
 -----------
 
-Formal proofs of one pass at a time per channel in the scheduler and of the
-closing of every tic in the measurement assembler are not written.
+The asynchronous FIFO is proved only to 44 steps, and the token merge's
+passage is checked in simulation only (see Formal proofs).
 
 The mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs, one-line
 faults applied to a copy of the RTL and run against the test named for each
@@ -536,10 +639,15 @@ restructured. A row whose line has moved, but whose text still appears
 exactly once in its file, is given the new line number by
 ``dv/mutants/rebase.sh``. Survivors that are equivalent to the design carry
 their reason in the table: an eqy proof by ``dv/mutants/equiv.sh``, a waiver
-(at most two), or a known survivor listed in the known issues. Of the 51 rows,
-43 are killed, M12, M15, M34, M37, M47 and M58 are proved equivalent, and M07
+(at most two), or a known survivor listed in the known issues. Of the 57 rows,
+49 are killed, M12, M15, M34, M37, M47 and M58 are proved equivalent, and M07
 and M23 are waived. The measurement unit's four rows, M57 to M60, were drawn
-once its tests passed, and M58 only opens the loop of an assertion. Two rows
+once its tests passed, and M58 only opens the loop of an assertion. M61 to
+M64 are drawn from the symbol search (``grd_loop_sync``) and M65 and M66 from
+the scheduler's token bookkeeping (``grd_sched_tokens``). These six were run
+with the same runner on a table of their own after the last full run of
+``make mutants``, which covered the other 51. M65 survives
+``top_meas_snap``, so its row names ``top_meas_port_notes``, which kills it. Two rows
 needed a test of their own. ``acq_side_edge`` puts the best peak on the last
 lag of its window that still has a side lag (M43), and ``top_cmd_ring_axi``
 sends ring commands whose targets have bit 63 set (M55). The proofs of M12

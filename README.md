@@ -60,7 +60,7 @@ record set goes to a measurement ring.
 | Code RAM of 64 codes of 16,384 chips, overlay codes | built |
 | START, RATE and STOP with arrival checks, configuration commit | built |
 | Loop engine: Costas PLL, FLL with handover, second- and third-order carrier filters, dot-product and normalized code and subcarrier discriminators, double estimator with DLL-to-SLL correction, adaptive spacing and four-point discriminators, bump-jumping, scalar, vector and blended control | built |
-| Lock supervisor: C/N0, phase and code lock, bit synchronization, false-lock monitor with re-jump, stop and reacquisition request, ambiguity-valid flag | built; symbol synchronization on overlay codes is left to software |
+| Lock supervisor: C/N0, phase and code lock, bit synchronization, symbol synchronization on overlay codes, false-lock monitor with re-jump, stop and reacquisition request, ambiguity-valid flag | built |
 | Command ring reader and command sources (registers, acquisition hand-off, ring) | built |
 | FFT acquisition engine with cached code spectra, hand-off and reacquisition queue | built |
 | AXI4-Lite registers and interrupts, dump and acquisition rings | built |
@@ -72,8 +72,8 @@ record set goes to a measurement ring.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make test` | Self-checking unit and top-level tests on the simulator, with the loop and false-lock targets |
-| `make test-verilator` | The same tests on Verilator, from a random initial state (large-top and measurement tests excluded) |
-| `make coverage` | Line, branch and cover-point coverage of the Verilator tests against 90%; written, but no run has finished yet (see the known issues) |
+| `make test-verilator` | The first seed of each test on Verilator, from a random initial state; the large top's tests, the acquisition engine's large-build unit tests and five long top-level runs are left to the simulator |
+| `make coverage` | The Verilator tests with line, branch and cover-point coverage, checked against 90% and the test plan's cover points |
 | `make elab` | Synthesis reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of ordering, loss, ownership and progress in the FIFOs, command sources, ring writer, DMA and scheduler |
 | `make mutants` | Deliberate one-line RTL faults run against the tests that must catch them |
@@ -81,7 +81,7 @@ record set goes to a measurement ring.
 | `make loop-accuracy` | Loop jitter and bias on the correlation-level plant against the same loops in double precision |
 | `make false-lock` | False-lock recovery on the correlation-level plant, 200 seeded trials |
 | `make synth UNIT=<module> SIZE=small\|large` | Synthesis and timing at 2.5 ns on ASAP7 |
-| `make ci` | `make lint`, both test targets, `make elab`, `make formal` and `make mutants`, as run by CI |
+| `make ci` | `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`, as run by CI |
 
 CI runs `bash .ci/run`, which installs what the checks use and runs `make ci`.
 
@@ -100,10 +100,11 @@ The tools that run each step, with their versions, are listed in
 | Large build, 96 channels for 10 ms with the loops closed | no overrun, no drop, worst wait for a pass 1,505 cycles (budget 3,620) | `make test T=perf_loop_10ms` |
 | CW tone on one port, notch at radius 6 | 37.9 dB down, as the double-precision model | `make test T=top_notch_one` |
 | Acquisition search time, C/A-like code | 199,913 cycles small, 107,059 large, inside the specification's formula | `make test T=top_acq_time,top_acq_time_large` |
-| Worst setup slack at 2.5 ns before layout, small top | +82.9 ps, no failing endpoint | `make synth UNIT=grd_gnss_small SIZE=small` |
-| Worst setup slack at 2.5 ns before layout, large top | +24.3 ps, no failing endpoint | `make synth UNIT=grd_gnss_large SIZE=large` |
-| Formal proofs at small sizes | 6 full proofs and 1 bounded to 44 steps, all cover points reached | `make formal` |
-| Mutants (deliberate test bugs) | 51 rows: 43 killed, 6 proved equivalent, 2 waived, no survivor | `make mutants` |
+| Worst setup slack at 2.5 ns before layout, small top | +15.6 ps, no failing endpoint, 517,987 cells | `make synth UNIT=grd_gnss_small SIZE=small` |
+| Worst setup slack at 2.5 ns before layout, large top | +113.2 ps, no failing endpoint, 1,122,763 cells | `make synth UNIT=grd_gnss_large SIZE=large` |
+| Formal proofs at small sizes | 21 tasks pass: 10 full proofs, the asynchronous FIFO bounded to 44 steps, all cover points reached | `make formal` |
+| Line and branch coverage of the Verilator runs | 97.2% of lines, 97.7% of branches (goal 90%), all 40 cover points hit | `make coverage` |
+| Mutants (deliberate test bugs) | 57 rows: 49 killed, 6 proved equivalent, 2 waived, no survivor | `make mutants` |
 
 The targets, the make target that measures each one and its result are in
 [doc/verification.rst](doc/verification.rst). Missing features and unmet
