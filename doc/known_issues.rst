@@ -91,10 +91,10 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
        software must keep the subcarrier command rate at ``BOC_RATIO`` times
        the code command rate for a commit into ``TRACK_DE``.
    * - CI time
-     - ``make ci`` aims at half an hour and takes about an hour on 8 cores
-       (seven jobs): the simulator's tests about 10 minutes, the Verilator
-       runs with coverage 36 minutes on a loaded machine, then synthesis
-       lint, the formal proofs and the mutants. The builds of ``tb_acq`` and
+     - ``make ci`` aims at half an hour. Its last full run took 50 minutes
+       on 8 cores (seven jobs) while other work loaded the machine: the
+       simulator's tests 10 minutes, the Verilator runs with coverage 36,
+       then synthesis lint, the formal proofs and the mutants. The builds of ``tb_acq`` and
        ``tb_top_acq`` are the longest part, because these testbenches still
        hold their cases as module tasks, which Verilator inlines into one
        function.
