@@ -84,15 +84,20 @@ snr:
 
 # Loop engine jitter and double-estimator bias on the correlation-level plant,
 # against the same loops in double precision
+# The targets fail on the run's own verdict, also while the test is listed as
+# known to fail.
 loop-accuracy:
-	@status=0; $(MAKE) --no-print-directory test T=loop_accuracy || status=1; \
-	  cat $(TEST_OUT)/loop_accuracy/seed_1.log; exit $$status
+	@$(MAKE) --no-print-directory test T=loop_accuracy; \
+	  cat $(TEST_OUT)/loop_accuracy/seed_1.log; \
+	  grep -q '^PASS|' $(TEST_OUT)/loop_accuracy/seed_1.result
 
 # False-lock recovery of BOCs(1,1) under static multipath from a large initial
-# code error, over seeded trials; every miss is printed
+# code error, over seeded trials in double-estimator and bump-jumping mode;
+# every miss and every dump with a wrong ambiguity-valid flag is printed
 false-lock:
-	@status=0; $(MAKE) --no-print-directory test T=false_lock || status=1; \
-	  cat $(TEST_OUT)/false_lock/seed_1.log; exit $$status
+	@$(MAKE) --no-print-directory test T=false_lock; \
+	  cat $(TEST_OUT)/false_lock/seed_1.log; \
+	  grep -q '^PASS|' $(TEST_OUT)/false_lock/seed_1.result
 
 # SymbiYosys proofs of the properties in dv/formal, one line per proof
 formal:

@@ -7,6 +7,7 @@ import sys
 import numpy as np
 
 sys.dont_write_bytecode = True
+from ambiguity import EVENT_AV, EVENT_REJUMP, EVENT_STOP, ERROR_RANGE, check_flag, fail, read_logs
 from loop_double import Cases
 
 TARGET_UPDATES = 200
@@ -14,32 +15,7 @@ TARGET_SHARE = 0.95
 TARGET_TRIALS = 200
 TRACK_DE = 1
 TRACK_BJ = 2
-
-
-def fail(message):
-    print(f"CHECK FAILED: {message}")
-    sys.exit(1)
-
-
-def read_rows(path, columns, kinds):
-    """Rows of a testbench log as (case, step) -> values, every line parsed."""
-    rows = {}
-    try:
-        lines = open(path).read().splitlines()
-    except OSError as exc:
-        fail(f"cannot read {path}: {exc}")
-    for number, line in enumerate(lines, 1):
-        fields = line.split()
-        try:
-            if len(fields) != columns:
-                raise ValueError("field count")
-            key = (int(fields[0]), int(fields[1]))
-            if key in rows:
-                raise ValueError("repeated step")
-            rows[key] = [kind(v) for kind, v in zip(kinds, fields[2:])]
-        except ValueError:
-            fail(f"{path}:{number}: cannot parse '{line}'")
-    return rows
+MODES = ((TRACK_DE, "double estimator"), (TRACK_BJ, "bump-jumping"))
 
 
 def recovery(good, total):
@@ -59,8 +35,7 @@ def main():
         cases = Cases(os.path.join(folder, "cases.txt"))
     except (OSError, ValueError) as exc:
         fail(f"cannot read the cases in {folder}: {exc}")
-    errors = read_rows(os.path.join(folder, "fixed_errors.txt"), 6, [float] * 4)
-    events = read_rows(os.path.join(folder, "lock_events.txt"), 12, [int] * 10)
+    errors, events = read_logs(folder)
 
     results = {TRACK_DE: [], TRACK_BJ: []}
     for row, case in enumerate(cases.channels):
@@ -73,29 +48,28 @@ def main():
                 any((case, step) not in events for step in steps):
             fail(f"case {case}: records missing or out of order")
         quarter = 0.25 / max(int(cases.ratio[row]), 1)
-        err = np.array([errors[(case, s)][2] for s in steps])
+        err = np.array([errors[(case, s)][ERROR_RANGE] for s in steps])
         ev = np.array([events[(case, s)] for s in steps])
-        good = (np.abs(err) < quarter) & (ev[:, 0] == 1)
+        good = (np.abs(err) < quarter) & (ev[:, EVENT_AV] == 1)
         took = recovery(good, total)
-        rejumps = np.flatnonzero(ev[:, 4])
+        rejumps = np.flatnonzero(ev[:, EVENT_REJUMP])
         results[track].append(dict(
             case=case, name=cases.name[row], seed=cases.seed[row], start=cases.code_err0[row], took=took,
-            stopped=bool(ev[:, 6].any()), records=len(steps), final=err[-1], av=ev[-1, 0],
+            stopped=bool(ev[:, EVENT_STOP].any()), records=len(steps), final=err[-1], av=ev[-1, EVENT_AV],
             rejumps=rejumps.size, first=int(rejumps[0]) + 1 if rejumps.size else None,
             corrections=int(np.sum(ev[:, 5]))))
 
     print(f"A trial is corrected at the first update from which the combined range stays within a quarter "
           f"sub-chip of the truth with the ambiguity valid, to the trial's end ({int(np.max(cases.updates))} "
           f"updates). Target: within {TARGET_UPDATES} updates in {100 * TARGET_SHARE:.0f}% of the trials.")
-    for track, label in ((TRACK_DE, "double estimator"), (TRACK_BJ, "bump-jumping")):
+    shares = {}
+    for track, label in MODES:
         trials = results[track]
-        if not trials:
-            continue
         passed = [t for t in trials if t["took"] is not None and t["took"] <= TARGET_UPDATES]
         took = np.array([t["took"] for t in passed] or [0])
-        share = len(passed) / len(trials)
+        shares[track] = len(passed) / len(trials) if trials else 0.0
         print(f"{label}: {len(passed)} of {len(trials)} trials corrected within {TARGET_UPDATES} updates "
-              f"({100 * share:.1f}%), median {np.median(took):.0f} and largest {np.max(took)} updates; "
+              f"({100 * shares[track]:.1f}%), median {np.median(took):.0f} and largest {np.max(took)} updates; "
               f"{sum(t['rejumps'] > 0 for t in trials)} trials re-jumped, "
               f"{sum(t['corrections'] > 0 for t in trials)} made a DLL-to-SLL correction, "
               f"{sum(t['stopped'] for t in trials)} stopped")
@@ -112,15 +86,25 @@ def main():
                   f"ambiguity valid {t['av']}, {t['rejumps']} re-jumps"
                   + (f" (first at update {t['first']})" if t["first"] else "")
                   + (", stopped" if t["stopped"] else ""))
-    de = results[TRACK_DE]
-    if len(de) != TARGET_TRIALS:
-        fail(f"{len(de)} double-estimator trials, the target needs {TARGET_TRIALS}")
-    share = sum(t["took"] is not None and t["took"] <= TARGET_UPDATES for t in de) / len(de)
-    if share < TARGET_SHARE:
-        fail(f"double estimator: {100 * share:.1f}% of the trials corrected, the target is "
-             f"{100 * TARGET_SHARE:.0f}%")
-    print(f"false-lock recovery: {100 * share:.1f}% of the double-estimator trials corrected within "
-          f"{TARGET_UPDATES} updates")
+    flagged = check_flag(cases, errors, events, "false-lock trials")
+
+    failures = []
+    for track, label in MODES:
+        if len(results[track]) != TARGET_TRIALS:
+            failures.append(f"{len(results[track])} {label} trials, the target needs {TARGET_TRIALS}")
+        elif shares[track] < TARGET_SHARE:
+            failures.append(f"{label}: {100 * shares[track]:.1f}% of the trials corrected within "
+                            f"{TARGET_UPDATES} updates, the target is {100 * TARGET_SHARE:.0f}%")
+    if flagged:
+        failures.append(f"{flagged} dumps with the ambiguity valid on a combined range half a sub-chip "
+                        f"or more off")
+    for failure in failures:
+        print(f"CHECK FAILED: {failure}")
+    if failures:
+        return 1
+    print("false-lock recovery: " + ", ".join(
+        f"{label} {100 * shares[track]:.1f}%" for track, label in MODES)
+        + f" of the trials corrected within {TARGET_UPDATES} updates, no dump with a wrong ambiguity-valid flag")
     return 0
 
 

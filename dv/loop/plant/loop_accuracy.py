@@ -9,6 +9,7 @@ import numpy as np
 
 # Keep the source tree free of bytecode from the import below
 sys.dont_write_bytecode = True
+from ambiguity import check_flag, read_logs
 from loop_double import Cases, Plant, TAPS, Update, fold, normals, read_tables, run
 
 JITTER_LIMIT_DB = 0.5
@@ -151,12 +152,16 @@ def main():
             misses.append(f"{name}: mean error {f_mean:+.5f} chips against {d_mean:+.5f} in double precision")
         if not max(f_carr, d_carr) < LOCK_LIMIT_CYCLES:
             misses.append(f"{name}: carrier not locked ({f_carr:.4f}, {d_carr:.4f} cycles rms)")
+    logs = read_logs(folder)
+    flagged = check_flag(cases, *logs, "loop accuracy")
+    if flagged:
+        misses.append(f"{flagged} dumps with the ambiguity valid on a combined range half a sub-chip or more off")
     for miss in misses:
         print(f"MISS: {miss}")
     if misses:
         fail(f"{len(misses)} figures miss their limits")
     print(f"loop accuracy: every case within {JITTER_LIMIT_DB} dB of double precision, "
-          f"double-estimator bias below {BIAS_LIMIT_CHIPS} chips")
+          f"double-estimator bias below {BIAS_LIMIT_CHIPS} chips, no dump with a wrong ambiguity-valid flag")
     return 0
 
 
