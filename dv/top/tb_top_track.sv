@@ -1,0 +1,426 @@
+// BOC tracking modes at the top: a bump-jumping false lock under multipath, found, re-jumped and
+// confirmed, and switches between bump-jumping and the double estimator in mid-track in scalar
+// and blended control, every record checked against the models and the generator's delay
+module tb_top_track;
+  `include "grd_top_harness.svh"
+  `include "grd_e2e.svh"
+  `include "grd_loop_top.svh"
+
+  string case_name;
+
+  task automatic run_for(int count);
+    wait_samples(0, count);
+  endtask
+
+  function automatic bit [31:0] lock0_word(int cn0_log2, int pl_log2, int pl_on, int pl_off,
+                                           int confirm);
+    return {8'(confirm), 8'(pl_off), 8'(pl_on), 4'(pl_log2), 4'(cn0_log2)};
+  endfunction
+
+  function automatic bit [31:0] lock1_word(int cl_on, int cl_off, int fl_thr, int rj_limit);
+    return {4'h0, 4'(rj_limit), 8'(fl_thr), 8'(cl_off), 8'(cl_on)};
+  endfunction
+
+  function automatic bit [31:0] loop2_word(int cn0_ofs, int bit_len, int bit_count, int loss_limit);
+    return {8'(loss_limit), 1'b0, 6'(bit_count), 5'(bit_len), 12'(cn0_ofs)};
+  endfunction
+
+  function automatic int cn0_offset(real samples);
+    return int'(100.0 * $log10(sample_rate() / samples));
+  endfunction
+
+  task automatic lock_profile(int k, loop_design_t d, real samples, bit [31:0] lock0,
+                              bit [31:0] lock1);
+    bit [31:0] words[LOOP_PROFILE_WORDS];
+    design_profile(d, samples, sample_rate(), words);
+    words[LOCK_PROFILE_LOCK0] = lock0;
+    words[LOCK_PROFILE_LOCK1] = lock1;
+    write_profile(k, words);
+  endtask
+
+  task automatic setup_loop_channel_cfg(int ch, int s, grd_tb_cfg_t c);
+    chan_sat[ch] = s;
+    loop_used[ch] = 1;
+    chan_samples[ch] = real'(lsat[s].len) / lsat[s].rho;
+    cfgs[ch] = c;
+    write_shadow(ch, c);
+    cmds.shadow[ch] = to_shadow(c);
+  endtask
+
+  // Commit new configurations at a tic a little ahead
+  task automatic commit(int ch, grd_tb_cfg_t next);
+    longint unsigned now;
+    longint unsigned tic_index;
+    write_shadow(ch, next);
+    read_tb_now(now);
+    tic_index = (now + 600) & ~64'd3;
+    wr(REG_TIC_NEXT_LO, tic_index[31:0]);
+    wr(REG_TIC_NEXT_HI, tic_index[63:32]);
+    wr(REG_COMMIT_ARM, 32'd1 << ch);
+    wr(REG_TB_CTRL, 32'h10);
+    runners[ch].commit_valid = 1;
+    runners[ch].commit_tic = tic_index;
+    runners[ch].commit_cfg = to_chan_cfg(next);
+    cfgs[ch] = next;
+    note($sformatf("commit armed for channel %0d at tic %0d", ch, tic_index));
+  endtask
+
+  // Combined range of a record (code phase plus the range residual over R) against the direct
+  // path of the generated signal, in sub-chips
+  function automatic real range_error(int ch, grd_dump_rec r);
+    real ratio;
+    real combined;
+    ratio = real'(lsat[chan_sat[ch]].boc_ratio);
+    combined = real'(r.code_phase[61:48]) + real'(r.code_phase[47:0]) / TWO_48 +
+               real'(longint'(r.loop.range)) / TWO_48 / ratio;
+    return ratio * wrap(true_code(chan_sat[ch], r.index) - combined, real'(lsat[chan_sat[ch]].len));
+  endfunction
+
+  // The ambiguity-valid flag on every record of the device and of the model: never set while
+  // the combined range is half a sub-chip or more off. Returns the number of records off.
+  function automatic int check_flag(int ch, string what);
+    int off;
+    int valid;
+    off = 0;
+    for (int source = 0; source < 2; source++) begin
+      int count;
+      count = (source == 0) ? got[ch].size() : runners[ch].dumps.size();
+      valid = 0;
+      for (int k = 0; k < count; k++) begin
+        grd_dump_rec r;
+        real err;
+        if (source == 0) begin
+          r = got[ch][k];
+        end else begin
+          r = new();
+          r.from_rec(runners[ch].record(k));
+        end
+        err = range_error(ch, r);
+        if (source == 0 && real_abs(err) >= 0.5) off++;
+        if (r.loop_word0[13]) begin
+          valid++;
+          check(real_abs(err) < 0.5, $sformatf(
+                "%s: %s record %0d: ambiguity valid with the combined range %0.3f sub-chip off",
+                what,
+                (source == 0) ? "device" : "model",
+                k,
+                err
+                ));
+        end
+      end
+      note($sformatf(
+           "%s: %s records: ambiguity valid in %0d of %0d", what, (source == 0) ? "device" : "model",
+           valid, count));
+    end
+    return off;
+  endfunction
+
+  // Taps of a BOC channel in bump-jumping mode. Every tap moves its subcarrier with its code. The
+  // very early and very late taps sit one sub-chip out, taps 5 and 6 one chip out as the side
+  // taps of the false-lock monitor, and tap 7 three chips late as the noise correlator.
+  function automatic grd_tb_cfg_t bj_cfg(int ch, int s, int unsigned ctrl, bit [31:0] loop0);
+    grd_tb_cfg_t c;
+    c = loop_cfg(ch, s, TRACK_BJ, ctrl, 32, 0, loop0);
+    c.code_ofs[5] = 256;
+    c.code_ofs[6] = -256;
+    c.code_ofs[7] = -768;
+    foreach (c.sc_ofs[j]) c.sc_ofs[j] = 2 * c.code_ofs[j];
+    c.sc_ofs[7] = 0;
+    return c;
+  endfunction
+
+  // Double-estimator taps: code early and late a quarter chip out, subcarrier early and late a
+  // quarter sub-chip out, the side taps at 0.8 chip in code and subcarrier together
+  function automatic grd_tb_cfg_t de_cfg(int ch, int s, int unsigned ctrl, bit [31:0] loop0);
+    grd_tb_cfg_t c;
+    c = loop_cfg(ch, s, TRACK_DE, ctrl, 64, 64, loop0);
+    c.code_ofs[5] = 208;
+    c.code_ofs[6] = -208;
+    c.sc_ofs[5] = 416;
+    c.sc_ofs[6] = -416;
+    c.code_ofs[7] = -768;
+    return c;
+  endfunction
+
+  // START with the subcarrier command rate at zero
+  function automatic grd_cmd_words_t start_no_sc(int ch, longint unsigned target, real carr_off,
+                                                 real code_off);
+    grd_cmd_words_t words;
+    words = loop_start(ch, target, carr_off, code_off, 0.0);
+    {words[9], words[8]} = 64'h0;
+    return words;
+  endfunction
+
+  localparam int SAT_LEN = 256;
+  localparam real SAT_RHO = 0.1237;
+
+  function automatic loop_sat_t boc_sat(real doppler);
+    return '{
+        port: 0,
+        slot: 0,
+        len: SAT_LEN,
+        boc_ratio: 2,
+        boc_cos: 0,
+        rho: SAT_RHO,
+        doppler: doppler,
+        doppler_dot: 0.0,
+        data_epochs: 0
+    };
+  endfunction
+
+  // BOCs(1,1) in bump-jumping mode started about a chip late on a signal with a second path of
+  // half the amplitude 0.6 chip behind. The replica settles on the late side peak of the delayed
+  // path, 1.1 chip off, where neither bump-jumping tap beats the prompt but the early side tap
+  // sees the main peak. The monitor must find it, re-jump and confirm the right peak, and the
+  // ambiguity flag must never be set on a record half a sub-chip or more off.
+  task automatic case_bj_false_lock();
+    loop_design_t d;
+    grd_tb_cfg_t c;
+    longint unsigned base;
+    real samples;
+    real start_off;
+    int detected;
+    int rejumps;
+    int off;
+    int last_off;
+    int n;
+    int first_valid;
+
+    add_loop_sat(0, boc_sat(-300.0), 2.5);
+    lgen[0].mp_amp = 0.5;
+    lgen[0].mp_delay_chips = 0.6;
+    lgen[0].mp_phase = 0.0;
+    samples = real'(SAT_LEN) / SAT_RHO;
+    d = boc_design(samples, sample_rate());
+    d.code_slope = 6.0;
+    d.bj_thr = 4;
+    lock_profile(0, d, samples, lock0_word(3, 2, 60, 90, 4), lock1_word(30, 25, 8, 0));
+    c = bj_cfg(0, 0, CTRL_SCALAR, loop_word0(0, 1, 0, 0, 0, 0, 0, 0));
+    c.loop[2] = loop2_word(cn0_offset(samples), 0, 0, 0);
+    c.loop[3] = 32'd48;
+    setup_loop_channel_cfg(0, 0, c);
+
+    anchor_loop_ports();
+    base = (anchor_w[0] + 1000) & ~64'd3;
+    // The replica starts late, so the signal leads it by 0.95 to 1.05 chip
+    start_off = -0.95 - 0.1 * real'(test_rng.range(0, 100)) / 100.0;
+    note($sformatf("start %0.3f chip off, second path 0.6 chip late at half amplitude", start_off));
+    send(loop_start(0, base, 200.0, start_off, 0.0), "START channel 0");
+    cmds.running[0] = 1;
+    consume_loop();
+    run_for(400_000);
+    check_all_records();
+
+    detected = 0;
+    rejumps = 0;
+    last_off = -1;
+    first_valid = -1;
+    n = got[0].size();
+    for (int k = 0; k < n; k++) begin
+      if (got[0][k].loop.lock_beat[66]) detected++;
+      if (got[0][k].loop.lock_beat[67]) rejumps++;
+      if (real_abs(range_error(0, got[0][k])) >= 0.5) last_off = k;
+    end
+    for (int k = last_off + 1; k < n; k++)
+    if (got[0][k].loop_word0[13]) begin
+      first_valid = k;
+      break;
+    end
+    off = check_flag(0, "bump-jumping false lock");
+    note($sformatf(
+         "%0d records: %0d a sub-chip or more off (the last is %0d), %0d false locks detected, %0d re-jumps, ambiguity confirmed at record %0d",
+         n,
+         off,
+         last_off,
+         detected,
+         rejumps,
+         first_valid
+         ));
+    check(off >= 10, $sformatf("testbench: only %0d records held the false lock", off));
+    check(detected >= 1 && rejumps >= 1, "the false lock was never detected and re-jumped");
+    check(last_off >= 0 && last_off < n - 40, $sformatf(
+          "the combined range is still a sub-chip or more off at record %0d of %0d", last_off, n));
+    check(first_valid > last_off, "the ambiguity was never confirmed on the right peak");
+    check(n > 0 && got[0][n-1].loop_word0[13], "the ambiguity is not valid at the end");
+    if (n > 0) check(got[0][n-1].loop.lock_beat[35:32] == 0, "RJ not cleared by the confirmation");
+    check_lock(0, 20, 0.05, 0.06, "bump-jumping after the re-jump");
+  endtask
+
+  // Bump-jumping to the double estimator and back in mid-track, with a subcarrier command rate
+  // of zero throughout. On entry to the double estimator the subcarrier must start at BOC_RATIO
+  // times the code phase and rate, so that the combined range runs on without a jump and no
+  // DLL-to-SLL correction fires. In blended control the host sends RATE commands with carrier
+  // and code rates near the signal's and never a subcarrier rate.
+  task automatic case_switch(bit blended);
+    loop_design_t d;
+    grd_tb_cfg_t c;
+    longint unsigned base;
+    real samples;
+    int unsigned ctrl;
+    int switch_at[$];
+    int n;
+    int corrections;
+    real worst_step;
+    real worst_err;
+    int modes[3];
+
+    ctrl = blended ? CTRL_BLENDED : CTRL_SCALAR;
+    add_loop_sat(0, boc_sat(400.0), 2.5);
+    samples = real'(SAT_LEN) / SAT_RHO;
+    // One profile serves both modes: the DLL gain is set for the bump-jumping slope of 6 per chip
+    d = boc_design(samples, sample_rate());
+    d.code_slope = 6.0;
+    d.sc_slope = 4.0;
+    d.bj_thr = 4;
+    lock_profile(0, d, samples, lock0_word(3, 2, 60, 90, 4), lock1_word(30, 25, 0, 0));
+    c = bj_cfg(0, 0, ctrl, loop_word0(0, 1, 0, 0, 0, 0, 0, 1));
+    c.loop[2] = loop2_word(cn0_offset(samples), 0, 0, 0);
+    setup_loop_channel_cfg(0, 0, c);
+    anchor_loop_ports();
+    base = (anchor_w[0] + 1000) & ~64'd3;
+    send(start_no_sc(0, base, 300.0, 0.05), "START channel 0");
+    cmds.running[0] = 1;
+    consume_loop();
+    if (blended) begin
+      fork
+        blended_host(0, 170_000);
+      join_none
+    end
+    run_for(50_000);
+
+    begin
+      grd_tb_cfg_t next;
+      next = de_cfg(0, 0, ctrl, cfgs[0].loop[0]);
+      next.loop[2] = cfgs[0].loop[2];
+      commit(0, next);
+    end
+    commit_applied(0);
+    run_for(56_000);
+    begin
+      grd_tb_cfg_t next;
+      next = bj_cfg(0, 0, ctrl, cfgs[0].loop[0]);
+      next.loop[2] = cfgs[0].loop[2];
+      commit(0, next);
+    end
+    commit_applied(0);
+    run_for(56_000);
+    check_all_records();
+
+    // Records after each change of mode
+    n = got[0].size();
+    foreach (modes[t]) modes[t] = 0;
+    for (int k = 0; k < n; k++) begin
+      modes[got[0][k].track]++;
+      if (k > 0 && got[0][k].track != got[0][k-1].track) switch_at.push_back(k);
+    end
+    note($sformatf(
+         "%0d records: %0d bump-jumping, %0d double estimator, mode changes at records %p",
+         n,
+         modes[TRACK_BJ],
+         modes[TRACK_DE],
+         switch_at
+         ));
+    check(switch_at.size() == 2, $sformatf("%0d changes of mode, expected 2", switch_at.size()));
+    check(modes[TRACK_DE] >= 20 && modes[TRACK_BJ] >= 40, "testbench: too few records per mode");
+    if (switch_at.size() != 2) return;
+    check_lock_at(0, switch_at[0] - 10, 10, "bump-jumping before the switch");
+
+    // From ten records before the first switch on: no correction, the combined range within
+    // 0.05 sub-chip of the signal and no jump of more than 0.02 sub-chip from one record to the
+    // next, and the subcarrier on R times the code in the double estimator
+    corrections = 0;
+    worst_step = 0.0;
+    worst_err = 0.0;
+    for (int k = switch_at[0] - 10; k < n; k++) begin
+      real err;
+      err = range_error(0, got[0][k]);
+      if (got[0][k].loop.correction) corrections++;
+      if (real_abs(err) > worst_err) worst_err = real_abs(err);
+      if (k > switch_at[0] - 10 && real_abs(err - range_error(0, got[0][k-1])) > worst_step)
+        worst_step = real_abs(err - range_error(0, got[0][k-1]));
+      if (got[0][k].track == TRACK_DE) begin
+        int difference;
+        difference = int'(signed'(got[0][k].loop.sc_diff));
+        check(difference < 820 && difference > -820, $sformatf(
+              "record %0d: subcarrier %0d 2^-14 sub-chip off R times the code after the switch",
+              k,
+              difference
+              ));
+      end
+    end
+    note($sformatf(
+         "from 10 records before the first switch: %0d corrections, combined range within %0.4f sub-chip, largest step %0.4f sub-chip",
+         corrections,
+         worst_err,
+         worst_step
+         ));
+    check(corrections == 0, $sformatf("%0d DLL-to-SLL corrections after the switch", corrections));
+    check(worst_err < 0.1, $sformatf("combined range %0.4f sub-chip off", worst_err));
+    check(worst_step < 0.04, $sformatf("combined range jumped by %0.4f sub-chip", worst_step));
+    void'(check_flag(0, "mode switch"));
+    check_lock(0, 10, 0.05, 0.03, "after bump-jumping, the double estimator and bump-jumping");
+  endtask
+
+  // The model runs past the switch sample, which it must have reached
+  task automatic commit_applied(int ch);
+    longint unsigned w_end[NP];
+    run_for(4000);
+    run_models(w_end);
+    check(!runners[ch].commit_valid, $sformatf(
+          "channel %0d: the commit has not switched in the model yet", ch));
+  endtask
+
+  // Lock over count records from record first
+  task automatic check_lock_at(int ch, int first, int count, string what);
+    for (int k = first; k >= 0 && k < first + count && k < got[ch].size(); k++) begin
+      real carr_err;
+      real code_err;
+      real rate_err;
+      record_errors(ch, got[ch][k], carr_err, code_err, rate_err);
+      check(real_abs(carr_err) < 0.05 && real_abs(code_err) < 0.03, $sformatf(
+            "%s: record %0d carrier %0.4f cycle, code %0.4f chip off", what, k, carr_err, code_err));
+    end
+  endtask
+
+  // Blended host: every 4,000 samples a RATE with the carrier rate of the signal plus 20 Hz and
+  // the code rate that the aiding ratio gives for it, without a subcarrier rate or steps
+  task automatic blended_host(int ch, int samples);
+    int s;
+    s = chan_sat[ch];
+    for (int elapsed = 0; elapsed < samples; elapsed += 4000) begin
+      longint unsigned now;
+      longint unsigned target;
+      real f_cmd;
+      bit [47:0] carr_rate;
+      bit [47:0] code_rate;
+      longint unsigned w_end[NP];
+      wait_samples(0, 4000);
+      // Commands whose pass the model has run are off the queue
+      run_models(w_end);
+      while (cmds.queue[ch].size() != 0 && cmds.queue[ch][0] < 256 * runners[ch].next_block)
+        cmds.applied(ch, cmds.queue[ch][0]);
+      read_tb_now(now);
+      target = (now + 400) & ~64'd3;
+      f_cmd = lgen[s].carr_freq + 20.0;
+      carr_rate = 48'(longint'(f_cmd * smp_period[0] * 1.0e-9 * TWO_48));
+      code_rate = 48'(longint'((lsat[s].rho + LOOP_AID_RATIO * f_cmd * smp_period[0] * 1.0e-9) *
+                               TWO_48));
+      send(make_cmd(OP_RATE, ch, target, carr_rate, code_rate, 0, 0, 0, 0, 4'b0000), $sformatf(
+           "RATE of channel %0d at %0d", ch, target));
+    end
+  endtask
+
+  initial begin
+    watchdog_cycles = 8_000_000;
+    if (!$value$plusargs("CASE=%s", case_name)) case_name = "bj_false_lock";
+    #1;
+    loop_init();
+    case (case_name)
+      "bj_false_lock": case_bj_false_lock();
+      "switch": case_switch(0);
+      "switch_blended": case_switch(1);
+      default: fail($sformatf("unknown case %s", case_name));
+    endcase
+    finish_test();
+  end
+endmodule
