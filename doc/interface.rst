@@ -913,7 +913,7 @@ measurements carry. It can change the loop update in three ways: a forced
 re-jump of code and subcarrier, an overlay slip that tries the next alignment
 of the overlay code, and a stop request that ends the channel with reason
 ``LOCK`` and raises a reacquisition request. The results go into loop word 0
-and beat 15 of the dump record and into ``LOCK_STATUS``.
+and beat 15 of the dump record and into ``LOCK_STATUS`` and ``LOCK_SYNC``.
 
 It uses the quantities of the loop engine's steps of the same dump (the
 prescale ``ns``, ``t_j``, ``M_j``, ``e_p``, ``FLL`` after step 6, the
@@ -953,6 +953,7 @@ fields carry over.
    * - ``FLC_E``, ``FLC_L``
      - 8 each
      - False-lock counters of the early and late side taps in ``TRACK_DE``
+       and ``TRACK_BJ``
    * - ``RJ``
      - 4
      - Re-jumps since the ambiguity was last confirmed
@@ -971,6 +972,10 @@ fields carry over.
    * - ``SQ``
      - 23
      - Counting dumps of the symbol search since its last misfit
+   * - ``MF``, ``MS``
+     - 2, 1
+     - Symbols with a misfit at the current alignment (0 to 2), and the
+       current symbol has had its misfit counted
    * - ``SO``
      - 14
      - Overlay slips sent since ``FIRST``, modulo ``OVL_LEN``
@@ -1013,8 +1018,9 @@ version, as for the loop engine.
      - Code-lock thresholds, dB-Hz
    * - ``FL_THR``
      - ``LOCK1`` [23:16]
-     - False-lock threshold of ``FLC_E`` and ``FLC_L`` (0 turns the
-       ``TRACK_DE`` monitor off)
+     - False-lock threshold of ``FLC_E`` and ``FLC_L`` (0 turns the side-tap
+       monitor off, and with it the ambiguity flag in ``TRACK_DE`` and
+       ``TRACK_BJ``)
    * - ``RJ_LIMIT``
      - ``LOCK1`` [27:24]
      - Failed re-jumps before a stop (0 never stops on re-jumps)
@@ -1034,7 +1040,7 @@ version, as for the loop engine.
      - Loss of lock after ``16 LOSS_LIMIT`` dumps without code lock (0 never)
    * - ``FL_RATIO``
      - ``CFG_LOOP3`` [7:0]
-     - Side-tap ratio of the ``TRACK_DE`` monitor, units of 1/64
+     - Side-tap ratio of the monitor, units of 1/64
    * - ``SYM_COUNT``
      - ``CFG_LOOP3`` [15:8]
      - Overlay periods without a misfit that confirm symbol sync (0 turns the
@@ -1084,65 +1090,104 @@ Steps per dump
    start from 0 at START, ``16 LOSS_LIMIT`` must cover the pull-in, for
    example at least ``4 2^K`` dumps.
 
-5. False-lock monitor. In ``TRACK_DE`` the host places taps 5 and 6 as side
-   taps, 5 early and 6 late, each moved in code and subcarrier together
-   (``SC_OFS = R CODE_OFS``) to about where the true correlation peak lies
-   when the channel holds a false lock. For BOCs(1,1) under the multipath of
-   "Advanced Receiver Design for Modernised GNSS Signals", sections 5.5 and
-   6.9, that is about 0.8 chip (``CODE_OFS`` of 208 and -208, ``SC_OFS`` of
-   416 and -416). The joint placement matters. The correction of step 10
-   keeps the subcarrier within about half a sub-chip of ``R`` times the code,
-   so a wrong lock lies along that direction, and a side tap that kept the
-   prompt's subcarrier phase sees almost nothing when the channel sits in
-   quadrature to the true peak, which is where a start 0.6 to 0.9 chip off
-   leaves it.
+5. False-lock monitor. In ``TRACK_DE`` and ``TRACK_BJ`` the host places taps
+   5 and 6 as side taps, 5 early and 6 late, each moved in code and
+   subcarrier together (``SC_OFS = R CODE_OFS``) to about where the true
+   correlation peak lies when the channel holds a false lock. For BOCs(1,1)
+   under the multipath of "Advanced Receiver Design for Modernised GNSS
+   Signals", sections 5.5 and 6.9, that is about 0.8 chip in ``TRACK_DE``
+   (``CODE_OFS`` of 208 and -208, ``SC_OFS`` of 416 and -416) and about one
+   chip in ``TRACK_BJ`` (``CODE_OFS`` of 256 and -256, ``SC_OFS`` of 512 and
+   -512), where the bump-jumping false locks lie 0.8 to 1.2 chip off. The
+   joint placement matters. The correction of step 10 keeps the subcarrier
+   within about half a sub-chip of ``R`` times the code, so a wrong lock lies
+   along that direction, and a side tap that kept the prompt's subcarrier
+   phase sees almost nothing when the channel sits in quadrature to the true
+   peak, which is where a start 0.6 to 0.9 chip off leaves it. In
+   ``TRACK_BJ`` the monitor covers what the jump counters of step 12 miss.
+   Multipath flattens the discriminator near a wrong peak, neither the very
+   early nor the very late tap beats the prompt there, and the counters never
+   reach ``BJ_THR`` (section 5.5.2 of the same document).
 
    Side tap ``j`` hits when ``64 M_j > FL_RATIO M_0``. Each side has its own
    counter, ``FLC_E`` for tap 5 and ``FLC_L`` for tap 6, incremented on a hit
    of its tap (up to 255) and decremented otherwise (down to 0). With
-   ``m = max(FLC_E, FLC_L)``, a false lock is detected when ``FL_THR`` is not
-   0, ``m >= FL_THR``, the dump has no ``COMMIT`` and step 10 made no
-   correction. The channel is suspect when ``FL_THR`` is not 0 and
-   ``m >= (FL_THR + 1) >> 1``. The re-jump goes to the side with more
-   accumulated hits, ``s = 5`` when ``FLC_E >= FLC_L`` and ``s = 6``
-   otherwise, so one noisy dump near the threshold cannot turn the jump away
-   from the side that has been seeing the peak. The dump wins when
-   ``FL_THR`` is 0 or neither side tap hits.
+   ``m = max(FLC_E, FLC_L)``, the side taps detect a false lock when
+   ``FL_THR`` is not 0, ``m >= FL_THR``, the dump has no ``COMMIT``, step 10
+   made no correction and step 12 made no jump. They make the channel
+   suspect when ``FL_THR`` is not 0 and ``m >= (FL_THR + 1) >> 1``. Their
+   re-jump goes to the side with more accumulated hits, ``s = 5`` when
+   ``FLC_E >= FLC_L`` and ``s = 6`` otherwise, so one noisy dump near the
+   threshold cannot turn the jump away from the side that has been seeing
+   the peak.
 
-   In ``TRACK_BJ`` the bump-jumping counters are the monitor. A false lock is
-   detected when step 12 makes a jump. The channel is suspect when it jumps,
-   or when ``BJ_THR`` is not 0 and either counter after step 12 is at least
-   ``(BJ_THR + 1) >> 1``. The dump wins when ``BJ_THR`` is 0 or neither
-   ``M_3 > M_0`` nor ``M_4 > M_0``. ``FLC_E`` and ``FLC_L`` are 0.
+   The modes combine the evidence as follows.
 
-   In ``TRACK_CONV`` nothing is detected, the channel is never suspect, every
-   dump wins and ``FLC_E`` and ``FLC_L`` are 0.
+   .. list-table::
+      :header-rows: 1
+
+      * - Mode
+        - False lock detected
+        - Channel suspect
+        - The dump wins
+      * - ``TRACK_DE``
+        - by the side taps
+        - by the side taps
+        - neither side tap hits
+      * - ``TRACK_BJ``
+        - step 12 makes a jump, or by the side taps
+        - step 12 makes a jump, or ``BJ_THR`` is not 0 and either jump
+          counter after step 12 is at least ``(BJ_THR + 1) >> 1``, or by the
+          side taps
+        - neither side tap hits, and ``BJ_THR`` is 0 or neither
+          ``M_3 > M_0`` nor ``M_4 > M_0``
+      * - ``TRACK_CONV``
+        - never
+        - never
+        - always
+
+   In ``TRACK_CONV`` ``FLC_E`` and ``FLC_L`` are 0. The side taps yield to a
+   jump of step 12, so a dump detects a false lock at most once.
 
 6. Re-jump and stop. When a false lock is detected and ``RJ_LIMIT`` is not 0
    and ``RJ >= RJ_LIMIT``, the re-jumps have failed and the update carries a
-   stop request. Otherwise a detected false lock is a re-jump and
-   ``RJ = min(RJ + 1, 15)``. In ``TRACK_BJ`` the re-jump is the jump of step
-   12. In ``TRACK_DE`` it is forced: the code step is
-   ``c = CODE_OFS_s 2^40`` clamped to ``+-2^49`` and the subcarrier step is
-   ``R c`` (``R = BOC_RATIO``, 64 bits), so the sub-chip count moves with the
-   code and ``delta`` of step 9 is unchanged, and ``FLC_E`` and ``FLC_L``
-   become 0. A loss of lock (step 4) also gives a stop request. Step 13
-   applies to a forced re-jump as to a jump: in ``CTRL_VECTOR`` it is decided
-   and reported but not sent.
+   stop request. Otherwise a detected false lock is a re-jump,
+   ``RJ = min(RJ + 1, 15)`` and ``FLC_E`` and ``FLC_L`` become 0. A re-jump
+   on a jump of step 12 is that jump. A re-jump that the side taps detected
+   is forced: the code step is ``c = CODE_OFS_s 2^40`` clamped to
+   ``+-2^49``. In ``TRACK_DE`` the subcarrier step is ``R c``
+   (``R = BOC_RATIO``, 64 bits), so the sub-chip count moves with the code
+   and ``delta`` of step 9 is unchanged. In ``TRACK_BJ`` the subcarrier step
+   is 0, because the engine slaves the subcarrier to the code, and both jump
+   counters of step 12 become 0 (in the loop state and in beat 13 of the
+   record), so that counts gathered at the old position cannot jump the
+   channel straight back. A loss of lock (step 4) also gives a stop request.
+   Step 13 applies to a forced re-jump as to a jump: in ``CTRL_VECTOR`` it is
+   decided and reported but not sent.
 
-7. Ambiguity. The flag is cleared (``AV = 0``, ``AC = 0``) by a dump with
-   ``FIRST``, by a hand-over to a new tracking mode, by a jump of step 12, a
-   correction of step 10, a re-jump and a suspect channel. On any other dump
-   the confirmation count follows the evidence of step 5:
+7. Ambiguity. The ambiguity is watched in ``TRACK_DE`` and ``TRACK_BJ``
+   while ``FL_THR`` is not 0, and in ``TRACK_CONV`` while ``R`` is 0.
+   Wherever it is not watched, ``AV`` and ``AC`` are 0 after every dump.
+   Bump-jumping alone therefore never confirms the ambiguity, because in a
+   multipath false lock about a chip off the prompt beats both of its taps.
+
+   The flag is cleared (``AV = 0``, ``AC = 0``) by a dump with ``FIRST``, by
+   a hand-over to a new tracking mode, by a jump of step 12, a correction of
+   step 10, a re-jump and a suspect channel. On any other dump of a watched
+   channel the confirmation count follows the evidence of step 5:
    ``AC = min(AC + 1, 1023)`` when the dump wins and ``AC = max(AC - 1, 0)``
-   otherwise. ``AV`` is set once ``AC >= 4 CONFIRM`` and then stays set until
-   the next clear. The flag therefore needs the prompt to beat both monitor
-   taps on ``4 CONFIRM`` more dumps than it loses, and not only a period
-   without suspicion. A channel that has lost the signal, where every tap is
-   noise, loses more dumps than it wins and never confirms. In
-   ``TRACK_CONV`` with ``R`` not 0 the ambiguity is not watched, so ``AV`` and
-   ``AC`` stay 0 there. A dump that sets ``AV`` clears ``RJ``, because the
+   otherwise. ``AV`` is set once ``AC >= 4 CONFIRM`` and then stays set
+   until the next clear. A dump that sets ``AV`` clears ``RJ``, because the
    last re-jump has then been confirmed.
+
+   The flag therefore needs the prompt to beat every monitor tap on
+   ``4 CONFIRM`` more dumps than it loses, and not only a period without
+   suspicion. That is evidence a wrong lock cannot give. At a lock off by
+   half a sub-chip or more along the joint direction, one of the monitor
+   taps lies nearer the true peak than the prompt, so on most dumps a side
+   tap hits or a very early or very late tap beats the prompt. A channel that has lost the signal,
+   where every tap is noise, also loses more dumps than it wins and never
+   confirms.
 
 8. Bit synchronization. It is meant for ``INT_EPOCHS = 1`` and ``OVL_LEN``
    equal to ``BIT_LEN`` (for GPS L1 C/A an all-zero overlay of 20 with
@@ -1184,16 +1229,35 @@ Steps per dump
    ``E(n) mod 256 = PE + 1`` (mod 256) and ``PL`` is set after step 3. Such a
    dump is a misfit when its sign of ``I_0`` differs from ``PS`` and
    ``PO`` is not ``B``, because the sign then changed inside a symbol, which
-   only a wrong alignment explains.
+   only a wrong alignment explains, or a wrong sign.
 
-   * On a misfit, ``SQ = 0``. When the dump has no ``COMMIT``, its update
-     carries ``slip`` and ``SO`` becomes ``SO + 1``, or 0 when
-     ``SO + 1 >= L``. A ``COMMIT`` dump sends no slip, because channel
-     control would discard it with the old configuration version.
+   One misfit is not enough for a slip. A single wrong sign at the right
+   alignment (noise, or a half-cycle slip of the carrier loop counted while
+   ``PL`` is set) gives one too, so the slip waits for misfits in two
+   different symbols. A symbol here runs from an epoch with overlay index
+   ``B`` to the next one, and a counting dump with ``PO = B`` is the first of
+   a symbol. ``MF`` counts the symbols with a misfit at the current
+   alignment, and ``MS`` is set once the current symbol has had its misfit
+   counted. A counting dump acts as follows.
+
+   * When ``PO = B``, ``MS = 0``. Such a dump is never a misfit.
+   * On a misfit, ``SQ = 0``. When ``MS`` is clear, ``MF = min(MF + 1, 2)``
+     and ``MS = 1``. When ``MF`` is then 2 and the dump has no ``COMMIT``,
+     its update carries ``slip``, ``SO`` becomes ``SO + 1``, or 0 when
+     ``SO + 1 >= L``, and ``MF`` and ``MS`` become 0. A ``COMMIT`` dump sends
+     no slip, because channel control would discard it with the old
+     configuration version, and it leaves ``MF`` at 2, so the next misfit
+     slips.
    * On any other counting dump, ``SQ = SQ + 1``. When the new ``SQ`` is at
-     least ``SYM_COUNT L``, symbol sync is found: ``SS`` and ``BS`` are set
-     and ``BR = B``.
-   * A dump that does not count keeps ``SQ``, ``SO`` and ``SS``.
+     least ``L``, ``MF = 0``, because a whole overlay period has passed
+     without a misfit. When the new ``SQ`` is at least ``SYM_COUNT L``,
+     symbol sync is found: ``SS`` and ``BS`` are set and ``BR = B``.
+   * A dump that does not count keeps ``SQ``, ``SO``, ``SS``, ``MF`` and
+     ``MS``.
+
+   A single wrong sign at dump ``k`` changes the sign at ``k`` and back at
+   ``k + 1``. Both changes lie in one symbol, or one of them is at ``B``, so
+   the pair adds 1 to ``MF`` at most.
 
    After ``SS`` the search stands still until the next ``FIRST``, and no
    further slip is sent. The slip is sent in every control mode.
@@ -1214,7 +1278,11 @@ Steps per dump
    For example, with ``OVL_LEN = 4``, ``OVL_OFFSET = 1`` and
    ``SYM_COUNT = 2``, ``B = 3``. A sign change between two counting dumps is
    accepted only when the later dump's ``PO`` is 3, and sync is found on the
-   eighth counting dump since the last misfit, with ``BR = 3``.
+   eighth counting dump since the last misfit, with ``BR = 3``. Misfits on
+   counting dumps with ``PO`` of 1 and 2 count once (``MF = 1``). A further
+   misfit at ``PO = 1`` after a counting dump with ``PO = 3`` is in the next
+   symbol and slips, unless four fits have come in between and cleared
+   ``MF``.
 
 Symbol search procedure
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1224,8 +1292,10 @@ The host starts the channel with ``OVL_EN`` set, the overlay code in
 ``INT_EPOCHS = 1``, ``ALIGN_EN`` clear and ``SYM_COUNT`` not 0. The
 supervisor slips the overlay one epoch at a time until ``SYM_COUNT`` whole
 overlay periods of counting dumps pass without a misfit, which takes at most
-``OVL_LEN`` alignments. Each wrong alignment costs at least three dumps. ``SS`` then
-shows in ``LOCK_STATUS`` and in loop word 0.
+``OVL_LEN`` alignments. Each wrong alignment costs at least five dumps,
+because its misfits must come from two symbols, and typically one to two
+overlay periods. ``SS`` then shows in ``LOCK_STATUS``, ``LOCK_SYNC`` and loop
+word 0.
 
 To align a long coherent integration to the data without a restart, the host
 then writes the shadow with ``ALIGN_EN`` set, ``ALIGN_RES = BR`` and the new
@@ -1234,10 +1304,8 @@ integration then begins at the first epoch at or after the tic whose overlay
 index is ``BR``, the first epoch of a symbol. The commit must keep
 ``OVL_OFFSET``, ``OVL_LEN`` and ``OVL_SLOT`` as they are, because the slips
 are held in the overlay index ``o(n)``: writing the slipped offset as well
-would count them twice. ``LOCK_STATUS`` and beat 15 show only the low five
-bits of ``BR``. For ``OVL_LEN`` above 32 the host uses
-``B = (OVL_LEN - (OVL_OFFSET mod OVL_LEN)) mod OVL_LEN``, which ``BR``
-equals once ``SS`` is set.
+would count them twice. ``BR`` is read whole from ``LOCK_SYNC`` or beat 15,
+for every ``OVL_LEN`` up to 16,384.
 
 ``SO`` in loop word 0 gives the alignment found in terms of ``OVL_OFFSET``.
 Every epoch with overlay index ``o`` is wiped with chip
@@ -1253,17 +1321,29 @@ the epoch that the old run counted as ``E`` that is
 ``(E + OVL_OFFSET + SO) mod OVL_LEN``, and the new run can leave
 ``SYM_COUNT`` at 0.
 
-A wrong sign change at the right alignment (noise or a half-cycle slip of
-the carrier loop counted while ``PL`` is set) is taken as a misfit and
-costs up to ``OVL_LEN`` further slips before the search is back. ``PL`` and
-a ``SYM_COUNT`` of a few periods keep this rare. The opposite error is
-possible too. A wrong alignment shows only where the overlay times its
-shifted copy changes sign inside a symbol, and a data edge at the same epoch
-hides such a change. With a code whose shifted product changes sign only
-twice a period, a wrong alignment can pass when every one of the
-``SYM_COUNT`` periods has a data edge in that place, which happens with a
-probability of about ``2^-SYM_COUNT`` for random data. A larger
-``SYM_COUNT`` is then needed.
+A wrong sign at the right alignment gives a false slip only when another
+wrong sign follows in another symbol before ``OVL_LEN`` counting dumps have
+passed without a misfit. Take wrong signs that occur independently with a
+probability ``p`` on each counting dump, which is ``Q(sqrt(2 C/N0 T))`` for
+a coherent integration of ``T`` seconds: about ``6 10^-3`` at 35 dB-Hz and
+``4 10^-6`` at 40 dB-Hz with 1 ms. A counting dump at the right alignment
+then sends a false slip with a probability of about ``(OVL_LEN + 1) p^2``,
+against about ``p`` if every misfit slipped. For an overlay of 20 at
+35 dB-Hz that is ``7 10^-4`` per counting dump, so a search with
+``SYM_COUNT = 2`` that has reached the right alignment passes its 40 dumps
+without a false slip with a probability of about 0.97. A false slip costs
+up to ``OVL_LEN`` further alignments. ``PL`` keeps the search off while the
+carrier loop is out of lock, and a half-cycle slip of the carrier loop
+changes the sign once, which counts as one symbol only.
+
+The opposite error is possible too. A wrong alignment shows only where the
+overlay times its shifted copy changes sign inside a symbol, and a data edge
+at the same epoch hides such a change. With a code whose shifted product
+changes sign only twice a period, a wrong alignment can pass when every one
+of the ``SYM_COUNT`` periods has a data edge in that place, which happens
+with a probability of about ``2^-SYM_COUNT`` for random data. A larger
+``SYM_COUNT`` is then needed. Such an alignment slips only after two
+periods in a row without that data edge.
 
 Stop and reacquisition
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1285,18 +1365,18 @@ goes to the acquisition engine's reacquisition queue (see Acquisition,
 Reacquisition), which serves it while ``REACQ_EN`` is set. Otherwise the host
 serves it from ``LOCK_STATUS`` and ``CH_STATE`` with a ``GO``.
 
-``LOCK_STATUS`` of each channel (read-only at ``0x0C00 + 4 c``, 0 after core
-reset) holds the results of the channel's last dump:
+``LOCK_STATUS`` and ``LOCK_SYNC`` of each channel (read-only at
+``0x0C00 + 4 c`` and ``0x0E00 + 4 c``, 0 after core reset) hold the results
+of the channel's last dump. Both are written by the same dump, but the host
+reads them one at a time, so a dump can fall between the two reads.
 
-.. list-table::
+.. list-table:: ``LOCK_STATUS``
    :header-rows: 1
 
    * - Bits
      - Field
    * - [15:0]
      - Loop word 0 of the dump record, bits [15:0]
-   * - [20:16]
-     - ``BR`` [4:0]
    * - [24:21]
      - ``RJ`` after the dump
    * - [25]
@@ -1309,6 +1389,24 @@ reset) holds the results of the channel's last dump:
      - ``SS`` after the dump
    * - [29]
      - Overlay slip sent
+
+.. list-table:: ``LOCK_SYNC``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [13:0]
+     - ``BR``
+   * - [14]
+     - ``BS``
+   * - [15]
+     - ``SS``
+   * - [29:16]
+     - ``SO``
+   * - [31:30]
+     - ``MF``
+
+Every field is the value after the dump.
 
 Record fields
 ~~~~~~~~~~~~~
@@ -1334,23 +1432,24 @@ an overlay slip. Beat 15 holds:
      - ``LC``
    * - [57:48]
      - ``AC``
-   * - [62:58]
-     - ``BR`` [4:0]
-   * - [69:64]
+   * - [59:58], [60]
+     - ``MF``, ``MS``
+   * - [70:64]
      - Flags: [0] stop request, [1] loss of lock, [2] false lock detected,
        [3] re-jump, [4] ambiguity cleared by this dump, [5] the dump wins
-       (step 5)
+       (step 5), [6] forced re-jump (detected by the side taps)
    * - [79:72]
      - ``FLC_L``
    * - [95:80]
      - ``lg(SN)`` (0 when ``SN = 0``)
    * - [111:96]
      - ``lg(D)`` (0 when ``D <= 0``)
-   * - [127:112]
-     - ``d``, signed (0 when ``SN = 0`` or ``D <= 0``)
+   * - [125:112]
+     - ``BR``
 
-Every field is the value after the dump. The update of step 14 returns within
-the loop engine's 200 cycles.
+Every field is the value after the dump. The C/N0 difference ``d`` of step 2
+is ``lg(D) - lg(SN)`` when ``SN`` is not 0 and ``D > 0``. The update of step
+14 returns within the loop engine's 200 cycles.
 
 Measurements
 ------------
@@ -2451,12 +2550,13 @@ free, so change a profile only while no running channel selects it.
      - [7:0] ``CL_ON``, [15:8] ``CL_OFF``, [23:16] ``FL_THR``,
        [27:24] ``RJ_LIMIT``
 
-Lock status (0x0C00 + 4 c)
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Lock status (0x0C00 + 4 c) and lock synchronization (0x0E00 + 4 c)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``LOCK_STATUS`` of channel ``c`` is read-only, 0 after core reset, and holds
-the lock supervisor's results of the channel's last dump (see Lock
-supervisor). Addresses of channels at or above ``NUM_CHANNELS`` read 0.
+``LOCK_STATUS`` and ``LOCK_SYNC`` of channel ``c`` are read-only, 0 after
+core reset, and hold the lock supervisor's results of the channel's last dump
+(see Lock supervisor, Stop and reacquisition). Addresses of channels at or
+above ``NUM_CHANNELS`` read 0.
 
 Acquisition (0x0A00)
 ~~~~~~~~~~~~~~~~~~~~

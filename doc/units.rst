@@ -254,8 +254,8 @@ Parameters ``NUM_ENGINES`` and ``NUM_CHANNELS``.
      - Reacquisition request, in the cycle of the stopping update
    * - ``i_reg_req``, ``o_reg_rsp``
      - ``reg_req_t``, ``reg_rsp_t``
-     - Loop profile window 0x0800 to 0x09FF and ``LOCK_STATUS`` window
-       0x0C00 to 0x0DFF, as for ``grd_chan``
+     - Loop profile window 0x0800 to 0x09FF and the ``LOCK_STATUS`` and
+       ``LOCK_SYNC`` windows 0x0C00 to 0x0FFF, as for ``grd_chan``
 
 The lock supervisor (``grd_loop_lock``) starts at the context window with the
 other late stages and makes its decisions in the cycle in which the carrier

@@ -226,8 +226,6 @@
 /* Lock status of channel c, read only */
 #define GRD_LOCK_STATUS(c) (0x0C00u + 4u * (c))
 #define GRD_LOCK_STATUS_LOOP0_MASK 0x0000FFFFu
-#define GRD_LOCK_STATUS_BR_SHIFT 16
-#define GRD_LOCK_STATUS_BR_MASK 0x001F0000u /* low five bits of BR */
 #define GRD_LOCK_STATUS_RJ_SHIFT 21
 #define GRD_LOCK_STATUS_RJ_MASK 0x01E00000u
 #define GRD_LOCK_STATUS_LOSS (1u << 25)
@@ -235,6 +233,17 @@
 #define GRD_LOCK_STATUS_REJUMP (1u << 27)
 #define GRD_LOCK_STATUS_SYM_SYNC (1u << 28)
 #define GRD_LOCK_STATUS_SLIP (1u << 29)
+
+/* Symbol synchronization of channel c, read only */
+#define GRD_LOCK_SYNC(c) (0x0E00u + 4u * (c))
+#define GRD_LOCK_SYNC_BR_SHIFT 0
+#define GRD_LOCK_SYNC_BR_MASK 0x00003FFFu
+#define GRD_LOCK_SYNC_BIT_SYNC (1u << 14)
+#define GRD_LOCK_SYNC_SYM_SYNC (1u << 15)
+#define GRD_LOCK_SYNC_SO_SHIFT 16
+#define GRD_LOCK_SYNC_SO_MASK 0x3FFF0000u
+#define GRD_LOCK_SYNC_MF_SHIFT 30
+#define GRD_LOCK_SYNC_MF_MASK 0xC0000000u
 
 /* Acquisition */
 #define GRD_ACQ_CTRL 0x0A00u
