@@ -483,12 +483,18 @@ START
   active (as it is when the pass holding ``t`` starts) and the configuration
   version is incremented. The state at ``t`` is: carrier cycles 0 and fraction
   ``CARR_PHASE``, code phase ``CODE_PHASE`` (chip count times 2^48 plus
-  fraction), epoch 0, ``D = 0``, overlay index 0, subcarrier phase
-  ``SC_PHASE`` in ``TRACK_DE`` (slaved otherwise), command rates from the
-  command, loop terms zero, accumulators zero. Samples of the block before
-  ``t`` are not processed. The first dump after START carries ``FIRST``. A
-  START for a running channel ends the old run at the start of the block
-  holding ``t``. The old open integration is discarded. A commit frozen for
+  fraction), epoch 0, ``D = 0``, overlay index 0, carrier and code command
+  rates from the command, loop terms zero, accumulators zero. The subcarrier
+  is slaved in ``TRACK_CONV`` and ``TRACK_BJ``. In ``TRACK_DE`` it is handed
+  over from the code (see Subcarrier hand-over under Loop update
+  application): its phase is ``(R CODE_PHASE) mod 2^64`` and its command
+  rate ``(R CODE_RATE) mod 2^48``, with ``R = BOC_RATIO``. With
+  ``SC_STEP_EN`` set, ``SC_PHASE`` is added to that phase as a signed step,
+  and with ``SC_RATE_EN`` set, ``SC_RATE`` replaces that command rate, so
+  software can start the subcarrier off the code on purpose. Samples of the
+  block before ``t`` are not processed. The first dump after START carries
+  ``FIRST``. A START for a running channel ends the old run at the start of
+  the block holding ``t``. The old open integration is discarded. A commit frozen for
   the channel is applied by the START, which already makes the shadow
   active.
 
@@ -550,9 +556,11 @@ Configuration commit
   ``CODE_SLOT``, ``LEN`` and ``OVL_LEN`` are not meant to change through a
   commit: they take effect at the first pass start after ``n``, so the
   integration begun at ``n`` would mix old and new values. Change them with
-  STOP and START. On entry to a slaved mode the subcarrier
-  phase is forced to its slaved value ``R C_ext(n)``. On entry to
-  ``TRACK_DE`` it continues from the slaved phase. A commit whose shadow
+  STOP and START. On entry to a slaved mode the subcarrier phase is forced
+  to its slaved value ``R C_ext(n)`` and its rate follows the code. On entry
+  to ``TRACK_DE`` the subcarrier is handed over from the code at ``n``, phase
+  and both rate terms (see Subcarrier hand-over under Loop update
+  application). A commit whose shadow
   is invalid (see START rejections) stops the channel with reason ``CONFIG``
   at the tic. A channel stopped while frozen copies its shadow when it stops.
   So that the switch sample never depends on when a pass is set up, a pass
@@ -730,9 +738,10 @@ Steps per dump
    counters are 0, the previous angle is invalid, the spacing filter is
    ``WIDE 2^16`` and the stored tracking mode is the dump's. Otherwise, when
    the dump's tracking mode differs from the stored one (a commit has switched
-   it), the entry is handed over: on entry to ``TRACK_DE``, ``V = 0``,
-   ``F = 0`` and the spacing filter is ``WIDE 2^16``; on entry to ``TRACK_BJ``
-   both jump counters are 0; everything else carries over.
+   it), the entry is handed over: on entry to ``TRACK_DE``,
+   ``V = sat_48(BOC_RATIO U)`` with the dump's ``BOC_RATIO`` and the stored
+   ``U``, ``F = 0`` and the spacing filter is ``WIDE 2^16``; on entry to
+   ``TRACK_BJ`` both jump counters are 0; everything else carries over.
    ``WIDE = min(|CODE_OFS_1|, 2047)`` from the dump's tap code offsets.
 
 2. Magnitudes and angles. Each tap goes through a CORDIC in vectoring mode.
@@ -895,12 +904,47 @@ with its steps and subcarrier terms). While the configuration in use has
 spacing change inside an integration therefore mixes two spacings in that one
 integration, for at most the samples of one pass.
 
-In the slaved modes the engine ignores the subcarrier rate terms, and on entry
-to ``TRACK_DE`` the subcarrier runs on from its command rate and a loop term of
-0. Software that commits a channel into ``TRACK_DE`` must therefore keep the
-subcarrier command rate at ``BOC_RATIO`` times the code command rate (START
-with ``SC_RATE``, and RATE with ``SC_RATE_EN``), or the SLL starts from a rate
-error that it may not pull in.
+Subcarrier hand-over
+  In the slaved modes the subcarrier phase is ``R C_ext(n)`` and the engine
+  does not use the subcarrier rate terms. On entry to ``TRACK_DE`` the
+  hardware starts the independent subcarrier exactly on the code, so software
+  keeps no rule for the subcarrier command rate. At the switch sample ``n`` of
+  a commit into ``TRACK_DE``, with ``R`` the ``BOC_RATIO`` of the configuration
+  before the switch (the slaved subcarrier's own, which a commit is not meant
+  to change together with the mode):
+
+  * the subcarrier phase is ``R C_ext(n)`` modulo 2^64, as it was slaved;
+  * the subcarrier command term is ``(R c) mod 2^48``, with ``c`` the code
+    command term in use at ``n`` (after a RATE with target ``n``);
+  * the subcarrier loop term is ``(R l) mod 2^48``, with ``l`` the code loop
+    term in use at ``n`` (0 in ``CTRL_VECTOR``).
+
+  Every product is exact, so nothing is rounded, and the subcarrier rate in
+  use is then ``R`` times the code rate in use modulo 2^48. That is exact
+  while ``R`` times the code rate in use is below 2^48 (one sub-chip per
+  sample), which every subcarrier below half the sample rate meets. A RATE
+  whose target lies after ``n`` in the same pass (the pass that holds ``n``)
+  sets the subcarrier command term to ``R`` times its code rate, whatever
+  ``SC_RATE_EN`` says, and its subcarrier step applies as in ``TRACK_DE``.
+  From the next pass start on, RATE and loop updates set the subcarrier terms
+  as usual. The update of the ``COMMIT`` dump carries the old version, so its
+  subcarrier terms are discarded and the loop term ``R l`` holds until the
+  first update of the new version. The loop engine starts the SLL's
+  integrator at ``V = sat_48(R U)`` on entry (step 1), so that first update
+  continues the rate. START hands over in the same way at its target (see
+  START), with the loop terms 0.
+
+  The return to a slaved mode is the same hand-over the other way. From the
+  switch sample on, the subcarrier phase is ``R C_ext`` with the new
+  configuration's ``R``, so it follows every code step and rate change
+  exactly, the engine does not use the subcarrier terms, and the loop engine
+  sets ``V`` to 0 and sends ``r_s = 0``.
+
+  For example, a BOCs(1,1) channel (``R = 2``) tracking in ``TRACK_BJ`` with a
+  code command term of 2^43 and a code loop term of -5,000 is committed into
+  ``TRACK_DE``. From the switch sample on its subcarrier runs at a command
+  term of 2^44 and a loop term of ``2^48 - 10,000``, from twice the code phase
+  at that sample, whatever ``SC_RATE`` the channel's last command held.
 
 Lock supervisor
 ---------------
@@ -2086,7 +2130,8 @@ Global (0x0000)
    * - 8
      - ``CMD_REJECT``
    * - 9
-     - ``AXI_ERROR``: an error response stopped a ring
+     - ``AXI_ERROR``: an error response, or a command ring ``WPTR`` out of
+       range, stopped a ring
    * - 10
      - ``CFG_ERROR``
    * - 11
@@ -2285,7 +2330,8 @@ Ring ``r`` is 0 for dumps, 1 for measurements, 2 for acquisition results and
      - ``RING_WPTR``
      - RO (RW for ring 3)
      - 0
-     - Byte offset of the next record to write
+     - Byte offset of the next record to write (ring 3: all 32 bits read back
+       as written)
    * - 0x0C
      - ``RING_RPTR``
      - RW (RO for ring 3)
@@ -2300,7 +2346,8 @@ Ring ``r`` is 0 for dumps, 1 for measurements, 2 for acquisition results and
      - ``RING_STATUS``
      - RO
      - 0
-     - [0] ``ERROR``, [1] ``FULL``, [3:2] last error response
+     - [0] ``ERROR``, [1] ``FULL``, [3:2] last error response, [4] ``IDLE``
+       (ring 3), [5] ``WPTR_ERROR`` (ring 3)
    * - 0x18
      - ``RING_DROPS``
      - RO
@@ -2957,9 +3004,10 @@ nearer limit. ``FULL`` is live: it is set while the next record would be
 dropped for lack of room, counting records in flight. ``CLEAR`` also makes
 the ring ignore the responses of records still in flight. ``CLEAR`` acts when
 ``ENABLE`` was clear before the write, so one write that sets both clears the
-pointers and enables the ring. A software pointer is taken modulo the ring
-size (bits at and above ``SIZE_LOG2`` are ignored), and so is its
-64-byte-aligned part for the command ring.
+pointers and enables the ring. The ``RPTR`` of a record ring is taken modulo
+the ring size (bits at and above ``SIZE_LOG2`` are ignored). The ``WPTR`` of
+the command ring is not: a value at or above the ring size is an error (see
+Command ring errors).
 
 Record rings
   A record is written at ``RING_BASE + WPTR`` as one INCR burst of its beats
@@ -3003,6 +3051,17 @@ Command ring
   ever held back by a channel, because the checks never wait. ``FULL`` and
   ``RING_THRESH`` have no meaning for ring 3, and ``FULL`` reads 0.
 
+  ``IDLE`` is set while the reader holds nothing: no read burst outstanding
+  (discarded ones included) or waiting for its address, no command buffered,
+  in the input register or being checked, and, while the ring runs
+  (``ENABLE`` set and ``ERROR`` clear), ``RPTR`` equal to ``WPTR`` with its
+  bits below 6 cleared. With the ring running, ``IDLE`` therefore means that
+  every command written so far has been checked (a rejected command counts as
+  checked). After software clears ``ENABLE``, or the ring stops on an error,
+  ``IDLE`` tells it that the reader has settled and ``RPTR`` will not move
+  again, so the ring's memory, ``RING_BASE`` and ``SIZE_LOG2`` can then be
+  changed safely.
+
 Command sources
   Commands reach the checks from three sources: the register path
   (``CMD_ISSUE``), the acquisition hand-off and the command ring. One command
@@ -3042,6 +3101,17 @@ Command ring errors
   that moment is still checked and counted, but it does not move ``RPTR``. A
   core reset leaves the ring disabled with both pointers at 0, whatever was
   in flight.
+
+  A ``WPTR`` at or above the ring size (``2^SIZE_LOG2``, with ``SIZE_LOG2``
+  limited to 12 to 24) also stops the ring. It is checked at every write of
+  ``RING_CTRL`` or ``RING_WPTR`` of ring 3 that leaves ``ENABLE`` set, with
+  the values after the write. Such a write leaves ``ENABLE`` clear, sets
+  ``ERROR`` and ``WPTR_ERROR`` and sets ``IRQ_AXI_ERROR``, and the last error
+  response keeps its value. The reader then stops as after a cleared
+  ``ENABLE``: nothing more is fetched, and commands that had arrived whole are
+  still checked. A write that sets ``ENABLE`` with a ``WPTR`` in range clears
+  ``ERROR`` and ``WPTR_ERROR``. For example, with ``SIZE_LOG2 = 12`` a write
+  of 0x1000 to ``WPTR`` stops the ring.
 
 Resets
 ------
@@ -3158,8 +3228,8 @@ Errors
      - Clamped, ``SAT`` in the dump
    * - Ring full or disabled
      - Record dropped and counted
-   * - AXI error response
-     - Ring stopped, ``ERROR``, ``IRQ_AXI_ERROR``
+   * - AXI error response, command ring ``WPTR`` at or past the ring size
+     - Ring stopped, ``ERROR`` (and ``WPTR_ERROR``), ``IRQ_AXI_ERROR``
    * - False lock, loss of lock
      - Re-jump, or stop with ``LOCK`` and ``IRQ_REACQ`` (see Lock supervisor)
    * - Acquisition request invalid, too long for the capture, late, on a down
