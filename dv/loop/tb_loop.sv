@@ -777,18 +777,24 @@ module tb_loop;
     check_lock_status();
   endtask
 
-  // LOCK_STATUS (0x0C00 + 4 c) holds the lock supervisor's results of each channel's last dump
+  // LOCK_STATUS (0x0C00 + 4 c) and LOCK_SYNC (0x0E00 + 4 c) hold the lock supervisor's results of
+  // each channel's last dump; channels past NUM_CHANNELS read 0
   task automatic check_lock_status();
-    for (int c = 0; c < NC; c++) begin
+    for (int c = 0; c < 128; c++) begin
       bit [31:0] data;
       reg_access(1'b0, 12'h300 + 12'(c), 0, data);
-      check(data == model.lock_status[c], $sformatf(
-            "LOCK_STATUS of channel %0d reads 0x%h, expected 0x%h", c, data, model.lock_status[c]));
+      check(data == ((c < NC) ? model.lock_status[c] : 32'h0), $sformatf(
+            "LOCK_STATUS of channel %0d reads 0x%h, expected 0x%h", c, data,
+            (c < NC) ? model.lock_status[c] : 32'h0));
+      reg_access(1'b0, 12'h380 + 12'(c), 0, data);
+      check(data == ((c < NC) ? model.lock_sync[c] : 32'h0), $sformatf(
+            "LOCK_SYNC of channel %0d reads 0x%h, expected 0x%h", c, data,
+            (c < NC) ? model.lock_sync[c] : 32'h0));
     end
   endtask
 
   // Every profile word written with random bits inside and outside its fields and read back, and
-  // LOCK_STATUS read as zero after reset and left alone by writes
+  // LOCK_STATUS and LOCK_SYNC read as zero after reset and left alone by writes
   task automatic case_regs();
     for (int pass = 0; pass < 4; pass++) begin
       for (int a = 0; a < LOOP_REG_WORDS; a++) reg_write(LOOP_REG_BASE + 12'(a), 32'(rng.next()));
@@ -798,6 +804,7 @@ module tb_loop;
     for (int c = 0; c < NC; c++) begin
       bit [31:0] unused;
       reg_access(1'b1, 12'h300 + 12'(c), 32'(rng.next()), unused);
+      reg_access(1'b1, 12'h380 + 12'(c), 32'(rng.next()), unused);
     end
     check_lock_status();
   endtask

@@ -317,6 +317,7 @@ module tb_loop_lock;
   localparam int NC = `LOOP_CHANNELS;
   localparam int UPDATE_LIMIT = 200;
   localparam bit [11:0] LOCK_STATUS_BASE = 12'h300;
+  localparam bit [11:0] LOCK_SYNC_BASE = 12'h380;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -516,22 +517,24 @@ module tb_loop_lock;
 
   function automatic string beat_diff(bit [127:0] got, bit [127:0] exp);
     string s;
-    string names[10] = '{
+    string names[12] = '{
         "PF",
         "FLC_E",
         "RJ",
         "LC",
         "AC",
-        "BR",
+        "MF",
+        "MS",
         "flags",
         "FLC_L",
         "lg(SN)",
-        "lg(D)"
+        "lg(D)",
+        "BR"
     };
-    int lsb[10] = '{0, 24, 32, 36, 48, 58, 64, 72, 80, 96};
-    int width[10] = '{24, 8, 4, 12, 10, 5, 6, 8, 16, 16};
+    int lsb[12] = '{0, 24, 32, 36, 48, 58, 60, 64, 72, 80, 96, 112};
+    int width[12] = '{24, 8, 4, 12, 10, 2, 1, 7, 8, 16, 16, 14};
     s = "";
-    for (int f = 0; f < 10; f++)
+    for (int f = 0; f < 12; f++)
     if (((got >> lsb[f]) & ((128'd1 << width[f]) - 1)) != ((exp >> lsb[f]) & ((128'd1 << width[f]) - 1)))
       s = {
         s,
@@ -542,13 +545,8 @@ module tb_loop_lock;
             32'((exp >> lsb[f]) & ((128'd1 << width[f]) - 1))
         )
       };
-    if (got[127:112] != exp[127:112]) begin
-      shortint d_got;
-      shortint d_exp;
-      d_got = shortint'(got[127:112]);
-      d_exp = shortint'(exp[127:112]);
-      s = {s, $sformatf(" d %0d/%0d", d_got, d_exp)};
-    end
+    if (got[63:61] != exp[63:61] || got[71] != exp[71] || got[127:126] != exp[127:126])
+      s = {s, " reserved bits"};
     return s;
   endfunction
 
@@ -617,7 +615,7 @@ module tb_loop_lock;
           s = "";
           if (ignore_cn0) begin
             exp_rec.dump.loop_word0[9:0]   = rec.dump.loop_word0[9:0];
-            exp_rec.loop.lock_beat[127:80] = rec.loop.lock_beat[127:80];
+            exp_rec.loop.lock_beat[111:80] = rec.loop.lock_beat[111:80];
           end
           if (rec.dump.loop_word0 != exp_rec.dump.loop_word0)
             s = $sformatf(" loop word 0 %h/%h", rec.dump.loop_word0, exp_rec.dump.loop_word0);
@@ -683,6 +681,10 @@ module tb_loop_lock;
     if (ignore_cn0) want[9:0] = data[9:0];
     check(data == want, $sformatf(
           "LOCK_STATUS of channel %0d reads 0x%h, expected 0x%h", c, data, want));
+    reg_access(1'b0, LOCK_SYNC_BASE + 12'(c), 0, data);
+    want = lock_model.sync_read(c);
+    check(data == want, $sformatf(
+          "LOCK_SYNC of channel %0d reads 0x%h, expected 0x%h", c, data, want));
   endtask
 
   task automatic check_all_status();

@@ -108,6 +108,10 @@ class grd_chan_model;
   // Dumps closed in passes that a stop then discarded, for stimulus checks
   int discarded_dumps;
 
+  // Set from a commit's hand-over into TRACK_DE to the end of its pass, with the ratio used
+  bit handed_over;
+  bit [BOC_W-1:0] handover_ratio;
+
   // Per-pass bookkeeping
   bit [EPOCH_W-1:0] prev_epoch;
   bit prev_valid;
@@ -353,7 +357,11 @@ class grd_chan_model;
     carr_rate_loop = 0;
     code_rate_loop = 0;
     sc_rate_loop = 0;
-    sc = cmd.sc_phase;
+    // The subcarrier starts on the code; the command's own terms only with their enables
+    sc = 64'(cfg.boc_ratio) * cmd.code_phase;
+    if (cmd.sc_step_en) sc += cmd.sc_phase;
+    sc_rate_cmd = PHASE_W'(64'(cfg.boc_ratio) * 64'(cmd.code_rate));
+    if (cmd.sc_rate_en) sc_rate_cmd = cmd.sc_rate;
     sync_sc();
     cfg_ver = old_ver + 2'd1;
     spacing = 0;
@@ -397,6 +405,8 @@ class grd_chan_model;
     carr_rate_cmd = cmd.carr_rate;
     code_rate_cmd = cmd.code_rate;
     if (cmd.sc_rate_en) sc_rate_cmd = cmd.sc_rate;
+    // After a hand-over in the same pass the subcarrier command follows the code command
+    if (handed_over) sc_rate_cmd = PHASE_W'(64'(handover_ratio) * 64'(cmd.code_rate));
   endfunction
 
   // Taps and flags of the closing integration
@@ -451,7 +461,13 @@ class grd_chan_model;
   // The port, code slot and both lengths of a committed configuration wait
   // for the next pass start, and so does its control mode, like any change
   // of the loop terms. The rest of this pass keeps the old values.
+  // On entry to TRACK_DE the subcarrier is handed over from the code with the old ratio: its
+  // phase is still the slaved one and both rate terms are R times the code's.
   function void switch_cfg(chan_cfg_t next);
+    bit [BOC_W-1:0] ratio;
+    bit into_de;
+    ratio = cfg.boc_ratio;
+    into_de = cfg.track != TRACK_DE && next.track == TRACK_DE;
     next.port = cfg.port;
     next.code_slot = cfg.code_slot;
     next.code_len = cfg.code_len;
@@ -460,6 +476,12 @@ class grd_chan_model;
     cfg = next;
     cfg_ver += 2'd1;
     spacing = 0;
+    if (into_de) begin
+      sc_rate_cmd = PHASE_W'(64'(ratio) * 64'(code_rate_cmd));
+      sc_rate_loop = PHASE_W'(64'(ratio) * 64'(code_rate_loop));
+      handed_over = 1;
+      handover_ratio = ratio;
+    end
     sync_sc();
   endfunction
 
@@ -492,6 +514,7 @@ class grd_chan_model;
     commit_open = pin.commit_valid;
     commit_done = 0;
     closed = 0;
+    handed_over = 0;
 
     if (is_start) begin
       start(pin.cmd, pin.cfg, pin.ctx.cfg_ver);

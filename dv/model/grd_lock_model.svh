@@ -23,6 +23,8 @@ typedef struct {
   int unsigned br;
   bit          ss;
   int unsigned sq;
+  int unsigned mf;
+  bit          ms;
   int unsigned so;
   bit          sl;
   bit          pv;
@@ -37,12 +39,14 @@ typedef struct {
   bit [31:0]   word0;
   bit [127:0]  beat;
   bit [31:0]   status;
+  bit [31:0]   sync;
   int unsigned cn0;
   bit          stop;
   bit          loss;
   bit          stop_rejumps;
   bit          false_lock;
   bit          rejump;
+  bit          forced;
   bit          cleared;
   bit          suspect;
   bit          av_set;
@@ -60,6 +64,7 @@ class grd_lock_model;
   grd_lock_state_t        state         [];
   bit                     known         [];
   bit              [31:0] lock_status   [];
+  bit              [31:0] lock_sync     [];
   int unsigned            log_table     [256];
   // Set by process() for a channel that has had no FIRST dump since reset
   bit                     unknown_state;
@@ -69,6 +74,7 @@ class grd_lock_model;
     state = new[num_channels];
     known = new[num_channels];
     lock_status = new[num_channels];
+    lock_sync = new[num_channels];
     build_log_table();
     reset();
   endfunction
@@ -101,6 +107,7 @@ class grd_lock_model;
       state[c] = fresh();
       known[c] = 0;
       lock_status[c] = '0;
+      lock_sync[c] = '0;
     end
     unknown_state = 0;
   endfunction
@@ -123,6 +130,8 @@ class grd_lock_model;
     s.br = 0;
     s.ss = 0;
     s.sq = 0;
+    s.mf = 0;
+    s.ms = 0;
     s.so = 0;
     s.sl = 0;
     s.pv = 0;
@@ -204,6 +213,10 @@ class grd_lock_model;
     int unsigned flc_max;
     bit win;
     int side;
+    bit side_detected;
+    bit side_suspect;
+    bit watched;
+    bit forced;
     bit detected;
     bit suspect;
     bit stop_rejumps;
@@ -304,55 +317,67 @@ class grd_lock_model;
     s.lc = s.cl ? 0 : ((s.lc + 1 > 4095) ? 4095 : s.lc + 1);
     loss = loss_limit != 0 && s.lc >= 16 * loss_limit;
 
-    // False-lock monitor
+    // False-lock monitor: the side taps in both BOC tracking modes, with the jump counters of
+    // step 12 beside them in bump-jumping mode
     detected = 0;
     suspect = 0;
     win = 1;
     side = 5;
+    side_detected = 0;
+    side_suspect = 0;
+    if (d.track == TRACK_DE || d.track == TRACK_BJ) begin
+      hit_early = 64 * longint'(lo.mag[5]) > longint'(fl_ratio) * longint'(lo.mag[0]);
+      hit_late = 64 * longint'(lo.mag[6]) > longint'(fl_ratio) * longint'(lo.mag[0]);
+      s.flc_e = hit_early ? ((s.flc_e < 255) ? s.flc_e + 1 : 255) : ((s.flc_e > 0) ? s.flc_e - 1 : 0);
+      s.flc_l = hit_late ? ((s.flc_l < 255) ? s.flc_l + 1 : 255) : ((s.flc_l > 0) ? s.flc_l - 1 : 0);
+      flc_max = (s.flc_e > s.flc_l) ? s.flc_e : s.flc_l;
+      side_detected = fl_thr != 0 && flc_max >= fl_thr && !commit && !lo.correction && !lo.jump;
+      side_suspect = fl_thr != 0 && flc_max >= ((fl_thr + 1) >> 1);
+      side = (s.flc_e >= s.flc_l) ? 5 : 6;
+      win = !hit_early && !hit_late;
+    end else begin
+      s.flc_e = 0;
+      s.flc_l = 0;
+    end
     case (d.track)
       TRACK_DE: begin
-        hit_early = 64 * longint'(lo.mag[5]) > longint'(fl_ratio) * longint'(lo.mag[0]);
-        hit_late = 64 * longint'(lo.mag[6]) > longint'(fl_ratio) * longint'(lo.mag[0]);
-        s.flc_e = hit_early ? ((s.flc_e < 255) ? s.flc_e + 1 : 255) : ((s.flc_e > 0) ? s.flc_e - 1 : 0);
-        s.flc_l = hit_late ? ((s.flc_l < 255) ? s.flc_l + 1 : 255) : ((s.flc_l > 0) ? s.flc_l - 1 : 0);
-        flc_max = (s.flc_e > s.flc_l) ? s.flc_e : s.flc_l;
-        detected = fl_thr != 0 && flc_max >= fl_thr && !commit && !lo.correction;
-        suspect = fl_thr != 0 && flc_max >= ((fl_thr + 1) >> 1);
-        side = (s.flc_e >= s.flc_l) ? 5 : 6;
-        win = fl_thr == 0 || (!hit_early && !hit_late);
+        detected = side_detected;
+        suspect  = side_suspect;
       end
       TRACK_BJ: begin
-        s.flc_e = 0;
-        s.flc_l = 0;
-        detected = lo.jump;
-        suspect = lo.jump || (bj_thr != 0 && (lo.bj_early >= ((bj_thr + 1) >> 1) ||
-                                              lo.bj_late >= ((bj_thr + 1) >> 1)));
-        win = bj_thr == 0 || (lo.mag[3] <= lo.mag[0] && lo.mag[4] <= lo.mag[0]);
+        detected = lo.jump || side_detected;
+        suspect = lo.jump || side_suspect || (bj_thr != 0 && (lo.bj_early >= ((bj_thr + 1) >> 1) ||
+                                                            lo.bj_late >= ((bj_thr + 1) >> 1)));
+        if (bj_thr != 0 && (lo.mag[3] > lo.mag[0] || lo.mag[4] > lo.mag[0])) win = 0;
       end
-      default: begin
-        s.flc_e = 0;
-        s.flc_l = 0;
-      end
+      default: ;
     endcase
 
-    // Re-jump and stop
+    // Re-jump and stop. A jump of step 12 is its own re-jump; the side taps force one.
     stop_rejumps = 0;
     rejump = 0;
     if (detected) begin
       if (rj_limit != 0 && s.rj >= rj_limit) begin
         stop_rejumps = 1;
       end else begin
-        rejump = 1;
-        s.rj   = (s.rj < 15) ? s.rj + 1 : 15;
+        rejump  = 1;
+        s.rj    = (s.rj < 15) ? s.rj + 1 : 15;
+        s.flc_e = 0;
+        s.flc_l = 0;
       end
     end
-    if (rejump && d.track == TRACK_DE) begin
+    forced = rejump && side_detected;
+    if (forced) begin
       longint c;
       c = clamp_step(longint'($signed(d.tap_code_ofs[side])) <<< 40);
       lo.code_step = 64'(c);
-      lo.sc_step = 64'(boc_ratio) * 64'(c);
-      s.flc_e = 0;
-      s.flc_l = 0;
+      if (d.track == TRACK_DE) begin
+        lo.sc_step = 64'(boc_ratio) * 64'(c);
+      end else begin
+        lo.sc_step  = '0;
+        lo.bj_early = '0;
+        lo.bj_late  = '0;
+      end
       if (d.ctrl != CTRL_VECTOR) begin
         upd.step_en   = 1;
         upd.carr_step = '0;
@@ -362,10 +387,12 @@ class grd_lock_model;
     end
     if (stop_rejumps || loss) upd.stop = 1;
 
-    // Ambiguity
+    // Ambiguity, watched on side-tap evidence in the BOC tracking modes and on BPSK
+    watched = ((d.track == TRACK_DE || d.track == TRACK_BJ) && fl_thr != 0) ||
+        (d.track == TRACK_CONV && boc_ratio == 0);
     cleared = first || handover || lo.jump || lo.correction || rejump || suspect;
     av_set  = 0;
-    if (cleared || (d.track == TRACK_CONV && boc_ratio != 0)) begin
+    if (cleared || !watched) begin
       s.av = 0;
       s.ac = 0;
     end else begin
@@ -399,17 +426,25 @@ class grd_lock_model;
     if (ovl_len != 0) sym_start = (ovl_len - int'(d.ovl_offset) % ovl_len) % ovl_len;
     sym_counted = sym_armed && !s.ss && s.pv && !first && !short_dump &&
         d.epoch[7:0] == 8'(s.pe + 1) && s.pl;
+    if (sym_counted && s.po == sym_start) s.ms = 0;
     misfit = sym_counted && sign != s.ps && s.po != sym_start;
     slip = 0;
     sym_sync_set = 0;
     if (misfit) begin
       s.sq = 0;
-      if (!commit) begin
+      if (!s.ms) begin
+        s.mf = (s.mf < 2) ? s.mf + 1 : 2;
+        s.ms = 1;
+      end
+      if (s.mf == 2 && !commit) begin
         slip = 1;
         s.so = (s.so + 1 >= ovl_len) ? 0 : (s.so + 1) % (1 << OVL_IDX_W);
+        s.mf = 0;
+        s.ms = 0;
       end
     end else if (sym_counted) begin
       s.sq = (s.sq + 1) % (1 << 23);
+      if (s.sq >= ovl_len) s.mf = 0;
       if (s.sq >= sym_count * ovl_len) begin
         s.ss = 1;
         s.bs = 1;
@@ -433,6 +468,7 @@ class grd_lock_model;
     res.stop_rejumps = stop_rejumps;
     res.false_lock = detected;
     res.rejump = rejump;
+    res.forced = forced;
     res.cleared = cleared;
     res.suspect = suspect;
     res.av_set = av_set;
@@ -450,25 +486,31 @@ class grd_lock_model;
     res.beat[35:32] = 4'(s.rj);
     res.beat[47:36] = 12'(s.lc);
     res.beat[57:48] = 10'(s.ac);
-    res.beat[62:58] = 5'(s.br);
-    res.beat[69:64] = {win, cleared, rejump, detected, loss, res.stop};
+    res.beat[59:58] = 2'(s.mf);
+    res.beat[60] = s.ms;
+    res.beat[70:64] = {forced, win, cleared, rejump, detected, loss, res.stop};
     res.beat[79:72] = 8'(s.flc_l);
     res.beat[95:80] = 16'(lg_sn);
     res.beat[111:96] = 16'(lg_d);
-    res.beat[127:112] = 16'(dlog);
-    res.status = {
-      2'b00, slip, s.ss, rejump, stop_rejumps, loss, 4'(s.rj), 5'(s.br), res.word0[15:0]
-    };
+    res.beat[125:112] = 14'(s.br);
+    res.status = {2'b00, slip, s.ss, rejump, stop_rejumps, loss, 4'(s.rj), 5'b0, res.word0[15:0]};
+    res.sync = {2'(s.mf), 14'(s.so), s.ss, s.bs, 14'(s.br)};
     lo.lock_beat = res.beat;
     if (ch < num_channels) begin
       state[ch] = s;
       known[ch] = 1;
       lock_status[ch] = res.status;
+      lock_sync[ch] = res.sync;
     end
   endfunction
 
   // LOCK_STATUS at 0x0C00 + 4 c
   function bit [31:0] status_read(int unsigned ch);
     return (ch < num_channels) ? lock_status[ch] : 32'h0;
+  endfunction
+
+  // LOCK_SYNC at 0x0E00 + 4 c
+  function bit [31:0] sync_read(int unsigned ch);
+    return (ch < num_channels) ? lock_sync[ch] : 32'h0;
   endfunction
 endclass

@@ -50,8 +50,9 @@ class grd_loop_model;
   int unsigned            hits[string];
   // Loop word 0 of the last dump (lock supervisor fields and frequency lock)
   bit              [31:0] last_word0;
-  // LOCK_STATUS of every channel
+  // LOCK_STATUS and LOCK_SYNC of every channel
   bit              [31:0] lock_status   [           ];
+  bit              [31:0] lock_sync     [           ];
   grd_lock_model          lock;
 
   function new(int unsigned num_channels);
@@ -59,6 +60,7 @@ class grd_loop_model;
     state = new[num_channels];
     known = new[num_channels];
     lock_status = new[num_channels];
+    lock_sync = new[num_channels];
     build_angle_table();
     lock = new(num_channels);
     reset();
@@ -87,6 +89,7 @@ class grd_loop_model;
     foreach (profile[k, w]) profile[k][w] = '0;
     foreach (known[c]) known[c] = 0;
     foreach (lock_status[c]) lock_status[c] = '0;
+    foreach (lock_sync[c]) lock_sync[c] = '0;
     lock.reset();
   endfunction
 
@@ -310,8 +313,9 @@ class grd_loop_model;
       if (d.track != st.track) begin
         handover = 1;
         hit($sformatf("track_%0d_to_%0d", st.track, d.track));
+        // The SLL integrator starts at R times the DLL's, so the rate carries on
         if (d.track == TRACK_DE) begin
-          st.v  = 0;
+          st.v  = sat(longint'(ratio) * st.u, 48);
           st.f  = 0;
           st.sf = wide <<< 16;
         end
@@ -554,7 +558,16 @@ class grd_loop_model;
     // Lock supervisor, after step 13; it may add a forced re-jump and a stop request
     lock.process(d, prof, lo, upd, lock_result);
     last_word0 = lock_result.word0;
-    if (ch < num_channels) lock_status[ch] = lock_result.status;
+    if (ch < num_channels) begin
+      lock_status[ch] = lock_result.status;
+      lock_sync[ch]   = lock_result.sync;
+    end
+    // A re-jump forced by the side taps in bump-jumping mode clears the jump counters
+    if (lock_result.forced && d.track == TRACK_BJ) begin
+      st.early = 0;
+      st.late  = 0;
+    end
+    if (lock_result.forced) hit(d.track == TRACK_DE ? "lock_forced_de" : "lock_forced_bj");
     if (lock_result.stop_rejumps) hit("lock_stop_rejumps");
     if (lock_result.rejump && d.track == TRACK_DE) hit("lock_rejump_de");
     if (lock_result.loss) hit("lock_loss");

@@ -170,7 +170,8 @@ task automatic setup_loop_channel(int ch, int s, grd_tb_cfg_t c, loop_design_t d
 endtask
 
 // START with a carrier offset (Hz) and a code offset (chips); the commanded code rate follows
-// the commanded carrier through the aiding ratio, and the subcarrier starts sc_off sub-chips off
+// the commanded carrier through the aiding ratio. The engine starts the subcarrier on the code,
+// and a non-zero sc_off (sub-chips) is sent as a subcarrier step with SC_STEP_EN.
 function automatic grd_cmd_words_t loop_start(int ch, longint unsigned target, real carr_off,
                                               real code_off, real sc_off);
   int s;
@@ -192,7 +193,7 @@ function automatic grd_cmd_words_t loop_start(int ch, longint unsigned target, r
   if (chip >= lsat[s].len) chip = 0;
   frac = code - real'(chip);
   code_word = {16'(chip), 48'(longint'(frac * TWO_48))};
-  sc_word = 64'(lsat[s].boc_ratio) * code_word + 64'(longint'(sc_off * TWO_48));
+  sc_word = 64'(longint'(sc_off * TWO_48));
   return make_cmd(
       OP_START,
       ch,
@@ -202,7 +203,8 @@ function automatic grd_cmd_words_t loop_start(int ch, longint unsigned target, r
       48'(code_rate * lsat[s].boc_ratio),
       48'(test_rng.next64()),
       code_word,
-      sc_word
+      sc_word,
+      (sc_off != 0.0) ? 4'b0100 : 4'b0000
   );
 endfunction
 

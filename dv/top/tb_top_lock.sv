@@ -7,6 +7,7 @@ module tb_top_lock;
   `include "grd_loop_top.svh"
 
   localparam bit [15:0] REG_LOCK_STATUS = 16'h0C00;
+  localparam bit [15:0] REG_LOCK_SYNC = 16'h0E00;
   localparam int IRQ_REACQ = 5;
 
   string case_name;
@@ -49,6 +50,10 @@ module tb_top_lock;
 
   task automatic read_lock_status(int ch, output bit [31:0] value);
     rd(REG_LOCK_STATUS + 16'(4 * ch), value);
+  endtask
+
+  task automatic read_lock_sync(int ch, output bit [31:0] value);
+    rd(REG_LOCK_SYNC + 16'(4 * ch), value);
   endtask
 
   // Commit new configurations at a tic a little ahead
@@ -130,7 +135,10 @@ module tb_top_lock;
       read_lock_status(0, status);
     end
     check(status[15], $sformatf("no bit sync in LOCK_STATUS (0x%h)", status));
-    br = int'(status[20:16]);
+    // BR stands still once BS is set, so a dump between the two reads does not change it
+    read_lock_sync(0, status);
+    check(status[14], $sformatf("no bit sync in LOCK_SYNC (0x%h)", status));
+    br = int'(status[13:0]);
     repeat (8000) @(posedge clk);
     check(got[0].size() > 0, "no dump records before bit sync");
     if (got[0].size() == 0) return;
@@ -235,7 +243,7 @@ module tb_top_lock;
       w = runners[ch].words0[k];
       b = runners[ch].loops[k].lock_beat;
       statuses.push_back(
-          {2'b00, w[31], w[30], b[67], b[64] && !b[65], b[65], b[35:32], b[62:58], w[15:0]});
+          {2'b00, w[31], w[30], b[67], b[64] && !b[65], b[65], b[35:32], 5'b0, w[15:0]});
     end
   endfunction
 
@@ -326,7 +334,9 @@ module tb_top_lock;
       reads.push_back(status);
     end
     check(status[28] && status[15], $sformatf("no symbol sync in LOCK_STATUS (0x%h)", status));
-    br = int'(status[20:16]);
+    read_lock_sync(0, status);
+    check(status[15] && status[14], $sformatf("no symbol sync in LOCK_SYNC (0x%h)", status));
+    br = int'(status[13:0]);
     repeat (8000) @(posedge clk);
 
     // The first record with SS: BR, the slips and the alignment against the generator

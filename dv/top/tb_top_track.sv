@@ -142,12 +142,14 @@ module tb_top_track;
     return c;
   endfunction
 
-  // START with the subcarrier command rate at zero
+  // START with the subcarrier command rate set to zero (SC_RATE_EN with SC_RATE 0), which the
+  // slaved subcarrier does not use and a hand-over into the double estimator must replace
   function automatic grd_cmd_words_t start_no_sc(int ch, longint unsigned target, real carr_off,
                                                  real code_off);
     grd_cmd_words_t words;
     words = loop_start(ch, target, carr_off, code_off, 0.0);
     {words[9], words[8]} = 64'h0;
+    words[0][19] = 1'b1;
     return words;
   endfunction
 

@@ -390,7 +390,7 @@ def build_false_lock(out_dir, seed, trials):
         words = [gain_word(gains[f]) for f in PROFILE_FIELDS]
         fields = [((e & 0x1F) << 16) | (m & 0xFFFF) for m, e in words]
         lock0 = FL_CONFIRM << 24
-        lock1 = (FL_RJ_LIMIT << 24) | ((FL_THR if track == TRACK_DE else 0) << 16)
+        lock1 = (FL_RJ_LIMIT << 24) | (FL_THR << 16)
         fields += [(FLL_COUNT << 16) | FLL_THR, FL_ALPHA, 0, BJ_THR if track == TRACK_BJ else 0, lock0, lock1]
         lines.append(f"profile {number} " + " ".join(f"{w:08x}" for w in fields))
         loop0[track] = number | (1 << 7) | ((1 << 9) if track == TRACK_DE else 0)
