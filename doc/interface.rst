@@ -1327,11 +1327,11 @@ passed without a misfit. Take wrong signs that occur independently with a
 probability ``p`` on each counting dump, which is ``Q(sqrt(2 C/N0 T))`` for
 a coherent integration of ``T`` seconds: about ``6 10^-3`` at 35 dB-Hz and
 ``4 10^-6`` at 40 dB-Hz with 1 ms. A counting dump at the right alignment
-then sends a false slip with a probability of about ``(OVL_LEN + 1) p^2``,
-against about ``p`` if every misfit slipped. For an overlay of 20 at
-35 dB-Hz that is ``7 10^-4`` per counting dump, so a search with
-``SYM_COUNT = 2`` that has reached the right alignment passes its 40 dumps
-without a false slip with a probability of about 0.97. A false slip costs
+then sends a false slip with a probability of at most about
+``(OVL_LEN + 1) p^2``, against about ``p`` if every misfit slipped. For an
+overlay of 20 at 35 dB-Hz that is ``7 10^-4`` per counting dump, so a search
+with ``SYM_COUNT = 2`` that has reached the right alignment passes its 40
+dumps without a false slip with a probability of at least 0.97. A false slip costs
 up to ``OVL_LEN`` further alignments. ``PL`` keeps the search off while the
 carrier loop is out of lock, and a half-cycle slip of the carrier loop
 changes the sign once, which counts as one symbol only.

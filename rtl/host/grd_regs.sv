@@ -171,7 +171,7 @@ module grd_regs
       || (i_req_addr >= 16'h1000 && i_req_addr < 16'h4000);
   assign to_code = page == PAGE_CODE && word == C_DATA;
   assign to_loop = (i_req_addr >= 16'h0800 && i_req_addr < 16'h0A00)
-      || (i_req_addr >= 16'h0C00 && i_req_addr < 16'h0E00);
+      || (i_req_addr >= 16'h0C00 && i_req_addr < 16'h1000);
   assign to_acq = i_req_addr >= 16'h0A00 && i_req_addr < 16'h0B00;
 
   assign wr = i_req_valid && i_req_write && i_req_strb_full;

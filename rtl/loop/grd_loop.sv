@@ -189,6 +189,7 @@ module grd_loop
   logic                              status_we;
   logic          [     CH_IDX_W-1:0] status_ch;
   logic          [             31:0] status;
+  logic          [             31:0] sync_status;
 
   grd_loop_regs #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -200,7 +201,8 @@ module grd_loop
       .o_profile  (profile),
       .i_status_we(status_we),
       .i_status_ch(status_ch),
-      .i_status   (status)
+      .i_status   (status),
+      .i_sync     (sync_status)
   );
 
   // CORDIC, fed taps 0 to 7 in the cycles after admission
@@ -629,8 +631,8 @@ module grd_loop
     result.code_step         = lock.rejump ? lock.code_step : code_step;
     result.sc_step           = lock.rejump ? lock.sc_step : sc_step;
     result.lock_beat         = lock.beat;
-    result.bj_early          = bj_early;
-    result.bj_late           = bj_late;
+    result.bj_early          = lock.rejump ? '0 : bj_early;
+    result.bj_late           = lock.rejump ? '0 : bj_late;
     result.spacing           = spacing;
     result.spacing_filt      = spacing_filt;
     result.spacing_en        = spacing_en;
@@ -652,8 +654,8 @@ module grd_loop
     state_wdata.v            = vector ? '0 : integ_sc;
     state_wdata.diff_filt    = diff_filt;
     state_wdata.spacing_filt = spacing_filt;
-    state_wdata.bj_early     = bj_early;
-    state_wdata.bj_late      = bj_late;
+    state_wdata.bj_early     = lock.rejump ? '0 : bj_early;
+    state_wdata.bj_late      = lock.rejump ? '0 : bj_late;
     state_wdata.track        = slot_dump_r[done_tag].track;
     state_wdata.lock         = lock.state;
 
@@ -661,6 +663,7 @@ module grd_loop
     status_ch                = CH_IDX_W'(slot_dump_r[done_tag].ch);
     status                   = lock.status;
     status[12]               = !fll;
+    sync_status              = lock.sync;
   end
 
   always_ff @(posedge i_clk) begin

@@ -461,56 +461,68 @@ module grd_loop_lock
       logic                      suspect;
       logic                      fail;
       logic                      win;
+      logic                      side_on;
+      logic                      side_detect;
+      logic                      side_suspect;
+      logic                      side_win;
       logic                      rejump;
       logic                      clear;
+      logic                      forced;
+      logic                      watched;
       logic                      av_set;
 
-      next       = state_d;
-      next.sp    = sp_d;
-      next.sn    = sn_d;
-      next.pf    = pf_d;
-      next.cl    = cl_r;
-      next.lc    = lc_r;
-      pl         = pl_now;
-      next.pl    = pl;
+      next = state_d;
+      next.sp = sp_d;
+      next.sn = sn_d;
+      next.pf = pf_d;
+      next.cl = cl_r;
+      next.lc = lc_r;
+      pl = pl_now;
+      next.pl = pl;
 
       // False-lock monitor
-      half_thr   = ({1'b0, profile_d.fl_thr} + 9'd1) >> 1;
-      half_bj    = ({1'b0, profile_d.bj_thr} + 9'd1) >> 1;
-      bj_max     = i_bj_early > i_bj_late ? i_bj_early : i_bj_late;
-      detect     = 1'b0;
-      suspect    = 1'b0;
-      win        = 1'b1;
+      half_thr = ({1'b0, profile_d.fl_thr} + 9'd1) >> 1;
+      half_bj = ({1'b0, profile_d.bj_thr} + 9'd1) >> 1;
+      bj_max = i_bj_early > i_bj_late ? i_bj_early : i_bj_late;
+      detect = 1'b0;
+      suspect = 1'b0;
+      win = 1'b1;
       next.flc_e = '0;
       next.flc_l = '0;
+      side_on = profile_d.fl_thr != '0;
+      side_detect = side_on && flc_max_d >= profile_d.fl_thr && !commit_d && !i_correction
+          && !i_jump;
+      side_suspect = side_on && 9'(flc_max_d) >= half_thr;
+      side_win = !(hit_early_d || hit_late_d);
       if (track_d == TRACK_DE) begin
         next.flc_e = flc_early_d;
         next.flc_l = flc_late_d;
-        detect     = profile_d.fl_thr != '0 && flc_max_d >= profile_d.fl_thr && !commit_d
-            && !i_correction;
-        suspect = profile_d.fl_thr != '0 && 9'(flc_max_d) >= half_thr;
-        win = profile_d.fl_thr == '0 || !(hit_early_d || hit_late_d);
+        detect     = side_detect;
+        suspect    = side_suspect;
+        win        = side_win;
       end else if (track_d == TRACK_BJ) begin
-        detect  = i_jump;
-        suspect = i_jump || (profile_d.bj_thr != '0 && 9'(bj_max) >= half_bj);
-        win     = profile_d.bj_thr == '0 || !bj_lose_d;
+        next.flc_e = flc_early_d;
+        next.flc_l = flc_late_d;
+        detect     = i_jump || side_detect;
+        suspect    = i_jump || side_suspect || (profile_d.bj_thr != '0 && 9'(bj_max) >= half_bj);
+        win        = side_win && (profile_d.bj_thr == '0 || !bj_lose_d);
       end
 
       // Re-jump or stop
       fail   = detect && profile_d.rj_limit != '0 && state_d.rj >= profile_d.rj_limit;
       rejump = detect && !fail;
+      forced = rejump && side_detect;
       if (rejump) begin
-        next.rj = state_d.rj == '1 ? state_d.rj : state_d.rj + 1'b1;
-        if (track_d == TRACK_DE) begin
-          next.flc_e = '0;
-          next.flc_l = '0;
-        end
+        next.rj    = state_d.rj == '1 ? state_d.rj : state_d.rj + 1'b1;
+        next.flc_e = '0;
+        next.flc_l = '0;
       end
 
       // Ambiguity, confirmed only by dumps that the prompt wins
-      clear  = clear_d || i_jump || i_correction || rejump || suspect;
-      av_set = 1'b0;
-      if ((track_d == TRACK_CONV && boc_d != '0) || clear) begin
+      clear   = clear_d || i_jump || i_correction || rejump || suspect;
+      av_set  = 1'b0;
+      watched = track_d == TRACK_CONV ? boc_d == '0 : side_on;
+      if (!watched || clear) begin
         next.av = 1'b0;
         next.ac = '0;
       end else begin
@@ -536,6 +548,8 @@ module grd_loop_lock
       end
       next.ss = sync.ss;
       next.sq = sync.sq;
+      next.mf = sync.mf;
+      next.ms = sync.ms;
       next.so = sync.so;
       next.sl = sync.slip;
       next.pv = sync.pv;
@@ -552,9 +566,9 @@ module grd_loop_lock
       out_r.stop <= fail || loss_r;
       out_r.loss <= loss_r;
       out_r.fail <= fail;
-      out_r.rejump <= rejump && track_d == TRACK_DE;
+      out_r.rejump <= forced;
       out_r.code_step <= 64'($signed(jump_ofs_d)) <<< 40;
-      out_r.sc_step <= 64'($signed(jump_sc_d)) <<< 40;
+      out_r.sc_step <= track_d == TRACK_DE ? 64'($signed(jump_sc_d)) <<< 40 : '0;
       out_r.status <= {
         2'd0,
         sync.slip,
@@ -563,7 +577,7 @@ module grd_loop_lock
         fail,
         loss_r,
         next.rj,
-        next.br[RESIDUE_W-1:0],
+        5'd0,
         next.bs,
         suspect,
         next.av,
@@ -572,20 +586,24 @@ module grd_loop_lock
         pl,
         cn0_r
       };
+      out_r.sync <= {next.mf, next.so, next.ss, next.bs, next.br};
       out_r.beat <= {
-        lg_diff_r,
+        2'd0,
+        next.br,
         lg_d_r,
         lg_n_r,
         next.flc_l,
-        2'd0,
+        1'b0,
+        forced,
         win,
         clear,
         rejump,
         detect,
         loss_r,
         fail || loss_r,
-        1'b0,
-        next.br[RESIDUE_W-1:0],
+        3'd0,
+        next.ms,
+        next.mf,
         next.ac,
         next.lc,
         next.rj,
@@ -626,9 +644,9 @@ module grd_loop_lock
       i_start |-> ##[14:STEPS+10] i_decide)
     else $error("%m: lock decisions made before the C/N0 estimate was ready");
 
-  a_side_counters_in_de: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_decide) && track_d != TRACK_DE |-> out_r.state.flc_e == '0 && out_r.state.flc_l == '0)
-    else $error("%m: side-tap counters kept outside the double-estimator mode");
+  a_side_counters_in_boc_modes: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_decide) && track_d == TRACK_CONV |-> out_r.state.flc_e == '0 && out_r.state.flc_l == '0)
+    else $error("%m: side-tap counters kept in the conventional mode");
   // verilog_format: on
 
 endmodule

@@ -82,7 +82,8 @@ package grd_loop_pkg;
   localparam int CONFIRM_W = 10;
   localparam int CN0_W = 10;
   localparam int LG_W = 16;
-  localparam int RESIDUE_W = 5;
+  localparam int MISFIT_W = 2;
+  localparam logic [MISFIT_W-1:0] MISFIT_SLIP = 2'd2;
   localparam int SYM_COUNT_W = 8;
   localparam int SYM_FIT_W = SYM_COUNT_W + CODE_LEN_W;
 
@@ -104,6 +105,8 @@ package grd_loop_pkg;
     logic [OVL_IDX_W-1:0]           br;
     logic                           ss;
     logic [SYM_FIT_W-1:0]           sq;
+    logic [MISFIT_W-1:0]            mf;
+    logic                           ms;
     logic [OVL_IDX_W-1:0]           so;
     logic                           sl;
     logic                           pv;
@@ -122,6 +125,8 @@ package grd_loop_pkg;
     logic [OVL_IDX_W-1:0] br;
     logic                 ss;
     logic [SYM_FIT_W-1:0] sq;
+    logic [MISFIT_W-1:0]  mf;
+    logic                 ms;
     logic [OVL_IDX_W-1:0] so;
     logic                 slip;
     logic                 pv;
@@ -152,6 +157,7 @@ package grd_loop_pkg;
     logic [63:0]  code_step;
     logic [63:0]  sc_step;
     logic [31:0]  status;
+    logic [31:0]  sync;
   } lock_out_t;
 
   // Per-channel loop state, one word of the state RAM

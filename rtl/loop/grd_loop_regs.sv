@@ -1,5 +1,5 @@
 // Loop profile registers, eight profiles of sixteen words, and the lock status
-// window
+// and lock synchronization windows
 module grd_loop_regs
   import grd_pkg::*;
   import grd_loop_pkg::*;
@@ -17,7 +17,8 @@ module grd_loop_regs
     // Lock status of each channel's last dump
     input logic                                                   i_status_we,
     input logic [$clog2(NUM_CHANNELS > 1 ? NUM_CHANNELS : 2)-1:0] i_status_ch,
-    input logic [                                           31:0] i_status
+    input logic [                                           31:0] i_status,
+    input logic [                                           31:0] i_sync
 );
 
   localparam int CH_IDX_W = $clog2(NUM_CHANNELS > 1 ? NUM_CHANNELS : 2);
@@ -37,9 +38,12 @@ module grd_loop_regs
   logic [        WORD_W-1:0] word;
   logic                      write;
   logic                      status_sel;
+  logic                      sync_sel;
 
-  // Word address 0x300 and up (byte 0x0C00) is the lock status window
+  // Word address 0x300 and up (byte 0x0C00) is the lock status window, and
+  // 0x380 and up (byte 0x0E00) the lock synchronization window
   assign status_sel = i_reg_req.addr[8];
+  assign sync_sel   = i_reg_req.addr[7];
 
   assign profile = i_reg_req.addr[WORD_W+:LOOP_PROFILE_W];
   assign word    = i_reg_req.addr[WORD_W-1:0];
@@ -155,9 +159,10 @@ module grd_loop_regs
   // Padded to a power of two, so that no index reads past the vector
   logic [(1 << CH_IDX_W)-1:0] status_valid_all;
   assign status_valid_all = (1 << CH_IDX_W)'(status_valid_r);
-  logic     [        31:0] status_rdata;
+  logic     [        63:0] status_rdata;
   logic                    status_read;
   logic                    status_read_r;
+  logic                    sync_sel_r;
   logic                    status_hit_r;
   reg_rsp_t                rsp_r;
 
@@ -167,7 +172,7 @@ module grd_loop_regs
   assign status_addr = 32'(i_reg_req.addr[6:0]) < NUM_CHANNELS ? CH_IDX_W'(i_reg_req.addr[6:0]) : '0;
 
   grd_ram_1r1w #(
-      .WIDTH(32),
+      .WIDTH(64),
       .DEPTH(NUM_CHANNELS)
   ) u_status (
       .i_clk  (i_clk),
@@ -176,7 +181,7 @@ module grd_loop_regs
       .o_rdata(status_rdata),
       .i_we   (i_status_we),
       .i_waddr(i_status_ch),
-      .i_wdata(i_status)
+      .i_wdata({i_sync, i_status})
   );
 
   always_ff @(posedge i_clk) begin
@@ -192,11 +197,13 @@ module grd_loop_regs
       rsp_r         <= '0;
       status_read_r <= 1'b0;
       status_hit_r  <= 1'b0;
+      sync_sel_r    <= 1'b0;
     end else begin
       rsp_r.valid   <= i_reg_req.valid;
       rsp_r.error   <= 1'b0;
       rsp_r.rdata   <= i_reg_req.valid && !i_reg_req.write && !status_sel ? rdata : '0;
       status_read_r <= status_read;
+      sync_sel_r    <= sync_sel;
       status_hit_r  <= 32'(i_reg_req.addr[6:0]) < NUM_CHANNELS && status_valid_all[status_addr];
     end
   end
@@ -204,11 +211,11 @@ module grd_loop_regs
   always_comb begin
     o_reg_rsp = rsp_r;
     if (status_read_r && status_hit_r) begin
-      o_reg_rsp.rdata = status_rdata;
+      o_reg_rsp.rdata = sync_sel_r ? status_rdata[63:32] : status_rdata[31:0];
     end
   end
 
   logic unused_addr;
-  assign unused_addr = ^{i_reg_req.addr[11:9], i_reg_req.addr[7], supervisor_r[0][1][31:28]};
+  assign unused_addr = ^{i_reg_req.addr[11:9], supervisor_r[0][1][31:28]};
 
 endmodule

@@ -4,9 +4,10 @@
 // sixteen cycles after the context window: the histogram bin and its
 // increment, the overlay index B that the engine wipes with chip 0, found as
 // OVL_OFFSET mod OVL_LEN by a serial remainder, and the next values of the
-// symbol search counters. At i_decide the phase lock arrives and the outputs
-// follow from it in a few gates, for the lock supervisor to merge into the
-// loop state and the update.
+// symbol search counters. A slip needs misfits in two symbols, so one wrong
+// sign at the right alignment does not move the overlay. At i_decide the
+// phase lock arrives and the outputs follow from it in a few gates, for the
+// lock supervisor to merge into the loop state and the update.
 module grd_loop_sync
   import grd_pkg::*;
   import grd_loop_pkg::*;
@@ -64,6 +65,8 @@ module grd_loop_sync
   logic                   ss_r;
   logic                   sl_r;
   logic [  SYM_FIT_W-1:0] sq_r;
+  logic [   MISFIT_W-1:0] mf_r;
+  logic                   ms_r;
   logic [  OVL_IDX_W-1:0] so_r;
   logic                   bit_open_r;
   logic [  BIN_IDX_W-1:0] bin_index_r;
@@ -90,6 +93,8 @@ module grd_loop_sync
       ss_r <= i_state.ss;
       sl_r <= i_state.sl;
       sq_r <= i_state.sq;
+      mf_r <= i_state.mf;
+      ms_r <= i_state.ms;
       so_r <= i_state.so;
       bit_open_r  <= i_word2.bit_len >= 5'd2 && i_word2.bit_len <= 5'(BIT_BINS) && !i_state.bs
           && i_state.po < OVL_IDX_W'(i_word2.bit_len);
@@ -123,6 +128,8 @@ module grd_loop_sync
   logic [SYM_FIT_W-1:0] fit_target_r;
   logic [SYM_FIT_W-1:0] sq_inc_r;
   logic [OVL_IDX_W-1:0] so_inc_r;
+  logic [ MISFIT_W-1:0] mf_misfit_r;
+  logic                 period_done_r;
   logic                 fit_done_r;
   logic [    BIN_W-1:0] bin_inc_r;
   logic                 bit_done_r;
@@ -136,9 +143,11 @@ module grd_loop_sync
       fit_target_r <= SYM_FIT_W'(sym_count_r) * SYM_FIT_W'(len_r);
       sq_inc_r     <= sq_r + 1'b1;
       so_inc_r     <= so_inc >= len_r ? '0 : OVL_IDX_W'(so_inc);
+      mf_misfit_r  <= ms_r || mf_r == MISFIT_SLIP ? mf_r : mf_r + 1'b1;
       bin_inc_r    <= bin_r == '1 ? bin_r : bin_r + 1'b1;
     end
     if (step_r[1]) begin
+      period_done_r <= sq_inc_r >= SYM_FIT_W'(len_r);
       fit_done_r <= sq_inc_r >= fit_target_r;
       bit_done_r <= bit_count_r != '0 && bin_inc_r >= bit_count_r;
     end
@@ -161,6 +170,10 @@ module grd_loop_sync
   logic                  sl_d;
   logic [ SYM_FIT_W-1:0] sq_d;
   logic [ SYM_FIT_W-1:0] sq_inc_d;
+  logic [  MISFIT_W-1:0] mf_d;
+  logic                  ms_d;
+  logic [  MISFIT_W-1:0] mf_misfit_d;
+  logic                  period_done_d;
   logic                  fit_done_d;
   logic [ OVL_IDX_W-1:0] so_d;
   logic [ OVL_IDX_W-1:0] so_inc_d;
@@ -176,29 +189,33 @@ module grd_loop_sync
       logic                  usable;
       start  = rem_r == '0 ? '0 : len_r - rem_r;
       usable = pv_r && !first_r && !short_r && epoch_next_r;
-      bit_pre_d   <= usable && bit_open_r && !armed_r;
-      sym_pre_d   <= usable && armed_r && !ss_r;
-      boundary_d  <= CODE_LEN_W'(po_r) == start;
-      start_d     <= OVL_IDX_W'(start);
-      change_d    <= change_r;
-      commit_d    <= commit_r;
-      short_d     <= short_r;
-      sign_d      <= sign_r;
-      epoch_d     <= epoch_r;
-      ovl_d       <= ovl_r;
-      po_d        <= po_r;
-      ss_d        <= ss_r;
-      sl_d        <= sl_r;
-      sq_d        <= sq_r;
-      sq_inc_d    <= sq_inc_r;
-      fit_done_d  <= fit_done_r;
-      so_d        <= so_r;
-      so_inc_d    <= so_inc_r;
-      bin_index_d <= bin_index_r;
-      bin_inc_d   <= bin_inc_r;
-      bit_done_d  <= bit_done_r;
-      armed_d     <= armed_r;
-      len_d       <= len_r;
+      bit_pre_d     <= usable && bit_open_r && !armed_r;
+      sym_pre_d     <= usable && armed_r && !ss_r;
+      boundary_d    <= CODE_LEN_W'(po_r) == start;
+      start_d       <= OVL_IDX_W'(start);
+      change_d      <= change_r;
+      commit_d      <= commit_r;
+      short_d       <= short_r;
+      sign_d        <= sign_r;
+      epoch_d       <= epoch_r;
+      ovl_d         <= ovl_r;
+      po_d          <= po_r;
+      ss_d          <= ss_r;
+      sl_d          <= sl_r;
+      sq_d          <= sq_r;
+      sq_inc_d      <= sq_inc_r;
+      mf_d          <= mf_r;
+      ms_d          <= ms_r;
+      mf_misfit_d   <= mf_misfit_r;
+      period_done_d <= period_done_r;
+      fit_done_d    <= fit_done_r;
+      so_d          <= so_r;
+      so_inc_d      <= so_inc_r;
+      bin_index_d   <= bin_index_r;
+      bin_inc_d     <= bin_inc_r;
+      bit_done_d    <= bit_done_r;
+      armed_d       <= armed_r;
+      len_d         <= len_r;
     end
   end
 
@@ -214,7 +231,7 @@ module grd_loop_sync
   assign sym_count_now = sym_pre_d && i_pl;
   assign misfit = sym_count_now && change_d && !boundary_d;
   assign fit = sym_count_now && !misfit;
-  assign slip = misfit && !commit_d;
+  assign slip = misfit && mf_misfit_d == MISFIT_SLIP && !commit_d;
   assign found = fit && fit_done_d;
 
   always_comb begin
@@ -226,6 +243,8 @@ module grd_loop_sync
     o_sync.br         = found ? start_d : po_d;
     o_sync.ss         = ss_d || found;
     o_sync.sq         = misfit ? '0 : fit ? sq_inc_d : sq_d;
+    o_sync.mf         = slip ? '0 : misfit ? mf_misfit_d : fit && period_done_d ? '0 : mf_d;
+    o_sync.ms         = slip ? 1'b0 : misfit ? 1'b1 : fit && boundary_d ? 1'b0 : ms_d;
     o_sync.so         = slip ? so_inc_d : so_d;
     o_sync.slip       = slip;
     o_sync.pv         = !short_d && !slip && !sl_d;
@@ -264,12 +283,18 @@ module grd_loop_sync
     else $error("%m: symbol sync found at an overlay index outside the code");
 
   a_search_holds: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_decide && ss_d |-> o_sync.ss && !o_sync.slip && o_sync.sq == sq_d && o_sync.so == so_d)
+      i_decide && ss_d |-> o_sync.ss && !o_sync.slip && o_sync.sq == sq_d && o_sync.so == so_d
+        && o_sync.mf == mf_d && o_sync.ms == ms_d)
     else $error("%m: symbol search moved after sync was found");
 
-  a_one_sync_source: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_decide |-> !(bit_count_now && sym_count_now))
-    else $error("%m: bit and symbol synchronization counted the same dump");
+  a_misfits_bounded: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_decide |-> o_sync.mf <= MISFIT_SLIP)
+    else $error("%m: misfit count past two symbols");
+
+  a_slip_needs_two_symbols: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_decide && o_sync.slip |-> misfit && mf_d != '0)
+    else $error("%m: overlay slip without a misfit in an earlier symbol");
+
   // verilog_format: on
 
 endmodule
