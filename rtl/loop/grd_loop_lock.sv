@@ -644,6 +644,20 @@ module grd_loop_lock
       i_start |-> ##[14:STEPS+10] i_decide)
     else $error("%m: lock decisions made before the C/N0 estimate was ready");
 
+  a_bj_rejump_slaved: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_decide) && out_r.rejump && track_d == TRACK_BJ |-> out_r.sc_step == '0)
+    else $error("%m: forced re-jump in bump-jumping mode stepped the slaved subcarrier");
+
+  a_forced_rejump_source: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_decide) && out_r.rejump |-> track_d != TRACK_CONV && !$past(i_jump)
+        && !$past(i_correction) && !commit_d && profile_d.fl_thr != '0)
+    else $error("%m: forced re-jump without the side taps' evidence");
+
+  a_ambiguity_watched: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_decide) && out_r.state.av |-> (track_d == TRACK_CONV ? boc_d == '0
+        : profile_d.fl_thr != '0))
+    else $error("%m: ambiguity confirmed without the side-tap monitor");
+
   a_side_counters_in_boc_modes: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $past(i_decide) && track_d == TRACK_CONV |-> out_r.state.flc_e == '0 && out_r.state.flc_l == '0)
     else $error("%m: side-tap counters kept in the conventional mode");
