@@ -1182,12 +1182,12 @@ Steps per dump
 
    The flag therefore needs the prompt to beat every monitor tap on
    ``4 CONFIRM`` more dumps than it loses, and not only a period without
-   suspicion. That is evidence a wrong lock cannot give. At a lock off by
-   half a sub-chip or more along the joint direction, one of the monitor
-   taps lies nearer the true peak than the prompt, so on most dumps a side
-   tap hits or a very early or very late tap beats the prompt. A channel that has lost the signal,
-   where every tap is noise, also loses more dumps than it wins and never
-   confirms.
+   suspicion. A wrong lock cannot give that evidence. At a lock off by half a
+   sub-chip or more along the joint direction, one of the monitor taps lies
+   nearer the true peak than the prompt, so on most dumps a side tap hits or
+   a very early or very late tap beats the prompt, and the channel loses
+   more dumps than it wins. A channel that has lost the signal, where every
+   tap is noise, also loses more dumps than it wins and never confirms.
 
 8. Bit synchronization. It is meant for ``INT_EPOCHS = 1`` and ``OVL_LEN``
    equal to ``BIT_LEN`` (for GPS L1 C/A an all-zero overlay of 20 with
