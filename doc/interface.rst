@@ -1226,12 +1226,12 @@ Steps per dump
 
    The flag therefore needs the prompt to beat every monitor tap on
    ``4 CONFIRM`` more dumps than it loses, and not only a period without
-   suspicion. That is evidence a wrong lock cannot give. At a lock off by
-   half a sub-chip or more along the joint direction, one of the monitor
-   taps lies nearer the true peak than the prompt, so on most dumps a side
-   tap hits or a very early or very late tap beats the prompt. A channel that has lost the signal,
-   where every tap is noise, also loses more dumps than it wins and never
-   confirms.
+   suspicion. A wrong lock cannot give that evidence. At a lock off by half a
+   sub-chip or more along the joint direction, one of the monitor taps lies
+   nearer the true peak than the prompt, so on most dumps a side tap hits or
+   a very early or very late tap beats the prompt, and the channel loses
+   more dumps than it wins. A channel that has lost the signal, where every
+   tap is noise, also loses more dumps than it wins and never confirms.
 
 8. Bit synchronization. It is meant for ``INT_EPOCHS = 1`` and ``OVL_LEN``
    equal to ``BIT_LEN`` (for GPS L1 C/A an all-zero overlay of 20 with
@@ -1371,11 +1371,11 @@ passed without a misfit. Take wrong signs that occur independently with a
 probability ``p`` on each counting dump, which is ``Q(sqrt(2 C/N0 T))`` for
 a coherent integration of ``T`` seconds: about ``6 10^-3`` at 35 dB-Hz and
 ``4 10^-6`` at 40 dB-Hz with 1 ms. A counting dump at the right alignment
-then sends a false slip with a probability of about ``(OVL_LEN + 1) p^2``,
-against about ``p`` if every misfit slipped. For an overlay of 20 at
-35 dB-Hz that is ``7 10^-4`` per counting dump, so a search with
-``SYM_COUNT = 2`` that has reached the right alignment passes its 40 dumps
-without a false slip with a probability of about 0.97. A false slip costs
+then sends a false slip with a probability of at most about
+``(OVL_LEN + 1) p^2``, against about ``p`` if every misfit slipped. For an
+overlay of 20 at 35 dB-Hz that is ``7 10^-4`` per counting dump, so a search
+with ``SYM_COUNT = 2`` that has reached the right alignment passes its 40
+dumps without a false slip with a probability of at least 0.97. A false slip costs
 up to ``OVL_LEN`` further alignments. ``PL`` keeps the search off while the
 carrier loop is out of lock, and a half-cycle slip of the carrier loop
 changes the sign once, which counts as one symbol only.
