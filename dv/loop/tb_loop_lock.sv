@@ -439,6 +439,12 @@ module tb_loop_lock;
     check(!loop_model.unknown_state, $sformatf("testbench: channel %0d without FIRST", d.ch));
     k = int'(d.loop_cfg[0][2:0]);
     lock_model.process(d, profile[k], lo, u, res);
+    // The loop model ran without the lock fields, so a forced re-jump's clear of the jump
+    // counters reaches its state here
+    if (res.forced && d.track == TRACK_BJ && d.ch < NC) begin
+      loop_model.state[d.ch].early = 0;
+      loop_model.state[d.ch].late  = 0;
+    end
     exp_upd = u;
     exp_reacq = '{
         ch: d.ch,
