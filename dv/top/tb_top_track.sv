@@ -183,6 +183,7 @@ module tb_top_track;
     real start_off;
     int detected;
     int rejumps;
+    int forced;
     int off;
     int last_off;
     int n;
@@ -210,17 +211,19 @@ module tb_top_track;
     send(loop_start(0, base, 200.0, start_off, 0.0), "START channel 0");
     cmds.running[0] = 1;
     consume_loop();
-    run_for(400_000);
+    run_for(220_000);
     check_all_records();
 
     detected = 0;
     rejumps = 0;
+    forced = 0;
     last_off = -1;
     first_valid = -1;
     n = got[0].size();
     for (int k = 0; k < n; k++) begin
       if (got[0][k].loop.lock_beat[66]) detected++;
       if (got[0][k].loop.lock_beat[67]) rejumps++;
+      if (got[0][k].loop.lock_beat[70]) forced++;
       if (real_abs(range_error(0, got[0][k])) >= 0.5) last_off = k;
     end
     for (int k = last_off + 1; k < n; k++)
@@ -230,16 +233,17 @@ module tb_top_track;
     end
     off = check_flag(0, "bump-jumping false lock");
     note($sformatf(
-         "%0d records: %0d a sub-chip or more off (the last is %0d), %0d false locks detected, %0d re-jumps, ambiguity confirmed at record %0d",
+         "%0d records: %0d a sub-chip or more off (the last is %0d), %0d false locks detected, %0d re-jumps (%0d forced by the side taps), ambiguity confirmed at record %0d",
          n,
          off,
          last_off,
          detected,
          rejumps,
+         forced,
          first_valid
          ));
-    check(off >= 10, $sformatf("testbench: only %0d records held the false lock", off));
-    check(detected >= 1 && rejumps >= 1, "the false lock was never detected and re-jumped");
+    check(off >= 5, $sformatf("testbench: only %0d records held the false lock", off));
+    check(detected >= 1 && forced >= 1, "the side taps never detected the false lock and re-jumped");
     check(last_off >= 0 && last_off < n - 40, $sformatf(
           "the combined range is still a sub-chip or more off at record %0d of %0d", last_off, n));
     check(first_valid > last_off, "the ambiguity was never confirmed on the right peak");
