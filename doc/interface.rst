@@ -518,9 +518,11 @@ Loop updates
   is applied at the start of the channel's next pass: it replaces the loop rate
   terms, adds its phase steps and applies its overlay slip. An update carries
   the configuration version of its dump. When that version is no longer the
-  channel's current one, its subcarrier terms, phase steps, spacing and
-  overlay slip are discarded. An update with a stop request stops the channel
-  with reason ``LOCK`` (see Lock supervisor).
+  channel's current one, its phase steps, spacing and overlay slip are
+  discarded, and so is its subcarrier loop term. In ``TRACK_DE`` that term is
+  then taken as ``(R l) mod 2^48`` instead, with ``R = BOC_RATIO`` and ``l``
+  the update's code loop term (see Subcarrier hand-over). An update with a
+  stop request stops the channel with reason ``LOCK`` (see Lock supervisor).
 
   An update with ``slip`` set and a current version moves the overlay index
   on by one before the pass's first sample: the stored index ``o`` becomes
@@ -926,13 +928,14 @@ Subcarrier hand-over
   whose target lies after ``n`` in the same pass (the pass that holds ``n``)
   sets the subcarrier command term to ``R`` times its code rate, whatever
   ``SC_RATE_EN`` says, and its subcarrier step applies as in ``TRACK_DE``.
-  From the next pass start on, RATE and loop updates set the subcarrier terms
-  as usual. The update of the ``COMMIT`` dump carries the old version, so its
-  subcarrier terms are discarded and the loop term ``R l`` holds until the
-  first update of the new version. The loop engine starts the SLL's
-  integrator at ``V = sat_48(R U)`` on entry (step 1), so that first update
-  continues the rate. START hands over in the same way at its target (see
-  START), with the loop terms 0.
+  From the next pass start on, RATE sets the subcarrier command term as
+  usual. The update of the ``COMMIT`` dump carries the old version, so its
+  subcarrier loop term is taken as ``R`` times its code loop term, and the
+  subcarrier keeps following the code until the first update of the new
+  version. The loop engine starts the SLL's integrator at
+  ``V = sat_48(R U)`` on entry (step 1), so that first update continues the
+  rate. START hands over in the same way at its target (see START), with the
+  loop terms 0.
 
   The return to a slaved mode is the same hand-over the other way. From the
   switch sample on, the subcarrier phase is ``R C_ext`` with the new
