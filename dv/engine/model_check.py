@@ -17,12 +17,13 @@ def read_modes(path):
     for line in open(path):
         fields = line.split()
         if fields and fields[0] == "chan":
-            if len(fields) != 21:
+            if len(fields) != 23:
                 fail(f"channel record without its mode fields: {line.strip()}")
             values = list(map(int, fields[1:]))
             modes[values[0]] = dict(track=values[11], boc=values[12], cos=values[13],
                                     ovl_en=values[14], ovl_len=values[15], ovl_slot=values[16],
-                                    ovl_offset=values[17], sc_phase=values[18], sc_rate=values[19])
+                                    ovl_offset=values[17], sc_phase=values[18], sc_rate=values[19],
+                                    sc_step_en=values[20], sc_rate_en=values[21])
     return modes
 
 
@@ -37,7 +38,15 @@ def check_channel(ch, setup, mode, tap_table, codes, dump_list, words, cos_table
     chip = (code >> np.uint64(48)).astype(np.int64)
     frac = (code & np.uint64(PHASE_ONE - 1)).astype(np.int64)
     if mode["track"] == 1:
-        subcarrier = np.uint64(mode["sc_phase"]) + k * np.uint64(mode["sc_rate"])
+        # START hands the subcarrier over from the code unless the command
+        # gives its own step or rate
+        start_phase = mode["boc"] * setup["code_phase"]
+        if mode["sc_step_en"]:
+            start_phase += mode["sc_phase"]
+        start_rate = mode["boc"] * setup["code_rate"]
+        if mode["sc_rate_en"]:
+            start_rate = mode["sc_rate"]
+        subcarrier = np.uint64(start_phase & MASK64) + k * np.uint64(start_rate % PHASE_ONE)
     else:
         # Slaved to the epoch-extended code phase, modulo 2^64
         extended = epoch.astype(np.uint64) * np.uint64(span) + code

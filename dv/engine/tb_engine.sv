@@ -63,6 +63,7 @@ module tb_engine;
 
   pass_out_t exp_done[$];
   dump_t exp_dump[$];
+  bit exp_hand[$];
 
   // Stall bookkeeping: dumps of accepted passes, of ended passes and taken
   // from the FIFO, and the cycles in which a stall must or may be counted
@@ -107,6 +108,10 @@ module tb_engine;
   int ovl_back_hits;
   int spacing_passes;
   int spacing_commits;
+  int hand_checked;
+  int hand_rate_before;
+  int hand_rate_after;
+  int hand_rate_de;
   real bias_sum;
   real bias_sq;
   int bias_n;
@@ -238,6 +243,8 @@ module tb_engine;
     chan.job = job;
     chan.running = 1;
     chan.passes_done = 0;
+    chan.hand_on = 0;
+    chan.hand_until = '1;
     chan.dumps = 0;
     chan.upd_pending = 0;
     chan.commit_pending = job.commit_en;
@@ -429,6 +436,7 @@ module tb_engine;
 
     exp_done.push_back(pout);
     foreach (dumps[i]) exp_dump.push_back(dumps[i]);
+    note_handover(chan, pin, dumps);
     chan.dumps_due += dumps.size();
 
     // Write-back as the channel store would do it
@@ -453,6 +461,37 @@ module tb_engine;
     return pin;
   endfunction
 
+  // Which dumps of a pass have their subcarrier on the code: double-estimator
+  // dumps after a hand-over at START or at a commit from a slaved mode, until
+  // the target of a RATE in a pass that starts in double-estimator mode. A
+  // RATE in the pass of the switch is counted by where it lands.
+  function automatic void note_handover(eng_chan chan, pass_in_t pin, dump_t dumps[$]);
+    bit is_rate;
+    longint unsigned switch_at;
+    is_rate = pin.cmd_valid && pin.cmd.op == OP_RATE;
+    if (pin.cmd_valid && pin.cmd.op == OP_START) begin
+      chan.hand_on = pin.cfg.track == TRACK_DE;
+      chan.hand_until = '1;
+    end
+    if (is_rate && pin.cfg.track == TRACK_DE && pin.cmd.target < chan.hand_until) begin
+      chan.hand_until = pin.cmd.target;
+      hand_rate_de++;
+    end
+    switch_at = '1;
+    foreach (dumps[i]) begin
+      exp_hand.push_back(case_name == "handover" && chan.hand_on && dumps[i].track == TRACK_DE
+          && dumps[i].index < chan.hand_until);
+      if (dumps[i].flags[DFLAG_COMMIT]) begin
+        switch_at = dumps[i].index;
+        if (dumps[i].track != TRACK_DE && chan.job.commit_cfg.track == TRACK_DE) chan.hand_on = 1;
+      end
+    end
+    if (is_rate && pin.cfg.track != TRACK_DE && switch_at != '1 && chan.hand_on) begin
+      if (pin.cmd.target > switch_at) hand_rate_after++;
+      else hand_rate_before++;
+    end
+  endfunction
+
   function automatic eng_chan pick();
     for (int k = 0; k < tc.slots; k++) begin
       int s;
@@ -473,6 +512,7 @@ module tb_engine;
   function automatic void flush_for_reset();
     exp_done.delete();
     exp_dump.delete();
+    exp_hand.delete();
     offered_dumps.delete();
     flights.delete();
     dumps_accepted = 0;
@@ -714,6 +754,18 @@ module tb_engine;
           errors++;
         end else begin
           d = exp_dump.pop_front();
+          if (exp_hand.pop_front()) begin
+            bit [63:0] code_ext;
+            code_ext = ((64'(dump.epoch) * 64'(dump.code_len) + 64'(dump.code_chip)) << PHASE_W)
+                | 64'(dump.code_phase);
+            hand_checked++;
+            if ({dump.sc_count, dump.sc_phase} != 64'(dump.boc_ratio) * code_ext) begin
+              $error("dump of ch %0d (%s) at %0d: subcarrier %h, not %0d times the code %h",
+                     d.ch, chans[int'(d.ch) / MAX_ENGINES].job.name, d.index,
+                     {dump.sc_count, dump.sc_phase}, dump.boc_ratio, code_ext);
+              errors++;
+            end
+          end
           if (dump !== d) begin
             $error("dump of ch %0d (%s) at %0d differs in%s", d.ch,
                    chans[int'(d.ch) / MAX_ENGINES].job.name, d.index, dump_diff(dump, d));
@@ -766,9 +818,9 @@ module tb_engine;
     $fwrite(snr_fd, "chan %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", key, cfg.port, cfg.code_slot,
             cfg.code_len, cfg.shift, job.cmds[0].target, job.cmds[0].carr_phase, carr_rate,
             job.cmds[0].code_phase, job.cmds[0].code_rate, cfg.int_epochs);
-    $fwrite(snr_fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cfg.track, cfg.boc_ratio, cfg.boc_cos,
-            cfg.ovl_en, cfg.ovl_len, cfg.ovl_slot, cfg.ovl_offset, job.cmds[0].sc_phase,
-            job.cmds[0].sc_rate);
+    $fwrite(snr_fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cfg.track, cfg.boc_ratio,
+            cfg.boc_cos, cfg.ovl_en, cfg.ovl_len, cfg.ovl_slot, cfg.ovl_offset, job.cmds[0].sc_phase,
+            job.cmds[0].sc_rate, job.cmds[0].sc_step_en, job.cmds[0].sc_rate_en);
     if (job.group != "") $fwrite(snr_fd, "group %0d %s\n", key, job.group);
     for (int j = 0; j < TAPS; j++) begin
       code_ofs = int'($signed(cfg.taps[j].code_ofs));
@@ -863,6 +915,10 @@ module tb_engine;
     ovl_back_hits = 0;
     spacing_passes = 0;
     spacing_commits = 0;
+    hand_checked = 0;
+    hand_rate_before = 0;
+    hand_rate_after = 0;
+    hand_rate_de = 0;
     bias_sum = 0.0;
     bias_sq = 0.0;
     bias_n = 0;
@@ -1032,6 +1088,15 @@ module tb_engine;
         if (spacing_passes < 100 || stale_spacings == 0 || spacing_commits == 0
             || flag_count[DFLAG_COMMIT] == 0) begin
           $error("the spacing case missed spaced passes, a stale spacing or a commit that clears one");
+          errors++;
+        end
+      end
+      "handover": begin
+        $display("hand-over: %0d dumps on the code; RATE in the switch pass before the switch %0d, after it %0d, in a later pass %0d",
+                 hand_checked, hand_rate_before, hand_rate_after, hand_rate_de);
+        if (hand_checked < 80 || hand_rate_before == 0 || hand_rate_after == 0
+            || flag_count[DFLAG_COMMIT] < tc.jobs.size()) begin
+          $error("the hand-over case missed checked dumps, a RATE on either side of a switch or a commit");
           errors++;
         end
       end

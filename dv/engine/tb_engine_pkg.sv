@@ -212,6 +212,10 @@ package tb_engine_pkg;
     loop_upd_t upd;
     bit commit_pending;
     pass_in_t last_pass[$];
+    // Subcarrier handed over from the code, and the sample from which a RATE
+    // in double-estimator mode lets it run apart
+    bit hand_on;
+    longint unsigned hand_until;
 
     function new(int slot_index);
       slot = slot_index;
@@ -1402,6 +1406,8 @@ package tb_engine_pkg;
                         chips_per_sample(0.3 + 0.19 * real'(rng.range(0, 1000)) / 1000.0));
       start.sc_phase = rng.next();
       start.sc_rate = PHASE_W'(64'(ratio) * 64'(start.code_rate) + 64'(rng.range(-100000, 100000)));
+      start.sc_step_en = rng.chance(50);
+      start.sc_rate_en = rng.chance(50);
       job = new_job($sformatf("xcheck%0d", i), cfg, start, 60);
       c.jobs.push_back(job);
     end
@@ -1409,11 +1415,97 @@ package tb_engine_pkg;
     c.script = "dv/engine/model_check.py";
   endfunction
 
+  // Subcarrier hand-over into double-estimator mode at a commit (from the
+  // conventional and bump-jumping modes) and at START, and back out of it,
+  // with subcarrier command rates that follow no rule and code loop terms in
+  // every control mode. A RATE is aimed before the switch in its pass, after
+  // it, or at a later pass. The testbench checks that every double-estimator
+  // dump has its subcarrier exactly on the ratio times the epoch-extended code
+  // phase until a RATE in that mode moves the code alone.
+  function automatic void case_handover(eng_case c, grd_chan_rng rng);
+    int ratios[6] = '{1, 2, 4, 6, 10, 12};
+    for (int i = 0; i < 24; i++) begin
+      chan_cfg_t cfg;
+      chan_cfg_t next;
+      eng_job job;
+      cmd_t start;
+      cmd_t change;
+      loop_upd_t upd;
+      bit [PHASE_W-1:0] rate;
+      bit from_start;
+      int ratio;
+      int len;
+      longint loop_term;
+      longint unsigned switch_at;
+      longint unsigned target;
+      from_start = i % 4 == 3;
+      ratio = ratios[i%6];
+      len = 256 + 64 * (i % 3);
+      cfg = base_cfg(i % 4, 44 + i % 4, len, 1);
+      cfg.boc_ratio = BOC_W'(ratio);
+      cfg.boc_cos = rng.chance(50);
+      cfg.ctrl = ctrl_mode_e'(i % 3);
+      cfg.track = from_start ? TRACK_DE : ((i % 2) ? TRACK_BJ : TRACK_CONV);
+      random_taps(rng, cfg);
+      next = cfg;
+      random_taps(rng, next);
+      next.track = from_start ? TRACK_BJ : TRACK_DE;
+
+      // The ratio times the code rate stays below one sub-chip per sample
+      rate = chips_per_sample((0.2 + 0.2 * real'(rng.range(0, 1000)) / 1000.0) / real'(ratio));
+      start = start_cmd(256 + 4 * longint'(rng.range(0, 63)), PHASE_W'(rng.next()),
+                        hz_to_rate(real'(rng.range(-3000, 3000))),
+                        64'(rng.range(0, len - 1)) << PHASE_W | 64'(rng.range(0, longint'(CHIP) - 1)),
+                        rate);
+      start.sc_phase = rng.next();
+      start.sc_rate = (i % 2) ? '0 : PHASE_W'(rng.next());
+      job = new_job($sformatf("handover%0d", i), cfg, start, 100);
+      job.commit_en = 1;
+      job.commit_tic = (start.target & ~64'hff) + 256 * longint'(rng.range(4, 8))
+          + 4 * longint'(rng.range(0, 63));
+      job.commit_from = job.commit_tic / 256 - longint'(rng.range(0, 2));
+      job.commit_cfg = next;
+
+      // Every update holds one code loop term, with the subcarrier's to match.
+      // The term is small enough to leave the switch sample where the command
+      // rate puts it, give or take a few samples.
+      loop_term = rng.range(-200000000, 200000000);
+      for (int d = 0; d < 100; d++) begin
+        upd = '0;
+        upd.rate_en = 1;
+        upd.carr_rate_loop = PHASE_W'(rng.range(-100000, 100000));
+        upd.code_rate_loop = PHASE_W'(loop_term);
+        upd.sc_rate_loop = PHASE_W'(longint'(ratio) * loop_term);
+        job.upd_plan[d] = upd;
+      end
+
+      // A RATE with a new code rate and a subcarrier command of no use: at the
+      // start of the switch's block, 24 samples after the switch, or two
+      // blocks after it
+      if (!from_start) begin
+        switch_at = 0;
+        for (int k = 1; switch_at < job.commit_tic; k++)
+          switch_at = epoch_sample(start.target, start.code_phase, rate, len, k);
+        case (i % 3)
+          0: target = (switch_at & ~64'hff) - ((switch_at % 256 < 24) ? 256 : 0);
+          1: target = ((switch_at + 24) & ~64'h3) + ((switch_at % 256 >= 228) ? 256 : 0);
+          default: target = (switch_at & ~64'hff) + 512 + 4 * longint'(rng.range(0, 63));
+        endcase
+        change = rate_cmd(target, start.carr_rate,
+                          rate + PHASE_W'(rng.range(-1000000000, 1000000000)));
+        change.sc_rate_en = 1;
+        change.sc_rate = PHASE_W'(rng.next());
+        job.cmds.push_back(change);
+      end
+      c.jobs.push_back(job);
+    end
+  endfunction
+
   function automatic bit known_case(string name);
     case (name)
       "epoch", "steps", "sat", "boc", "overlay", "lengths", "commit", "commit_vector", "doppler",
           "rate_start", "commit_edge", "commit_ovl", "random", "overrun", "reset", "config", "bias", "snr",
-          "xcheck", "spacing", "stalls":
+          "xcheck", "spacing", "stalls", "handover":
       return 1;
       default: return 0;
     endcase
@@ -1456,6 +1548,7 @@ package tb_engine_pkg;
       "config": case_config(c, rng);
       "bias": case_bias(c, rng);
       "snr": case_snr(c, rng, src);
+      "handover": case_handover(c, rng);
       "xcheck": begin
         case_xcheck(c, rng);
         src.erase_pct[1] = 10;

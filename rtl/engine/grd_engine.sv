@@ -507,7 +507,9 @@ module grd_engine
   // Context written back
   always_comb begin
     end_state_t state;
+    logic       handed;
     state                     = end_state[end_bank];
+    handed                    = end_pass.sc_hand && state.switched;
 
     o_done                    = '0;
     o_done.ch                 = end_pass.ch;
@@ -524,8 +526,8 @@ module grd_engine
     o_done.ctx.ovl_idx        = state.ovl_idx;
     o_done.ctx.sc_count       = sc_end[end_bank][SC_W-1:PHASE_W];
     o_done.ctx.sc_phase       = sc_end[end_bank][PHASE_W-1:0];
-    o_done.ctx.sc_rate_cmd    = end_pass.sc_cmd_b;
-    o_done.ctx.sc_rate_loop   = end_pass.sc_loop;
+    o_done.ctx.sc_rate_cmd    = handed ? end_pass.sc_hand_cmd : end_pass.sc_cmd_b;
+    o_done.ctx.sc_rate_loop   = handed ? end_pass.sc_hand_loop : end_pass.sc_loop;
     o_done.ctx.spacing        = state.switched ? '0 : end_pass.spacing;
     o_done.ctx.cfg_ver        = end_pass.cfg_ver + 2'(state.switched);
     o_done.ctx.sat            = end_sat[end_bank];

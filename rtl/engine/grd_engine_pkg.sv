@@ -27,6 +27,42 @@ package grd_engine_pkg;
   localparam int MUL_LO_W = MUL_W / 2;
   localparam int SC_W = SUBCHIP_W + PHASE_W;
 
+  // Ratio products R x for the subcarrier, taken in 16-bit parts so that
+  // each part has a short carry chain; the parts are joined by carry select
+  localparam int RATIO_PART_W = 16;
+  localparam int RATIO_PARTS = SC_W / RATIO_PART_W;
+  localparam int RATIO_PROD_W = RATIO_PART_W + BOC_W;
+
+  typedef logic [RATIO_PARTS-1:0][RATIO_PROD_W-1:0] ratio_parts_t;
+
+  function automatic ratio_parts_t ratio_split(logic [SC_W-1:0] value, logic [BOC_W-1:0] ratio);
+    ratio_parts_t parts;
+    for (int k = 0; k < RATIO_PARTS; k++) begin
+      parts[k] = RATIO_PROD_W'(value[RATIO_PART_W*k+:RATIO_PART_W]) * RATIO_PROD_W'(ratio);
+    end
+    return parts;
+  endfunction
+
+  // Sum of the parts, each 16 bits above the one before, modulo 2^64. Every
+  // 16-bit group is added for both carries in and then picked, so the carry
+  // only ripples through the multiplexers.
+  function automatic logic [SC_W-1:0] ratio_join(ratio_parts_t parts);
+    logic [SC_W-1:0] sum;
+    logic            carry;
+    sum[RATIO_PART_W-1:0] = parts[0][RATIO_PART_W-1:0];
+    carry = 1'b0;
+    for (int k = 1; k < RATIO_PARTS; k++) begin
+      logic [RATIO_PART_W:0] with_0;
+      logic [RATIO_PART_W:0] with_1;
+      with_0 = {1'b0, parts[k][RATIO_PART_W-1:0]} +
+          (RATIO_PART_W + 1)'(parts[k-1][RATIO_PROD_W-1:RATIO_PART_W]);
+      with_1 = {1'b0, parts[k][RATIO_PART_W-1:0]} +
+          (RATIO_PART_W + 1)'(parts[k-1][RATIO_PROD_W-1:RATIO_PART_W]) + 1'b1;
+      {carry, sum[RATIO_PART_W*k+:RATIO_PART_W]} = carry ? with_1 : with_0;
+    end
+    return sum;
+  endfunction
+
   // Code window: chips of a pass seen relative to the window base
   localparam int WINDOW_BITS = 256;
   localparam int WINDOW_LEAD = 16;
@@ -90,6 +126,12 @@ package grd_engine_pkg;
     logic [PHASE_W-1:0] sc_cmd_a;
     logic [PHASE_W-1:0] sc_cmd_b;
     logic [PHASE_W-1:0] sc_loop;
+
+    // Subcarrier terms handed over from the code, for a pass that may enter
+    // double-estimator mode through its commit
+    logic               sc_hand;
+    logic [PHASE_W-1:0] sc_hand_cmd;
+    logic [PHASE_W-1:0] sc_hand_loop;
     logic [PHASE_W-1:0] carr_rate_a;
     logic [PHASE_W-1:0] carr_rate_b;
     logic [PHASE_W-1:0] code_rate_a;

@@ -9,7 +9,10 @@
 // the second step. A code rate in use of half a chip per sample or more stops
 // the channel, and we then zero the rate multiples from that point so the pass
 // stays inside its code window. An overlay slip of the update moves the
-// stored overlay index on by one before anything reads it.
+// stored overlay index on by one before anything reads it. A pass that may
+// enter double-estimator mode through its commit, and a START into that mode,
+// take the subcarrier rates as the ratio times the code's, and the START its
+// phase too.
 module grd_pass_setup
   import grd_pkg::*;
   import grd_engine_pkg::*;
@@ -47,8 +50,10 @@ module grd_pass_setup
   localparam int DIFF_PARTS = 4;
   localparam int DIFF_W = SMP_IDX_W / DIFF_PARTS;
 
-  // Rates in the order of the carries below
+  // Rates in the order of the carries below. The carrier and code rates are
+  // added a step ahead of the subcarrier's, whose terms may be products.
   localparam int RATES = 6;
+  localparam int CODE_RATES = 4;
   localparam int CARR_A = 0;
   localparam int CARR_B = 1;
   localparam int CODE_A = 2;
@@ -57,107 +62,133 @@ module grd_pass_setup
   localparam int SC_B = 5;
 
   // One bit per step, bit 0 while idle
-  logic      [       STEPS:0]                         step_r;
-  pass_in_t                                           pass_r;
-  eng_bank_t                                          bank_r;
+  logic         [       STEPS:0]                         step_r;
+  pass_in_t                                              pass_r;
+  eng_bank_t                                             bank_r;
 
   // First step results
-  logic                                               is_start_r;
-  logic                                               rate_first_r;
-  logic      [     MUL_W-1:0]                         first_carr_r;
-  logic      [     MUL_W-1:0]                         first_code_r;
-  logic      [      SC_W-1:0]                         first_sc_r;
-  logic      [     MUL_W-1:0]                         rate_carr_r;
-  logic      [     MUL_W-1:0]                         rate_code_r;
-  logic      [      SC_W-1:0]                         rate_sc_r;
+  logic                                                  is_start_r;
+  logic                                                  rate_first_r;
+  logic         [     MUL_W-1:0]                         first_carr_r;
+  logic         [     MUL_W-1:0]                         first_code_r;
+  logic         [      SC_W-1:0]                         first_sc_r;
+  logic         [     MUL_W-1:0]                         rate_carr_r;
+  logic         [     MUL_W-1:0]                         rate_code_r;
+  logic         [      SC_W-1:0]                         rate_sc_r;
 
   // Phase adders and their operands
-  logic      [     MUL_W-1:0]                         carr_op_r;
-  logic      [     MUL_W-1:0]                         code_op_r;
-  logic      [      SC_W-1:0]                         sc_op_r;
-  logic      [      SC_W-1:0]                         sc_base_r;
-  logic      [     MUL_W-1:0]                         carr_sum_r;
-  logic      [     MUL_W-1:0]                         code_sum_r;
-  logic      [      SC_W-1:0]                         sc_sum_r;
-  logic                                               carr_carry_r;
-  logic                                               code_carry_r;
-  logic                                               sc_carry_r;
-  logic      [      MUL_LO:0]                         carr_lo;
-  logic      [      MUL_LO:0]                         code_lo;
-  logic      [       SC_LO:0]                         sc_lo;
-  logic      [    MUL_HI-1:0]                         carr_hi;
-  logic      [    MUL_HI-1:0]                         code_hi;
-  logic      [     SC_HI-1:0]                         sc_hi;
+  logic         [     MUL_W-1:0]                         carr_op_r;
+  logic         [     MUL_W-1:0]                         code_op_r;
+  logic         [      SC_W-1:0]                         sc_op_r;
+  logic         [      SC_W-1:0]                         sc_base_r;
+  logic         [     MUL_W-1:0]                         carr_sum_r;
+  logic         [     MUL_W-1:0]                         code_sum_r;
+  logic         [      SC_W-1:0]                         sc_sum_r;
+  logic                                                  carr_carry_r;
+  logic                                                  code_carry_r;
+  logic                                                  sc_carry_r;
+  logic         [      MUL_LO:0]                         carr_lo;
+  logic         [      MUL_LO:0]                         code_lo;
+  logic         [       SC_LO:0]                         sc_lo;
+  logic         [    MUL_HI-1:0]                         carr_hi;
+  logic         [    MUL_HI-1:0]                         code_hi;
+  logic         [     SC_HI-1:0]                         sc_hi;
 
   // Rates in use
-  logic      [     RATES-1:0][PHASE_W-1:0]            cmd_term;
-  logic      [     RATES-1:0][PHASE_W-1:0]            loop_term;
-  logic      [     RATES-1:0][  RATE_LO:0]            rate_lo;
-  logic      [     RATES-1:0][RATE_HI-1:0]            rate_hi;
-  logic      [     RATES-1:0]                         rate_carry_r;
-  logic      [   PHASE_W-1:0]                         sc_rate_a_r;
-  logic      [   PHASE_W-1:0]                         sc_rate_b_r;
+  logic         [CODE_RATES-1:0][PHASE_W-1:0]            cmd_term;
+  logic         [CODE_RATES-1:0][PHASE_W-1:0]            loop_term;
+  logic         [CODE_RATES-1:0][  RATE_LO:0]            rate_lo;
+  logic         [CODE_RATES-1:0][RATE_HI-1:0]            rate_hi;
+  logic         [     RATES-1:0]                         rate_carry_r;
+  logic         [   PHASE_W-1:0]                         sc_rate_a_r;
+  logic         [   PHASE_W-1:0]                         sc_rate_b_r;
+
+  // Subcarrier hand-over: ratio products of the code command terms before
+  // and after a RATE, of the code loop term and of a START's code phase
+  logic                                                  hand_start_r;
+  logic                                                  hand_entry_r;
+  logic                                                  hand_follow_r;
+  logic                                                  hand_rate_en_r;
+  logic                                                  hand_step_en_r;
+  logic         [     BOC_W-1:0]                         hand_ratio_r;
+  ratio_parts_t                                          hand_cmd_a_parts_r;
+  ratio_parts_t                                          hand_cmd_b_parts_r;
+  ratio_parts_t                                          hand_loop_parts_r;
+  ratio_parts_t                                          hand_phase_parts_r;
+  logic         [   PHASE_W-1:0]                         hand_cmd_a;
+  logic         [   PHASE_W-1:0]                         hand_cmd_b;
+  logic         [   PHASE_W-1:0]                         hand_loop;
+  logic         [      SC_W-1:0]                         hand_phase_r;
+
+  // Subcarrier rate terms as the adds take them
+  logic         [   PHASE_W-1:0]                         sc_cmd_a_op_r;
+  logic         [   PHASE_W-1:0]                         sc_cmd_b_op_r;
+  logic         [   PHASE_W-1:0]                         sc_loop_op_r;
+  logic         [     RATE_LO:0]                         sc_rate_a_lo;
+  logic         [     RATE_LO:0]                         sc_rate_b_lo;
+  logic         [   RATE_HI-1:0]                         sc_rate_a_hi;
+  logic         [   RATE_HI-1:0]                         sc_rate_b_hi;
 
   // Rates in use after the code rate check, and their multiples
-  logic                                               hold_a;
-  logic                                               hold_b;
-  logic      [     RATES-1:0][  MUL_W-1:0]            held;
-  logic      [     RATES-1:0][        3:0][MUL_W-1:0] mul;
-  logic      [     RATES-1:0][   MUL_LO:0]            three_lo;
-  logic      [     RATES-1:0][ MUL_HI-1:0]            three_hi;
-  logic      [     RATES-1:0]                         three_carry_r;
+  logic                                                  hold_a;
+  logic                                                  hold_b;
+  logic         [     RATES-1:0][  MUL_W-1:0]            held;
+  logic         [     RATES-1:0][        3:0][MUL_W-1:0] mul;
+  logic         [     RATES-1:0][   MUL_LO:0]            three_lo;
+  logic         [     RATES-1:0][ MUL_HI-1:0]            three_hi;
+  logic         [     RATES-1:0]                         three_carry_r;
 
   // Increments into the RATE target
-  logic      [      MUL_LO:0]                         carr_spec_lo;
-  logic      [      MUL_LO:0]                         code_spec_lo;
-  logic      [    MUL_HI-1:0]                         carr_spec_hi;
-  logic      [    MUL_HI-1:0]                         code_spec_hi;
-  logic                                               carr_spec_carry_r;
-  logic                                               code_spec_carry_r;
-  logic      [           3:0][    SC_LO:0]            sc_spec_lo;
-  logic      [           3:0][  SC_HI-1:0]            sc_spec_hi;
-  logic      [           3:0]                         sc_spec_carry_r;
+  logic         [      MUL_LO:0]                         carr_spec_lo;
+  logic         [      MUL_LO:0]                         code_spec_lo;
+  logic         [    MUL_HI-1:0]                         carr_spec_hi;
+  logic         [    MUL_HI-1:0]                         code_spec_hi;
+  logic                                                  carr_spec_carry_r;
+  logic                                                  code_spec_carry_r;
+  logic         [           3:0][    SC_LO:0]            sc_spec_lo;
+  logic         [           3:0][  SC_HI-1:0]            sc_spec_hi;
+  logic         [           3:0]                         sc_spec_carry_r;
 
   // Chip wrap and counts
-  logic      [           2:0]                         epoch_steps_r;
-  logic      [           1:0]                         epoch_step_r;
-  logic      [           3:0]                         cycle_step_r;
-  logic      [           1:0]                         count_carry_r;
-  logic      [    COUNT_LO:0]                         cycles_lo;
-  logic      [    COUNT_LO:0]                         epoch_lo;
+  logic         [           2:0]                         epoch_steps_r;
+  logic         [           1:0]                         epoch_step_r;
+  logic         [           3:0]                         cycle_step_r;
+  logic         [           1:0]                         count_carry_r;
+  logic         [    COUNT_LO:0]                         cycles_lo;
+  logic         [    COUNT_LO:0]                         epoch_lo;
 
   // Natural epoch at the first sample: the stored phase against the code rate
   // in use before the pass
-  logic      [   RATE_LO-1:0]                         prev_rate_lo_r;
-  logic                                               prev_carry_r;
-  logic      [   RATE_HI-1:0]                         prev_rate_hi_r;
-  logic      [     RATE_LO:0]                         prev_lo;
-  logic      [   RATE_HI-1:0]                         prev_hi;
-  logic                                               phase_below_lo_r;
-  logic                                               natural_wrap_r;
+  logic         [   RATE_LO-1:0]                         prev_rate_lo_r;
+  logic                                                  prev_carry_r;
+  logic         [   RATE_HI-1:0]                         prev_rate_hi_r;
+  logic         [     RATE_LO:0]                         prev_lo;
+  logic         [   RATE_HI-1:0]                         prev_hi;
+  logic                                                  phase_below_lo_r;
+  logic                                                  natural_wrap_r;
 
   // Epoch that closes the open integration
-  logic      [    COUNT_LO:0]                         due_lo;
-  logic      [  COUNT_LO-1:0]                         due_hi;
-  logic                                               due_carry_r;
+  logic         [    COUNT_LO:0]                         due_lo;
+  logic         [  COUNT_LO-1:0]                         due_hi;
+  logic                                                  due_carry_r;
 
   // Distance from the pass's first sample to the commit tic
-  logic      [DIFF_PARTS-1:0][ DIFF_W-1:0]            tic_part;
-  logic      [DIFF_PARTS-1:0][ DIFF_W-1:0]            base_part;
-  logic      [DIFF_PARTS-1:0][ DIFF_W-1:0]            diff_r;
-  logic      [DIFF_PARTS-1:0][   DIFF_W:0]            diff_part;
-  logic      [DIFF_PARTS-1:0]                         diff_borrow_r;
-  logic      [DIFF_PARTS-1:0]                         diff_step;
+  logic         [DIFF_PARTS-1:0][ DIFF_W-1:0]            tic_part;
+  logic         [DIFF_PARTS-1:0][ DIFF_W-1:0]            base_part;
+  logic         [DIFF_PARTS-1:0][ DIFF_W-1:0]            diff_r;
+  logic         [DIFF_PARTS-1:0][   DIFF_W:0]            diff_part;
+  logic         [DIFF_PARTS-1:0]                         diff_borrow_r;
+  logic         [DIFF_PARTS-1:0]                         diff_step;
 
   // Epoch term of the slaved subcarrier
-  logic      [ SUBCHIP_W-1:0]                         ext_epoch_r;
-  logic      [ SUBCHIP_W-1:0]                         ext_step_old_r;
-  logic      [ SUBCHIP_W-1:0]                         ext_step_new_r;
-  logic      [ SUBCHIP_W-1:0]                         ext_old_r;
-  logic      [ SUBCHIP_W-1:0]                         ext_new_r;
+  logic         [ SUBCHIP_W-1:0]                         ext_epoch_r;
+  logic         [ SUBCHIP_W-1:0]                         ext_step_old_r;
+  logic         [ SUBCHIP_W-1:0]                         ext_step_new_r;
+  logic         [ SUBCHIP_W-1:0]                         ext_old_r;
+  logic         [ SUBCHIP_W-1:0]                         ext_new_r;
 
-  logic      [CODE_LEN_W-1:0]                         len;
-  logic                                               slip_r;
+  logic         [CODE_LEN_W-1:0]                         len;
+  logic                                                  slip_r;
 
   assign len = bank_r.cfg_old.code_len;
 
@@ -178,20 +209,27 @@ module grd_pass_setup
     cmd_term[CARR_B]  = bank_r.carr_cmd_b;
     cmd_term[CODE_A]  = bank_r.code_cmd_a;
     cmd_term[CODE_B]  = bank_r.code_cmd_b;
-    cmd_term[SC_A]    = bank_r.sc_cmd_a;
-    cmd_term[SC_B]    = bank_r.sc_cmd_b;
     loop_term[CARR_A] = bank_r.carr_loop;
     loop_term[CARR_B] = bank_r.carr_loop;
     loop_term[CODE_A] = bank_r.code_loop;
     loop_term[CODE_B] = bank_r.code_loop;
-    loop_term[SC_A]   = bank_r.sc_loop;
-    loop_term[SC_B]   = bank_r.sc_loop;
-    for (int r = 0; r < RATES; r++) begin
+    for (int r = 0; r < CODE_RATES; r++) begin
       rate_lo[r] = {1'b0, cmd_term[r][RATE_LO-1:0]} + {1'b0, loop_term[r][RATE_LO-1:0]};
       rate_hi[r] = cmd_term[r][PHASE_W-1:RATE_LO] + loop_term[r][PHASE_W-1:RATE_LO] +
           RATE_HI'(rate_carry_r[r]);
     end
   end
+
+  // Subcarrier rate adders, a step behind the others
+  assign hand_cmd_a = PHASE_W'(ratio_join(hand_cmd_a_parts_r));
+  assign hand_cmd_b = PHASE_W'(ratio_join(hand_cmd_b_parts_r));
+  assign hand_loop = PHASE_W'(ratio_join(hand_loop_parts_r));
+  assign sc_rate_a_lo = {1'b0, sc_cmd_a_op_r[RATE_LO-1:0]} + {1'b0, sc_loop_op_r[RATE_LO-1:0]};
+  assign sc_rate_b_lo = {1'b0, sc_cmd_b_op_r[RATE_LO-1:0]} + {1'b0, sc_loop_op_r[RATE_LO-1:0]};
+  assign sc_rate_a_hi = sc_cmd_a_op_r[PHASE_W-1:RATE_LO] + sc_loop_op_r[PHASE_W-1:RATE_LO] +
+      RATE_HI'(rate_carry_r[SC_A]);
+  assign sc_rate_b_hi = sc_cmd_b_op_r[PHASE_W-1:RATE_LO] + sc_loop_op_r[PHASE_W-1:RATE_LO] +
+      RATE_HI'(rate_carry_r[SC_B]);
 
   // Multiples are taken from the rates as the fourth step leaves them
   assign hold_a = bank_r.code_rate_a[PHASE_W-1];
@@ -307,6 +345,9 @@ module grd_pass_setup
         logic                  vector_ctrl;
         logic                  de;
         logic [    CHIP_W-1:0] chip_start;
+        logic [   PHASE_W-1:0] code_cmd_a;
+        logic [   PHASE_W-1:0] code_cmd_b;
+        logic [   PHASE_W-1:0] code_loop;
         is_start    = pass_r.cmd_valid && pass_r.cmd.op == OP_START;
         is_rate     = pass_r.cmd_valid && pass_r.cmd.op == OP_RATE;
         rate_first  = is_rate && vec_of(pass_r.cmd.target[OFS_W-1:0]) == '0;
@@ -317,23 +358,42 @@ module grd_pass_setup
         ovl_next    = CODE_LEN_W'(pass_r.ctx.ovl_idx) + 1'b1;
         vector_ctrl = pass_r.cfg.ctrl == CTRL_VECTOR;
         de          = pass_r.cfg.track == TRACK_DE;
-        is_start_r          <= is_start;
-        rate_first_r        <= rate_first;
+        code_cmd_a  = is_start ? pass_r.cmd.code_rate : pass_r.ctx.code_rate_cmd;
+        code_cmd_b  = is_start || is_rate ? pass_r.cmd.code_rate : pass_r.ctx.code_rate_cmd;
+        if (is_start || vector_ctrl) begin
+          code_loop = '0;
+        end else begin
+          code_loop = upd_rate ? pass_r.upd.code_rate_loop : pass_r.ctx.code_rate_loop;
+        end
+        is_start_r <= is_start;
+        rate_first_r <= rate_first;
 
-        bank_r              <= '0;
-        bank_r.ch           <= pass_r.ch;
-        bank_r.block        <= pass_r.block;
-        bank_r.first_vec    <= is_start ? vec_of(pass_r.start_ofs) : '0;
-        bank_r.is_start     <= is_start;
-        bank_r.cmd_applied  <= is_start || is_rate;
+        // Hand-over products with the ratio of the configuration in use
+        hand_start_r <= is_start && de;
+        hand_entry_r <= !is_start && pass_r.commit_valid && !de && pass_r.cfg_new.track == TRACK_DE;
+        hand_follow_r <= !is_start && de && upd_rate && !ver_ok;
+        hand_rate_en_r <= pass_r.cmd.sc_rate_en;
+        hand_step_en_r <= pass_r.cmd.sc_step_en;
+        hand_ratio_r <= pass_r.cfg.boc_ratio;
+        hand_cmd_a_parts_r <= ratio_split(SC_W'(code_cmd_a), pass_r.cfg.boc_ratio);
+        hand_cmd_b_parts_r <= ratio_split(SC_W'(code_cmd_b), pass_r.cfg.boc_ratio);
+        hand_loop_parts_r <= ratio_split(SC_W'(code_loop), pass_r.cfg.boc_ratio);
+        hand_phase_parts_r <= ratio_split(pass_r.cmd.code_phase, pass_r.cfg.boc_ratio);
+
+        bank_r <= '0;
+        bank_r.ch <= pass_r.ch;
+        bank_r.block <= pass_r.block;
+        bank_r.first_vec <= is_start ? vec_of(pass_r.start_ofs) : '0;
+        bank_r.is_start <= is_start;
+        bank_r.cmd_applied <= is_start || is_rate;
         bank_r.commit_valid <= pass_r.commit_valid && !is_start;
-        bank_r.rate_vec     <= is_rate ? {1'b0, vec_of(pass_r.cmd.target[OFS_W-1:0])} : VEC_NONE;
-        bank_r.sc_step_en   <= is_rate && pass_r.cmd.sc_step_en;
-        bank_r.snap_en      <= pass_r.snap_valid;
-        bank_r.snap_slot    <= pass_r.snap_slot;
-        bank_r.snap_vec     <= pass_r.snap_vec;
-        bank_r.cfg_old      <= pass_r.cfg;
-        bank_r.cfg_new      <= pass_r.cfg_new;
+        bank_r.rate_vec <= is_rate ? {1'b0, vec_of(pass_r.cmd.target[OFS_W-1:0])} : VEC_NONE;
+        bank_r.sc_step_en <= is_rate && pass_r.cmd.sc_step_en;
+        bank_r.snap_en <= pass_r.snap_valid;
+        bank_r.snap_slot <= pass_r.snap_slot;
+        bank_r.snap_vec <= pass_r.snap_vec;
+        bank_r.cfg_old <= pass_r.cfg;
+        bank_r.cfg_new <= pass_r.cfg_new;
 
         // Tap spacing: cleared by START, replaced by a current update
         if (is_start) begin
@@ -345,30 +405,27 @@ module grd_pass_setup
         end
 
         // Loop terms
+        bank_r.code_loop <= code_loop;
         if (is_start || vector_ctrl) begin
           bank_r.carr_loop <= '0;
-          bank_r.code_loop <= '0;
           bank_r.sc_loop   <= '0;
         end else begin
           bank_r.carr_loop <= upd_rate ? pass_r.upd.carr_rate_loop : pass_r.ctx.carr_rate_loop;
-          bank_r.code_loop <= upd_rate ? pass_r.upd.code_rate_loop : pass_r.ctx.code_rate_loop;
           bank_r.sc_loop <= upd_rate && ver_ok ? pass_r.upd.sc_rate_loop : pass_r.ctx.sc_rate_loop;
         end
 
         // Command terms before and after a RATE
+        bank_r.code_cmd_a <= code_cmd_a;
+        bank_r.code_cmd_b <= code_cmd_b;
         if (is_start) begin
           bank_r.carr_cmd_a <= pass_r.cmd.carr_rate;
-          bank_r.code_cmd_a <= pass_r.cmd.code_rate;
           bank_r.sc_cmd_a   <= pass_r.cmd.sc_rate;
           bank_r.carr_cmd_b <= pass_r.cmd.carr_rate;
-          bank_r.code_cmd_b <= pass_r.cmd.code_rate;
           bank_r.sc_cmd_b   <= pass_r.cmd.sc_rate;
         end else begin
           bank_r.carr_cmd_a <= pass_r.ctx.carr_rate_cmd;
-          bank_r.code_cmd_a <= pass_r.ctx.code_rate_cmd;
           bank_r.sc_cmd_a <= pass_r.ctx.sc_rate_cmd;
           bank_r.carr_cmd_b <= is_rate ? pass_r.cmd.carr_rate : pass_r.ctx.carr_rate_cmd;
-          bank_r.code_cmd_b <= is_rate ? pass_r.cmd.code_rate : pass_r.ctx.code_rate_cmd;
           bank_r.sc_cmd_b   <= is_rate && pass_r.cmd.sc_rate_en ? pass_r.cmd.sc_rate :
               pass_r.ctx.sc_rate_cmd;
         end
@@ -386,7 +443,10 @@ module grd_pass_setup
           bank_r.sat         <= 1'b0;
           bank_r.first       <= 1'b1;
           bank_r.cfg_ver     <= pass_r.ctx.cfg_ver + 1'b1;
-          sc_base_r          <= pass_r.cmd.sc_phase;
+
+          // The hand-over adds the ratio product later, in place of a
+          // RATE step
+          sc_base_r          <= de && !pass_r.cmd.sc_step_en ? '0 : pass_r.cmd.sc_phase;
         end else begin
           bank_r.carr_cycles <= pass_r.ctx.carr_cycles;
           bank_r.carr_phase  <= pass_r.ctx.carr_phase;
@@ -441,13 +501,40 @@ module grd_pass_setup
         {rate_carry_r[CARR_B], bank_r.carr_rate_b[RATE_LO-1:0]} <= rate_lo[CARR_B];
         {rate_carry_r[CODE_A], bank_r.code_rate_a[RATE_LO-1:0]} <= rate_lo[CODE_A];
         {rate_carry_r[CODE_B], bank_r.code_rate_b[RATE_LO-1:0]} <= rate_lo[CODE_B];
-        {rate_carry_r[SC_A], sc_rate_a_r[RATE_LO-1:0]} <= rate_lo[SC_A];
-        {rate_carry_r[SC_B], sc_rate_b_r[RATE_LO-1:0]} <= rate_lo[SC_B];
-        {carr_carry_r, carr_sum_r[MUL_LO-1:0]} <= carr_lo;
-        {code_carry_r, code_sum_r[MUL_LO-1:0]} <= code_lo;
-        {sc_carry_r, sc_sum_r[SC_LO-1:0]} <= sc_lo;
-        prev_rate_hi_r <= prev_hi;
-        {due_carry_r, bank_r.due_epoch[COUNT_LO-1:0]} <= due_lo;
+        {carr_carry_r, carr_sum_r[MUL_LO-1:0]}                  <= carr_lo;
+        {code_carry_r, code_sum_r[MUL_LO-1:0]}                  <= code_lo;
+        {sc_carry_r, sc_sum_r[SC_LO-1:0]}                       <= sc_lo;
+        prev_rate_hi_r                                          <= prev_hi;
+        {due_carry_r, bank_r.due_epoch[COUNT_LO-1:0]}           <= due_lo;
+
+        // Subcarrier terms for the adds. A START into double-estimator mode
+        // and a pass that may enter it take the ratio times the code terms,
+        // and so does the loop term of a stale update in that mode. A RATE at
+        // the first sample sets the rates from the start.
+        hand_phase_r                                            <= ratio_join(hand_phase_parts_r);
+        bank_r.sc_hand                                          <= hand_entry_r;
+        bank_r.sc_hand_cmd                                      <= hand_cmd_b;
+        bank_r.sc_hand_loop                                     <= hand_loop;
+        if (hand_entry_r) begin
+          sc_cmd_a_op_r <= rate_first_r ? hand_cmd_b : hand_cmd_a;
+          sc_cmd_b_op_r <= hand_cmd_b;
+          sc_loop_op_r  <= hand_loop;
+        end else if (hand_follow_r) begin
+          sc_cmd_a_op_r  <= rate_first_r ? bank_r.sc_cmd_b : bank_r.sc_cmd_a;
+          sc_cmd_b_op_r  <= bank_r.sc_cmd_b;
+          sc_loop_op_r   <= hand_loop;
+          bank_r.sc_loop <= hand_loop;
+        end else if (hand_start_r && !hand_rate_en_r) begin
+          sc_cmd_a_op_r   <= hand_cmd_b;
+          sc_cmd_b_op_r   <= hand_cmd_b;
+          sc_loop_op_r    <= bank_r.sc_loop;
+          bank_r.sc_cmd_a <= hand_cmd_b;
+          bank_r.sc_cmd_b <= hand_cmd_b;
+        end else begin
+          sc_cmd_a_op_r <= rate_first_r ? bank_r.sc_cmd_b : bank_r.sc_cmd_a;
+          sc_cmd_b_op_r <= bank_r.sc_cmd_b;
+          sc_loop_op_r  <= bank_r.sc_loop;
+        end
 
         // Epoch step of the slaved sub-chip count, R LEN, for both ratios.
         // The code length stays the old one until the next pass.
@@ -486,8 +573,8 @@ module grd_pass_setup
         bank_r.carr_rate_b[PHASE_W-1:RATE_LO] <= rate_hi[CARR_B];
         bank_r.code_rate_a[PHASE_W-1:RATE_LO] <= rate_hi[CODE_A];
         bank_r.code_rate_b[PHASE_W-1:RATE_LO] <= rate_hi[CODE_B];
-        sc_rate_a_r[PHASE_W-1:RATE_LO] <= rate_hi[SC_A];
-        sc_rate_b_r[PHASE_W-1:RATE_LO] <= rate_hi[SC_B];
+        {rate_carry_r[SC_A], sc_rate_a_r[RATE_LO-1:0]} <= sc_rate_a_lo;
+        {rate_carry_r[SC_B], sc_rate_b_r[RATE_LO-1:0]} <= sc_rate_b_lo;
         carr_sum_r[MUL_W-1:MUL_LO] <= carr_hi;
         code_sum_r[MUL_W-1:MUL_LO] <= code_hi;
         sc_sum_r[SC_W-1:SC_LO] <= sc_hi;
@@ -514,12 +601,13 @@ module grd_pass_setup
         wrap_chip(carr_sum_r, code_sum_r, 1'b0);
         carr_op_r <= first_carr_r;
         code_op_r <= first_code_r;
-        sc_op_r   <= first_sc_r;
+        sc_op_r <= hand_start_r ? hand_phase_r : first_sc_r;
         sc_base_r <= sc_sum_r;
+        sc_rate_a_r[PHASE_W-1:RATE_LO] <= sc_rate_a_hi;
+        sc_rate_b_r[PHASE_W-1:RATE_LO] <= sc_rate_b_hi;
         if (rate_first_r) begin
           bank_r.carr_rate_a <= bank_r.carr_rate_b;
           bank_r.code_rate_a <= bank_r.code_rate_b;
-          sc_rate_a_r        <= sc_rate_b_r;
         end
         bank_r.sc_ext_old[0] <= ext_old_r - ext_step_old_r;
         bank_r.sc_ext_old[1] <= ext_old_r;
@@ -712,6 +800,23 @@ module grd_pass_setup
   a_slip_current: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       step_r[2] && slip_r |-> !bank_r.is_start && bank_r.cfg_ver == pass_r.upd.cfg_ver)
     else $error("%m: overlay slip applied from a stale update");
+  a_hand_one: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !step_r[0] && !step_r[1] |-> $onehot0({hand_start_r, hand_entry_r, hand_follow_r}))
+    else $error("%m: hand-over taken for a START, a commit or a stale update at once");
+  a_hand_follow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_r[5] && hand_follow_r |->
+        bank_r.sc_loop == PHASE_W'(64'(hand_ratio_r) * 64'(bank_r.code_loop)))
+    else $error("%m: stale update's subcarrier loop term is not the ratio times its code term");
+  a_hand_rates: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_r[5] && (hand_entry_r || hand_start_r && !hand_rate_en_r) |->
+        sc_rate_a_r == PHASE_W'(64'(hand_ratio_r) * 64'(bank_r.code_rate_a))
+        && sc_rate_b_r == PHASE_W'(64'(hand_ratio_r) * 64'(bank_r.code_rate_b)))
+    else $error("%m: handed-over subcarrier rate is not the ratio times the code rate");
+  a_hand_phase: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_r[8] && hand_start_r |->
+        bank_r.sc == SC_W'(64'(hand_ratio_r) * pass_r.cmd.code_phase)
+          + (hand_step_en_r ? pass_r.cmd.sc_phase : '0))
+    else $error("%m: START subcarrier phase is not the ratio times the code phase");
   // verilog_format: on
 
 endmodule

@@ -23,11 +23,10 @@ module grd_replica
     output logic        [1:0][SC_W-1:0] o_sc_snap
 );
 
-  // The slaved product is taken in four 16-bit parts, each with a short carry
-  // chain, and the parts are joined by carry select in the next stage
-  localparam int PART_W = 16;
-  localparam int PARTS = SC_W / PART_W;
-  localparam int PROD_W = PART_W + BOC_W;
+  // The slaved product is taken in parts, which are joined in the next stage
+  localparam int PART_W = RATIO_PART_W;
+  localparam int PARTS = RATIO_PARTS;
+  localparam int PROD_W = RATIO_PROD_W;
 
   // The double-estimator NCO is split in two halves, and the replica takes
   // the high half's bits up to bit 48 of the phase
@@ -188,24 +187,6 @@ module grd_replica
     end
   end
 
-  // Sum of the parts, each 16 bits above the one before. Every 16-bit group
-  // is added for both carries in and then picked, so the carry only ripples
-  // through two multiplexers.
-  function automatic logic [SC_W-1:0] join_parts(logic [PARTS-1:0][PROD_W-1:0] parts);
-    logic [SC_W-1:0] sum;
-    logic            carry;
-    sum[PART_W-1:0] = parts[0][PART_W-1:0];
-    carry = 1'b0;
-    for (int k = 1; k < PARTS; k++) begin
-      logic [PART_W:0] with_0;
-      logic [PART_W:0] with_1;
-      with_0 = {1'b0, parts[k][PART_W-1:0]} + (PART_W + 1)'(parts[k-1][PROD_W-1:PART_W]);
-      with_1 = {1'b0, parts[k][PART_W-1:0]} + (PART_W + 1)'(parts[k-1][PROD_W-1:PART_W]) + 1'b1;
-      {carry, sum[PART_W*k+:PART_W]} = carry ? with_1 : with_0;
-    end
-    return sum;
-  endfunction
-
   // Lookup stage: one 256:1 mux per tap and sample, and the slaved phase
   assign window5 = i_window[n5_hdr_r.bank];
 
@@ -214,7 +195,7 @@ module grd_replica
       for (int j = 0; j < TAPS; j++) begin
         chip_bit[i][j] = window5.chips[n5_rel_r[i][j][7:0]];
       end
-      slaved[i] = join_parts(n5_part_r[i]);
+      slaved[i] = ratio_join(n5_part_r[i]);
     end
   end
 
