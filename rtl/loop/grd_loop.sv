@@ -404,6 +404,57 @@ module grd_loop
     end
   end
 
+  // On entry to double-estimator mode the SLL integrator starts at
+  // V = sat_48(R U). We form R U modulo 2^64 from 16-bit parts of the
+  // sign-extended U, join the parts by carry select and saturate, one step
+  // each, well before the relay reads it. The registers run freely, because
+  // state_r and ctx_r hold still for at least 16 cycles.
+  localparam int V_PART_W = 16;
+  localparam int V_PARTS = 4;
+  localparam int V_PROD_W = V_PART_W + BOC_W;
+  localparam int V_FULL_W = V_PART_W * V_PARTS;
+
+  logic                              de_entry_r;
+  logic [ V_PARTS-1:0][V_PROD_W-1:0] v_part_r;
+  logic [V_FULL_W-1:0]               v_prod_r;
+  logic [  RATE_W-1:0]               v_entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[ST_CONTEXT]) begin
+      de_entry_r <= !slot_dump_r[context_tag].flags[DFLAG_FIRST] && context_track == TRACK_DE
+          && state_rdata.track != TRACK_DE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [V_FULL_W-1:0] u_ext;
+    logic [V_FULL_W-1:0] sum;
+    logic                carry;
+    u_ext = V_FULL_W'($signed(state_r.u));
+    for (int k = 0; k < V_PARTS; k++) begin
+      v_part_r[k] <= V_PROD_W'(u_ext[V_PART_W*k+:V_PART_W]) * V_PROD_W'(ctx_r.boc_ratio);
+    end
+
+    sum[V_PART_W-1:0] = v_part_r[0][V_PART_W-1:0];
+    carry = 1'b0;
+    for (int k = 1; k < V_PARTS; k++) begin
+      logic [V_PART_W:0] with_0;
+      logic [V_PART_W:0] with_1;
+      with_0 = {1'b0, v_part_r[k][V_PART_W-1:0]} +
+          (V_PART_W + 1)'(v_part_r[k-1][V_PROD_W-1:V_PART_W]);
+      with_1 = {1'b0, v_part_r[k][V_PART_W-1:0]} +
+          (V_PART_W + 1)'(v_part_r[k-1][V_PROD_W-1:V_PART_W]) + 1'b1;
+      {carry, sum[V_PART_W*k+:V_PART_W]} = carry ? with_1 : with_0;
+    end
+    v_prod_r <= sum;
+
+    if (v_prod_r[V_FULL_W-1:RATE_W-1] != '0 && v_prod_r[V_FULL_W-1:RATE_W-1] != '1) begin
+      v_entry_r <= v_prod_r[V_FULL_W-1] ? {1'b1, (RATE_W - 1)'(0)} : {1'b0, {(RATE_W - 1) {1'b1}}};
+    end else begin
+      v_entry_r <= v_prod_r[RATE_W-1:0];
+    end
+  end
+
   // Carrier loop
   logic        [ SLOT_W-1:0] late_tag;
   logic                      carrier_valid;
@@ -560,7 +611,7 @@ module grd_loop
       relay_r.order2     <= ctx_r.word0.code_order2;
       relay_r.double_est <= ctx_r.track == TRACK_DE;
       relay_r.u          <= state_r.u;
-      relay_r.v          <= state_r.v;
+      relay_r.v          <= de_entry_r ? v_entry_r : state_r.v;
     end
   end
 
@@ -748,6 +799,17 @@ module grd_loop
     end
   end
 
+  // Reference of the entry hand-over for the check below
+  function automatic logic signed [RATE_W-1:0] sat_entry(logic signed [RATE_W+BOC_W:0] value);
+    logic signed [RATE_W+BOC_W:0] top;
+    logic signed [RATE_W+BOC_W:0] bottom;
+    top    = (RATE_W + BOC_W + 1)'({1'b0, {(RATE_W - 1) {1'b1}}});
+    bottom = -top - 1'b1;
+    if (value > top) return RATE_W'(top);
+    if (value < bottom) return RATE_W'(bottom);
+    return RATE_W'(value);
+  endfunction
+
   // Pipeline invariants
   // verilog_format: off
   a_one_per_channel: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -787,6 +849,10 @@ module grd_loop
   a_lock_magnitudes: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stage_r[ST_LATE] |-> ##3 lock_mag_tag == $past(late_tag, 3))
     else $error("%m: lock supervisor read the magnitudes of another dump");
+  a_de_entry_v: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_r[ST_RELAY] && de_entry_r |-> $signed(v_entry_r) == sat_entry(
+        $signed(state_r.u) * $signed({1'b0, ctx_r.boc_ratio})))
+    else $error("%m: SLL integrator on entry is not sat_48(BOC_RATIO U)");
   a_state_ram_idle_in_reset: assert property (@(posedge i_clk)
       !i_rst_n |-> !state_re && !state_we)
     else $error("%m: state RAM enabled during reset");
