@@ -108,6 +108,8 @@ package tb_loop_lock_pkg;
     int                 pct_flip;
     // Draws of the symbol stimulus, apart from the shared sequence
     grd_chan_rng        sym_rng;
+    // Noiseless prompt sign of the last dump
+    real                last_sign;
 
     function new(int unsigned ch);
       this.ch = ch;
@@ -263,6 +265,7 @@ package tb_loop_lock_pkg;
 
       if (sym_mode) sign = symbol_level(longint'(from), epoch - from);
       else sign = data_sign(longint'(epoch) - 1);
+      last_sign = sign;
       phi = phase + jitter * rng.gauss();
       for (int j = 0; j < TAPS; j++) begin
         real a;
@@ -488,6 +491,13 @@ module tb_loop_lock;
     if (prev_word0[d.ch][10] && !res.word0[10] && !lo.fll_mode && !d.flags[DFLAG_FIRST])
       hit("phase_unlock");
     if (res.rejump && d.track == TRACK_DE && $signed(lo.code_step) < 0) hit("rejump_late");
+    if (res.forced) hit(d.track == TRACK_DE ? "forced_de" : "forced_bj");
+    if (res.forced && d.track == TRACK_BJ && d.ctrl == CTRL_VECTOR) hit("forced_bj_vector");
+    if (res.false_lock && d.track == TRACK_BJ && lo.jump && res.word0[14]) hit("jump_bj");
+    if (res.av_set && d.track == TRACK_BJ) hit("av_set_bj");
+    if (res.misfit && !res.slip) hit("misfit_held");
+    if (res.sym_counted && !res.misfit && prior.mf != 0 && lock_model.state[d.ch].mf == 0)
+      hit("misfit_forgotten");
     prev_word0[d.ch] = res.word0;
   endfunction
 
@@ -1031,6 +1041,162 @@ module tb_loop_lock;
     sym_unarmed(63, 20, 0, 2, 200);
   endtask
 
+  // Symbol search at 35 dB-Hz over 1 ms dumps. The prompt's sign is wrong on a dump with the
+  // probability p = Q(sqrt(2 C/N0 T)), about 6e-3, so a search at the right alignment sees false
+  // sign changes. The specification gives at most about (OVL_LEN + 1) p^2 false slips per
+  // counting dump at the right alignment. A wrong alignment of a pilot whose overlay meets the
+  // shift rule of overlay_code() shows a misfit in every period, so its slip comes within two
+  // periods and the two dumps after the last slip; the search therefore ends within
+  // (slips) (2 OVL_LEN + 2) + SYM_COUNT OVL_LEN + 2 dumps, plus a period for each false sign
+  // that hid a misfit. Each trial checks the slips and the time against these figures, and BR
+  // is read from LOCK_SYNC.
+  typedef struct {
+    int unsigned len;
+    int unsigned sym_count;
+    bit          pilot;
+    int unsigned slips_min;
+    int unsigned slips_max;
+    // Dumps of a dwell at the right alignment with sync out of reach, 0 for a search
+    int unsigned dwell;
+  } noise_round_t;
+
+  int unsigned noise_right_counted = 0;
+  int unsigned noise_right_misfits = 0;
+  int unsigned noise_false_slips = 0;
+  real noise_expected = 0.0;
+  real noise_p = 0.0;
+
+  // Q(x) from erfc by Abramowitz and Stegun 7.1.26, within 1.5e-7
+  function automatic real q_function(real x);
+    real z;
+    real t;
+    real poly;
+    z = x / $sqrt(2.0);
+    t = 1.0 / (1.0 + 0.3275911 * z);
+    poly = t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 + t * (-1.453152027 +
+        t * 1.061405429))));
+    return 0.5 * poly * $exp(-z * z);
+  endfunction
+
+  task automatic sym_noise_round(int c, noise_round_t round);
+    int unsigned len;
+    int unsigned slips_needed;
+    int unsigned symbol_start;
+    int unsigned slips;
+    int unsigned false_slips;
+    int unsigned right_counted;
+    int unsigned right_misfits;
+    int unsigned wrong_signs;
+    longint unsigned limit;
+    longint unsigned bound;
+    int n;
+    bit [31:0] sync;
+    grd_lock_state_t st;
+    real snr;
+
+    len = round.len;
+    // A^2 / (2 sigma^2) = C/N0 T with C/N0 = 35 dB-Hz and T = 1 ms
+    snr = $sqrt(2.0 * $pow(10.0, 3.5) * 1.0e-3);
+    use_profile(3, lock0_word(3, 3, 60, 90, 2), lock1_word(0, 0, 0, 0));
+    setup(c, TRACK_CONV, 3, loop2_word(300, 0, 0, 0), loop3_word(48, round.sym_count), 0);
+    chans[c].sym_mode = 1;
+    overlay_code(rng, len, chans[c].ovl_code);
+    chans[c].pilot = round.pilot;
+    chans[c].sym_seed = longint'(rng.next());
+    chans[c].ovl_en = 1;
+    chans[c].ovl_len = len;
+    chans[c].sig_offset = rng.range(0, 100000);
+    chans[c].noise = 2000.0;
+    chans[c].amp = snr * chans[c].noise;
+    chans[c].phase = 0.0;
+    chans[c].jitter = 0.0;
+    chans[c].pct_flip = 0;
+    chans[c].pct_commit = 0;
+    chans[c].pct_short = 0;
+    chans[c].pct_skip = 0;
+    // The trial offset needs slips_needed slips. Past 32 the symbol start is drawn at 32 or
+    // more, so that LOCK_SYNC must give BR's high bits.
+    slips_needed = int'(rng.range(round.slips_min, round.slips_max));
+    do begin
+      chans[c].sig_offset = rng.range(0, 100000);
+      chans[c].ovl_offset = int'((chans[c].sig_offset + longint'(len - slips_needed)) % len);
+      symbol_start = (len - chans[c].ovl_offset % len) % len;
+    end while (len > 32 && symbol_start < 32);
+    limit = (round.dwell != 0) ? round.dwell : 150_000;
+    $display(
+        "noisy symbol search on channel %0d: OVL_LEN %0d, %s, SYM_COUNT %0d, %0d slips needed, symbol start %0d, amplitude %0.2f sigma",
+        c, len, round.pilot ? "pilot" : "data", round.sym_count, slips_needed, symbol_start, snr);
+
+    slips = 0;
+    false_slips = 0;
+    right_counted = 0;
+    right_misfits = 0;
+    wrong_signs = 0;
+    for (n = 0; n < int'(limit) && !lock_model.state[c].ss; n++) begin
+      step(c);
+      if (($signed(exp_rec.dump.taps[0][0]) < 0) != (chans[c].last_sign < 0.0)) wrong_signs++;
+      if (last_res.slip) slips++;
+      if (chans[c].aligned()) begin
+        if (last_res.sym_counted) right_counted++;
+        if (last_res.misfit) right_misfits++;
+        if (last_res.slip) false_slips++;
+      end
+    end
+    st = lock_model.state[c];
+    reg_access(1'b0, LOCK_SYNC_BASE + 12'(c), 0, sync);
+    bound = 64'(slips) * 64'(2 * len + 2) +
+        64'(1 + false_slips + right_misfits) * 64'(round.sym_count * len) + 2 +
+        64'(wrong_signs) * 64'(len);
+    if (round.dwell != 0) $display("  dwell of %0d dumps, SS %0d", n, st.ss);
+    else $display(
+        "  sync after %0d dumps (bound %0d): %0d slips, %0d of them false, %0d wrong signs, %0d counting dumps and %0d misfits at the right alignment, LOCK_SYNC 0x%h",
+        n, bound, slips, false_slips, wrong_signs, right_counted, right_misfits, sync);
+    noise_right_counted += right_counted;
+    noise_right_misfits += right_misfits;
+    noise_false_slips += false_slips;
+    noise_expected += real'(len + 1) * noise_p * noise_p * real'(right_counted);
+    if (round.dwell != 0) return;
+    check(st.ss, $sformatf("testbench: no symbol sync on channel %0d after %0d dumps", c, limit));
+    if (!st.ss) return;
+    check(chans[c].aligned(), $sformatf("testbench: symbol sync on channel %0d at a wrong alignment", c));
+    check(false_slips != 0 || slips < len, $sformatf(
+          "testbench: %0d slips without a false one, more than OVL_LEN - 1", slips));
+    check(slips == slips_needed + len * false_slips, $sformatf(
+          "testbench: %0d slips, the alignment needs %0d and %0d false slips add %0d each",
+          slips, slips_needed, false_slips, len));
+    check(64'(n) <= bound, $sformatf("testbench: sync after %0d dumps, the bound is %0d", n, bound));
+    check(sync[15] && sync[14] && sync[13:0] == 14'(symbol_start), $sformatf(
+          "testbench: LOCK_SYNC 0x%h, the symbol starts at overlay index %0d", sync, symbol_start));
+  endtask
+
+  task automatic case_symsync_noise();
+    noise_round_t rounds[$];
+    real margin;
+    noise_p = q_function($sqrt(2.0 * $pow(10.0, 3.5) * 1.0e-3));
+    // Searches over most alignments, and long stays at the right one for the false slips
+    rounds.push_back('{25, 2, 1, 5, 24, 0});
+    rounds.push_back('{25, 2, 0, 5, 24, 0});
+    rounds.push_back('{25, 8, 1, 0, 2, 0});
+    rounds.push_back('{100, 1, 1, 3, 12, 0});
+    rounds.push_back('{100, 2, 0, 3, 12, 0});
+    rounds.push_back('{100, 2, 1, 0, 2, 0});
+    rounds.push_back('{25, 255, 1, 0, 0, 20_000});
+    foreach (rounds[r]) sym_noise_round(70 + r, rounds[r]);
+
+    // False slips against the specification's figure, with three standard deviations and one
+    // slip of margin
+    margin = noise_expected + 3.0 * $sqrt(noise_expected) + 1.0;
+    $display(
+        "noisy symbol search: p = %0.5f, %0d counting dumps and %0d misfits at the right alignment, %0d false slips against %0.2f expected (limit %0.2f)",
+        noise_p, noise_right_counted, noise_right_misfits, noise_false_slips, noise_expected, margin);
+    check(real'(noise_false_slips) <= margin, $sformatf(
+          "testbench: %0d false slips, the specification's rate gives %0.2f", noise_false_slips,
+          noise_expected));
+    check(noise_right_misfits >= 3, $sformatf(
+          "testbench: only %0d misfits at the right alignment, the noise gives too few false sign changes",
+          noise_right_misfits));
+  endtask
+
   // Double-estimator false lock on side taps: re-jumps, then a stop after RJ_LIMIT
   task automatic case_false_lock();
     for (int round = 0; round < 4; round++) begin
@@ -1065,9 +1231,58 @@ module tb_loop_lock;
     end
   endtask
 
-  // Bump-jumping: its jumps are re-jumps and end in a stop after RJ_LIMIT
+  // Bump-jumping: its jumps are re-jumps and end in a stop after RJ_LIMIT. The side taps then
+  // see a peak that neither bump-jumping tap beats the prompt on: each forced re-jump steps the
+  // code by the side tap's offset alone and clears the jump counters, the ambiguity is confirmed
+  // only while neither side tap hits, and failed re-jumps stop the channel.
   task automatic case_bump();
     int c;
+    c = 23;
+    use_profile(6, lock0_word(3, 2, 60, 90, 2), lock1_word(0, 0, 5, 3), 32'd4);
+    setup(c, TRACK_BJ, 6, loop2_word(300, 20, 0, 0), 48, 2);
+    chans[c].tap_ofs = '{0, 32, -32, 128, -128, 256, -256, -768};
+    chans[c].level = '{1.0, 0.9, 0.9, 0.5, 0.5, 0.2, 0.2, 0.0};
+    step(c, 30);
+    check(last_res.word0[13], "testbench: ambiguity not valid in bump-jumping with quiet side taps");
+    for (int attempt = 0; attempt < 6 && !last_res.stop; attempt++) begin
+      int forced_before;
+      forced_before = count("forced_bj");
+      chans[c].level[5] = (attempt % 2) ? 0.2 : 1.2;
+      chans[c].level[6] = (attempt % 2) ? 1.2 : 0.2;
+      // The bump-jumping taps count up meanwhile without reaching BJ_THR
+      chans[c].level[3] = 1.1;
+      for (int n = 0; n < 30 && count("forced_bj") == forced_before && !last_res.stop; n++) begin
+        if (n % 4 == 3) chans[c].level[3] = 0.5;
+        else chans[c].level[3] = 1.1;
+        step(c);
+        // The flag holds until the counts make the channel suspect, on the third hit
+        check(!last_res.word0[13] || n < 2, "testbench: ambiguity valid while a side tap hits");
+      end
+      if (count("forced_bj") > forced_before) begin
+        check(exp_upd.step_en && exp_upd.code_step == 64'(longint'(chans[c].tap_ofs[(attempt % 2) ? 6 : 5]) <<< 40)
+              && exp_upd.sc_step == 0, "testbench: forced re-jump steps in bump-jumping mode");
+        check(lock_model.state[c].flc_e == 0 && lock_model.state[c].flc_l == 0 &&
+              loop_model.state[c].early == 0 && loop_model.state[c].late == 0,
+              "testbench: counters left after a forced re-jump");
+      end
+      check_status(c);
+    end
+    check(last_res.stop && last_res.stop_rejumps, "testbench: no stop after failed re-jumps");
+    chans[c].level = '{1.0, 0.9, 0.9, 0.5, 0.5, 0.2, 0.2, 0.0};
+    step(c, 20);
+    check_status(c);
+
+    // The same signal without side taps (FL_THR 0) never confirms the ambiguity
+    c = 24;
+    use_profile(7, lock0_word(3, 2, 60, 90, 2), lock1_word(0, 0, 0, 0), 32'd4);
+    setup(c, TRACK_BJ, 7, loop2_word(300, 20, 0, 0), 48, 2);
+    chans[c].tap_ofs = '{0, 32, -32, 128, -128, 256, -256, -768};
+    chans[c].level = '{1.0, 0.9, 0.9, 0.5, 0.5, 0.2, 0.2, 0.0};
+    step(c, 40);
+    check(!last_res.word0[13] && lock_model.state[c].ac == 0,
+          "testbench: ambiguity confirmed in bump-jumping without side taps");
+    check_status(c);
+
     c = 20;
     use_profile(6, lock0_word(3, 2, 60, 90, 2), lock1_word(0, 0, 0, 3), 32'd4);
     setup(c, TRACK_BJ, 6, loop2_word(300, 20, 0, 0), 0, 1);
@@ -1301,8 +1516,10 @@ module tb_loop_lock;
       end
       "bump": begin
         case_bump();
-        require("rejump_bj", 3);
-        require("stop_rejumps");
+        require("rejump_bj", 6);
+        require("forced_bj", 3);
+        require("av_set_bj");
+        require("stop_rejumps", 2);
       end
       "loss": begin
         case_loss();
@@ -1327,6 +1544,12 @@ module tb_loop_lock;
         require("after_slip", 20);
         require("search_unlocked", 3);
         require("bit_sync");
+        require("misfit_held");
+      end
+      "symsync_noise": begin
+        case_symsync_noise();
+        require("sym_sync", 4);
+        require("sym_sync_long");
       end
       "random": begin
         case_random(4000);
@@ -1339,6 +1562,9 @@ module tb_loop_lock;
         require("code_lock");
         require("slip");
         require("sym_sync");
+        require("forced_bj");
+        require("forced_de");
+        require("misfit_forgotten");
       end
       default: fail($sformatf("unknown case %s", case_name));
     endcase

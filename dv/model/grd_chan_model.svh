@@ -377,7 +377,10 @@ class grd_chan_model;
     if (upd.rate_en) begin
       carr_rate_loop = upd.carr_rate_loop;
       code_rate_loop = upd.code_rate_loop;
+      // A stale update's subcarrier term gives way to R times its code term in TRACK_DE
       if (current) sc_rate_loop = upd.sc_rate_loop;
+      else if (!slaved())
+        sc_rate_loop = PHASE_W'(64'(cfg.boc_ratio) * 64'(upd.code_rate_loop));
     end
     // The overlay slip goes first, so that a code step carries into the slipped index
     if (upd.slip && current) ovl_idx = (int'(ovl_idx) + 1 >= int'(cfg.ovl_len)) ? '0 : ovl_idx + 1'b1;

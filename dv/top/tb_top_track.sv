@@ -278,9 +278,10 @@ module tb_top_track;
     d.code_slope = 6.0;
     d.sc_slope = 4.0;
     d.bj_thr = 4;
-    lock_profile(0, d, samples, lock0_word(3, 2, 60, 90, 4), lock1_word(30, 25, 0, 0));
+    lock_profile(0, d, samples, lock0_word(3, 2, 60, 90, 4), lock1_word(30, 25, 8, 0));
     c = bj_cfg(0, 0, ctrl, loop_word0(0, 1, 0, 0, 0, 0, 0, 1));
     c.loop[2] = loop2_word(cn0_offset(samples), 0, 0, 0);
+    c.loop[3] = 32'd48;
     setup_loop_channel_cfg(0, 0, c);
     anchor_loop_ports();
     base = (anchor_w[0] + 1000) & ~64'd3;
@@ -298,6 +299,7 @@ module tb_top_track;
       grd_tb_cfg_t next;
       next = de_cfg(0, 0, ctrl, cfgs[0].loop[0]);
       next.loop[2] = cfgs[0].loop[2];
+      next.loop[3] = cfgs[0].loop[3];
       commit(0, next);
     end
     commit_applied(0);
@@ -306,6 +308,7 @@ module tb_top_track;
       grd_tb_cfg_t next;
       next = bj_cfg(0, 0, ctrl, cfgs[0].loop[0]);
       next.loop[2] = cfgs[0].loop[2];
+      next.loop[3] = cfgs[0].loop[3];
       commit(0, next);
     end
     commit_applied(0);
@@ -364,6 +367,21 @@ module tb_top_track;
     check(worst_err < 0.1, $sformatf("combined range %0.4f sub-chip off", worst_err));
     check(worst_step < 0.04, $sformatf("combined range jumped by %0.4f sub-chip", worst_step));
     void'(check_flag(0, "mode switch"));
+
+    // The hand-over clears the ambiguity flag, which each mode then confirms again
+    foreach (switch_at[m]) begin
+      int confirmed;
+      confirmed = -1;
+      check(got[0][switch_at[m]-1].loop_word0[13], $sformatf(
+            "ambiguity not valid in record %0d before the change of mode", switch_at[m] - 1));
+      check(!got[0][switch_at[m]].loop_word0[13] && got[0][switch_at[m]].loop.lock_beat[68],
+            $sformatf("record %0d: the change of mode did not clear the ambiguity", switch_at[m]));
+      for (int k = switch_at[m]; k < n && confirmed < 0; k++)
+      if (got[0][k].loop_word0[13]) confirmed = k - switch_at[m];
+      note($sformatf("ambiguity confirmed again %0d records after change %0d", confirmed, m));
+      check(confirmed > 0 && confirmed <= 25, $sformatf(
+            "ambiguity confirmed %0d records after change %0d", confirmed, m));
+    end
     check_lock(0, 10, 0.05, 0.03, "after bump-jumping, the double estimator and bump-jumping");
   endtask
 
