@@ -81,21 +81,28 @@ throughput, ``grd_gnss_large``.
        model's results in Python.
    * - Lock supervisor (``dv/loop``)
      - ``grd_loop``
-     - ``lock_*`` (C/N0, phase, bit sync, symbol sync, false lock,
-       bump-jumping, loss, ambiguity, random)
+     - ``lock_*`` (C/N0, phase, bit sync, symbol sync, symbol sync in
+       noise, false lock, bump-jumping, loss, ambiguity, random)
      - Loop word 0, beat 15, the update's stop and re-jump, ``LOCK_STATUS``
-       after every dump, and the reacquisition request's channel, port, code
-       slot, ``LEN`` and BOC fields against the stopping dump, all against the
-       lock model, with case checks against the stimulus. ``lock_symsync``
-       runs the overlay search on generated pilot codes of 20 to 40 chips and
-       a 10-chip code with data, with sign errors, lost phase lock, ``FIRST``
+       and ``LOCK_SYNC`` after every dump, and the reacquisition request's
+       channel, port, code slot, ``LEN`` and BOC fields against the stopping
+       dump, all against the lock model, with case checks against the
+       stimulus. ``lock_bump`` runs the side taps in bump-jumping mode: each
+       forced re-jump steps the code by the side tap's offset alone and
+       clears the jump counters, failed re-jumps stop the channel, and
+       without side taps the flag is never set. ``lock_symsync`` runs the
+       overlay search on generated pilot codes of 20 to 40 chips and a
+       10-chip code with data, with sign errors, lost phase lock, ``FIRST``
        and stale versions in mid-search, and checks every slip and the symbol
        start found against the stimulus's true alignment.
+       ``lock_symsync_noise`` searches overlays of 25 and 100 at 35 dB-Hz
+       (see Symbol synchronization in noise below).
    * - Correlation-level plant (``dv/loop/plant``)
      - ``grd_loop`` in closed loop
      - ``loop_accuracy``, ``false_lock``
      - The loop accuracy and false-lock targets, with every update checked
-       against the model.
+       against the model, and the ambiguity-valid flag of every dump of both
+       against the plant's true delay.
    * - Acquisition (``dv/acq``)
      - ``grd_acq`` and its FFT
      - ``acq_*``
@@ -165,16 +172,35 @@ throughput, ``grd_gnss_large``.
      - A data transition inside coherent integration with bit sync and an
        aligned 20-epoch commit, a loss of lock with the LOCK stop and
        ``IRQ_REACQ``, and the ambiguity flag through a forced false lock. In
-       ``top_lock_symsync`` and ``top_lock_symsync_data`` a satellite with an
-       overlay code is started at a wrong ``OVL_OFFSET``, the search slips it
-       into place, and the host commits a long integration aligned to
-       ``BR``, whose dumps must close on symbol edges with the generator's
-       data signs. In ``top_lock_reacq`` a BOCs(1,1) channel loses lock after
+       ``top_lock_symsync``, ``top_lock_symsync_data`` and
+       ``top_lock_symsync_long`` a satellite with an overlay code of 20, 10 or
+       40 is started at a wrong ``OVL_OFFSET``, the search slips it into
+       place, and the host reads ``BR`` from ``LOCK_SYNC`` (32 or more for the
+       40-chip overlay) and commits a long integration aligned to it, whose
+       dumps must close on symbol edges with the generator's data signs. In ``top_lock_reacq`` a BOCs(1,1) channel loses lock after
        its satellite jumps, and with ``REACQ_EN`` set its request starts a
        search at once. The search must use the stopping dump's port, code
        slot, ``LEN`` and BOC fields (the registers and the channel's shadow
        hold other values meanwhile) with ``START`` at the write index plus 16,
        and its hand-off START must bring the channel back into lock.
+   * - ``top_track_*``
+     - In ``top_track_bj_false_lock`` a BOCs(1,1) channel in bump-jumping
+       mode starts about a chip late under a second path of half the
+       amplitude 0.6 chip behind and settles on a false lock 1.1 chip off,
+       where neither bump-jumping tap beats the prompt. The side taps must
+       detect it and force a re-jump, the ambiguity must be confirmed on the
+       right peak, and on no record of the device or the model may the flag
+       be set with the combined range half a sub-chip or more off the
+       generator's direct path. ``top_track_switch`` and
+       ``top_track_switch_blended`` switch a channel from bump-jumping to the
+       double estimator and back by commits in mid-track, in scalar and in
+       blended control (RATE commands every 4,000 samples), with a
+       subcarrier command rate of zero. From ten records before the first
+       switch on, the combined range must stay within 0.1 sub-chip of the
+       signal and move less than 0.04 sub-chip from record to record, the
+       subcarrier within 0.05 sub-chip of twice the code in the double
+       estimator, no DLL-to-SLL correction may fire, and each change of mode
+       must clear the ambiguity flag, which is then confirmed again.
    * - ``top_cmd_ring``, ``top_cmd_ring_axi``, ``top_cmd_ring_reset``,
        ``top_cmd_epoch``
      - Ring commands with every reject reason, targets with bit 63 set,
@@ -562,14 +588,18 @@ The figures are those of the requirements and are not changed by results.
        without multipath below 0.002 chips
      - ``make loop-accuracy``
      - within 0.022 dB in every case (BPSK and BOCs(1,1) double estimator at
-       35, 40 and 45 dB-Hz); bias at most 0.00028 chips
+       35, 40 and 45 dB-Hz); bias at most 0.00028 chips; no dump with the
+       ambiguity-valid flag set on a combined range half a sub-chip (BPSK:
+       half a chip) or more off
    * - False-lock recovery
      - BOCs(1,1) with the false-lock multipath cases, starting 0.5 to 1 chip
        off, corrected within 200 updates in at least 95% of 200 seeded trials,
        misses printed
      - ``make false-lock``
-     - met: 197 of 200 double-estimator trials (98.5%); bump-jumping 149
-       of 200, reported only
+     - met in both modes: double estimator 197 of 200 (98.5%),
+       bump-jumping 196 of 200 (98.0%); no dump of either mode with the
+       ambiguity-valid flag set on a combined range half a sub-chip or more
+       off
    * - Throughput
      - Large build, all 96 channels at full rate for 10 ms, no sample-buffer
        overrun
@@ -611,18 +641,52 @@ code error (the combined-range error in double-estimator mode), and it must
 lie within 0.5 dB either way. The bias is the mean combined-range error
 without multipath.
 
-The false-lock figure runs 200 seeded BOCs(1,1) double-estimator trials at
-40 dB-Hz, each starting 0.5 to 1 chip off with a static second path of
+The false-lock figure runs 200 seeded BOCs(1,1) trials at 40 dB-Hz in each
+tracking mode that the block offers for BOC signals, the double estimator and
+bump-jumping. Each trial starts 0.5 to 1 chip off with a static second path of
 relative amplitude 0.5 at 0.45, 0.6 or 0.7 chip ("Advanced Receiver Design for
 Modernised GNSS Signals", sections 5.5 and 6.9). A trial is corrected at the
 first update from which the combined range stays within a quarter sub-chip of
-the truth with the ambiguity-valid flag set, to the end of its 400 updates.
-Every miss is printed with its case, seed, start error and update count. The
-trials configure the loops as software would for this signal: side taps 5 and
-6 at 208 and -208 in code and 416 and -416 in subcarrier, ``FL_RATIO`` 48,
-``FL_THR`` 16 and an SLL bandwidth of 6 Hz (``dv/loop/plant/plant_gen.py``).
-These settings were chosen on trial seeds 2 to 7, and the figure is measured
-on seed 1.
+the truth with the ambiguity-valid flag set, to the end of its 400 updates,
+and the target must be met in each mode. Every miss is printed with its case,
+seed, start error and update count. The trials configure the loops as software
+would for this signal: in the double estimator side taps 5 and 6 at 208 and
+-208 in code and 416 and -416 in subcarrier and an SLL bandwidth of 6 Hz, in
+bump-jumping the very early and very late taps one sub-chip out, side taps at
+256 and -256 in code and 512 and -512 in subcarrier and ``BJ_THR`` 11, and in
+both ``FL_RATIO`` 48 and ``FL_THR`` 16 (``dv/loop/plant/plant_gen.py``). These
+settings were chosen on trial seeds 2 to 7, and the figure is measured on
+seed 1.
+
+Both plant runs also check the ambiguity-valid flag on every dump: a dump
+with the flag set and the combined range half a sub-chip or more from the
+plant's true delay (half a chip for BPSK) fails ``make false-lock`` or
+``make loop-accuracy``, and each such dump is printed with its case and seed.
+Before the side-tap monitor ran in bump-jumping mode, three bump-jumping
+trials held the flag set about a chip off and the check failed.
+
+Symbol synchronization in noise
+-------------------------------
+
+``lock_symsync_noise`` runs the overlay search at 35 dB-Hz with 1 ms dumps,
+where the prompt's sign is wrong on about 0.6% of the dumps
+(``p = Q(sqrt(2 C/N0 T))``). It searches pilot and data overlays of 25 and
+100 from 1 to 24 wrong alignments and dwells 20,000 dumps at the right
+alignment of a 25-chip pilot with symbol sync out of reach. The bounds come
+from the rules of the lock supervisor's step 9. The slips of a search must be
+the slips needed plus ``OVL_LEN`` for each false slip (a slip made at the
+right alignment), and fewer than ``OVL_LEN`` without one. The overlay codes
+change sign at least four times per period against every shift, so a wrong
+alignment slips within two periods, and a search must end within
+``(slips) (2 OVL_LEN + 2) + (1 + false slips + misfits at the right
+alignment) SYM_COUNT OVL_LEN + 2`` dumps, plus one period for each wrong sign.
+Over all rounds the false slips must stay within three standard deviations
+and one slip of the specification's ``(OVL_LEN + 1) p^2`` per counting dump
+at the right alignment. ``BR`` is read from ``LOCK_SYNC`` and must be the
+symbol start, 32 or more for the overlays of 100. On seed 1 the searches end
+after 221 to 10,301 dumps, within their bounds, and over 19,305 counting
+dumps at the right alignment with 177 misfits there are 4 false slips, where
+the specification's figure gives 19.8.
 
 Not run yet
 -----------

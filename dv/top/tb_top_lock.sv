@@ -254,7 +254,7 @@ module tb_top_lock;
   // overlay with one data symbol per period and integrates one.
   localparam int OVL_SLOT = 9;
 
-  task automatic case_symsync(bit with_data);
+  task automatic case_symsync(bit with_data, bit long_overlay = 0);
     loop_design_t d;
     loop_design_t d_long;
     grd_tb_cfg_t c;
@@ -276,8 +276,8 @@ module tb_top_lock;
     int slip_records;
     int next;
 
-    len = with_data ? 10 : 20;
-    int_epochs = with_data ? len : 2 * len;
+    len = long_overlay ? 40 : with_data ? 10 : 20;
+    int_epochs = (with_data || long_overlay) ? len : 2 * len;
     add_loop_sat(0,
                  '{
                      port: 0,
@@ -313,8 +313,15 @@ module tb_top_lock;
     anchor_loop_ports();
     base = (anchor_w[0] + 1000) & ~64'd3;
     start_epoch = int'($floor((true_code(0, base) + 0.05) / 256.0));
-    slips_needed = test_rng.range(len / 3, len - 1);
+    slips_needed = long_overlay ? test_rng.range(1, 3) : test_rng.range(len / 3, len - 1);
     c.ovl_offset = ((start_epoch - slips_needed) % len + len) % len;
+    // The long overlay starts an epoch later until the symbol start is 32 or more, so that BR
+    // needs more than five bits
+    while (long_overlay && (len - c.ovl_offset) % len < 32) begin
+      base += 4 * 142;
+      start_epoch = int'($floor((true_code(0, base) + 0.05) / 256.0));
+      c.ovl_offset = ((start_epoch - slips_needed) % len + len) % len;
+    end
     symbol_start = (len - c.ovl_offset) % len;
     setup_loop_channel_cfg(0, 0, c);
     note($sformatf(
@@ -367,6 +374,9 @@ module tb_top_lock;
            ));
       check(br == symbol_start, $sformatf(
             "BR %0d, OVL_OFFSET %0d wipes index %0d with chip 0", br, c.ovl_offset, symbol_start));
+      check(int'(r.loop.lock_beat[125:112]) == symbol_start, $sformatf(
+            "record %0d: BR %0d in beat 15, the symbol starts at index %0d", sync_record,
+            r.loop.lock_beat[125:112], symbol_start));
       check((int'(r.ovl_idx) + c.ovl_offset) % len == int'(e % len), $sformatf(
             "symbol sync with overlay index %0d wiping chip %0d of signal chip %0d",
             r.ovl_idx,
@@ -384,9 +394,9 @@ module tb_top_lock;
     aligned.align_res = br;
     aligned.loop[0] = loop_word0(1, 1, 0, 0, 0, 0, 0, 0);
     commit(0, aligned);
-    run_for(8 * int_epochs * 569);
+    run_for((long_overlay ? 6 : 8) * int_epochs * 569);
     check_all_records();
-    check_aligned_records(0, len, int_epochs, br, 6);
+    check_aligned_records(0, len, int_epochs, br, long_overlay ? 4 : 6);
 
     // Every LOCK_STATUS read is the state after one of the model's dumps, in order
     model_lock_status(0, statuses);
@@ -1003,13 +1013,14 @@ module tb_top_lock;
     watchdog_cycles = 4_000_000;
     if (!$value$plusargs("CASE=%s", case_name)) case_name = "bitsync";
     if (case_name == "reacq") watchdog_cycles = 14_000_000;
-    if (case_name == "symsync" || case_name == "symsync_data") watchdog_cycles = 12_000_000;
+    if (case_name inside {"symsync", "symsync_data", "symsync_long"}) watchdog_cycles = 12_000_000;
     #1;
     loop_init();
     case (case_name)
       "bitsync": case_bitsync();
       "symsync": case_symsync(0);
       "symsync_data": case_symsync(1);
+      "symsync_long": case_symsync(0, 1);
       "loss": case_loss();
       "ambiguity": case_ambiguity();
       "reacq": case_reacq();
