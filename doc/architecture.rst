@@ -267,6 +267,12 @@ RAM keeps its contents through a core reset.
    * - Loop state
      - 96 entries, one per channel (integrators, angles, counters, lock state)
      - 1R1W
+   * - Dump record FIFO
+     - 128 x 2,072 bits, 33 register files of 128 x 64
+     - 1R1W
+   * - Measurement record buffer
+     - 194 x 512 bits, 16 register files of 128 x 64
+     - 1R1W
    * - Acquisition capture, spectrum cache, accumulators, FFT delay lines
      - about 2.27 Mbit
      - 1RW and 1R1W
@@ -368,6 +374,12 @@ The figures below are for the large build at the nominal clocks.
    * - Loop engine
      - 96 dumps x 16 cycles
      - 1,536 cycles per block period
+   * - Dump record FIFO
+     - 96 dumps of one block, plus 400 / 16 in a 1 us write stall
+     - 121 of 128 records
+   * - Measurement record buffer
+     - 2 slots x (96 members + closing record)
+     - 194 records
    * - Port watchdog
      - 2,048 / 12.22
      - about 168 sample periods
@@ -395,9 +407,11 @@ datapath shared by all channels. It takes a dump from the engines' dump FIFOs
 in round robin at most once every 16 cycles, which is 1,536 cycles for 96
 dumps against a block period of 3,128. The update leaves about 70 cycles
 later, and the completed record goes to the dump ring's writer through a
-record FIFO of four. When the AXI side is slow the FIFO fills and records are
-dropped and counted, but updates never wait, so a slow memory costs records
-and never tracking.
+record FIFO of 128 records (32 in the small build), which holds every
+record of a block in which all channels dump, with room for a 1 us write
+stall on top. When the AXI side is slower still the FIFO fills and records
+are dropped and counted, but updates never wait, so a slow memory costs
+records and never tracking.
 
 All eight taps go through one 24-stage CORDIC in vectoring mode, eight of the
 16 slots of a dump, for their magnitudes and the prompt's angle. The Costas
@@ -502,4 +516,7 @@ sample index whatever order the engines reach it in. A channel takes one
 snapshot per pass, so a tic that fires in the block of a tic still open is
 skipped. ``grd_meas_merge`` queues the tokens of each engine, adds the loop
 fields of the channel's last dump before the tic's block, and feeds the
-assembler one token a cycle.
+assembler one token a cycle. The assembler's record buffer holds every
+member and closing record of its two slots, and a tic keeps its slot until
+the ring's writer has taken its closing record, so a held write channel
+delays measurement records but never drops one while the ring has room.

@@ -656,12 +656,25 @@ each dump is processed with the configuration of its own version. The gains
 come from one of eight global loop profiles, selected by ``PROFILE``.
 
 The loop engine never waits for the memory. Completed records wait in a
-record FIFO of four records for the dump ring's writer. A record that finds
-this FIFO full is dropped and counted in ``RING_DROPS`` of ring 0, like a
-record that meets a full ring, and its update is returned all the same. A
-slow AXI interconnect therefore costs dump records, never tracking. The
-engines' dump FIFOs back up only while dumps arrive faster than one every 16
-cycles.
+record FIFO for the dump ring's writer. It holds 128 records in the large
+build and 32 in the small build (the channel count plus eight, rounded up to
+a power of two), so a write channel that the AXI interconnect holds back for
+up to 1 us (400 core cycles) costs no record while the dump ring has room,
+whatever the dump pattern. Each channel dumps at most once in 512 samples
+(two block periods, 6,256 cycles), and the loop engine takes at most one dump
+every 16 cycles, so the densest pattern is every channel dumping in the same
+block: 96 records within 1,536 cycles in the large build, 24 in the small
+one. The FIFO takes such a burst whole even when the writer takes none of it.
+While the write channel runs, the writer needs 18 cycles for a dump record
+and 6 for each measurement or acquisition record written in between, so a
+burst held up for 1 us is written within about 3,000 cycles, well inside the
+two block periods after which its channels can dump again.
+
+A record that finds the FIFO full is dropped and counted in ``RING_DROPS`` of
+ring 0, like a record that meets a full ring, and its update is returned all
+the same. A write channel held for much longer therefore costs dump records,
+never tracking. The engines' dump FIFOs back up only while dumps arrive
+faster than one every 16 cycles.
 
 Tap roles
 ~~~~~~~~~
@@ -1508,7 +1521,8 @@ Measured and skipped tics
 
 A tic is measured when, at the cycle it is signalled, ``ENABLE`` of ring 1 is
 set, the time base has not passed the tic (``T <= K``), fewer than two tics
-are open and no open tic lies in the same block (``b_K``). Every other tic is
+hold a slot of the assembler (see Records and order) and no open tic lies in
+the same block (``b_K``). Every other tic is
 skipped: it has no members and writes no record, and the closing record of
 the next measured tic counts it. A tic fired late because ``TIC_NEXT`` was
 written below ``T`` is therefore skipped, because channels may already have
@@ -1520,12 +1534,15 @@ first is open). With measurements off
 (``TIC_EN`` clear or ring 1 disabled) no tic is measured, no record is offered
 to ring 1 and nothing else in the block changes.
 
-Two tics can be open at once. The second one opens only when a tic fires
-while the first still waits for a token, which needs a tic period shorter
-than the time a member can lag (about four block periods) and does not happen
-at the specified tic periods. A third tic fired while two are open is
-skipped. A tic stays open until its closing record has entered the
-assembler's record queue.
+A measured tic takes one of the assembler's two slots when it is signalled.
+It is open, and waits for tokens, until its closing record has entered the
+assembler's record buffer, and it keeps its slot until the measurement ring's
+writer has taken that closing record. Two tics can therefore be open at once
+only when a tic fires while the one before it still waits for a token, which
+needs a tic period shorter than the time a member can lag (about four block
+periods) and does not happen at the specified tic periods. A tic that fires
+before the writer has taken the closing record of the tic before it finds
+that slot still held, and a tic fired while two tics hold slots is skipped.
 
 Records and order
 ~~~~~~~~~~~~~~~~~
@@ -1538,27 +1555,36 @@ only after the earlier one. Member records of a later tic may come before
 the closing record of an earlier one. The order of the member records within
 a tic is free; software sorts them by channel.
 
-The assembler's record queue holds eight records, and two entries are kept
-for closing records. Notes taken before the pass over ``b_K`` (``HOST``,
-``PORT`` and commit ``CONFIG``) wait in channel control until the queue has
-room for them, so no number of them at once costs a record, even when every
-channel of a port that goes down turns into a note. The tokens of a pass over
-``b_K`` are never held back, because the engines never wait. Each engine has
-a four-entry queue for them, and they enter the record queue when it has room
-or when their engine's queue is about to fill. Such a token is dropped only
-when it then finds the record queue full, which needs the ring's writer to
-take no record while an engine delivers several tokens, one per pass (for
-example while the AXI interconnect holds the write channels back). A dropped
-token is still counted for its tic, and its record is counted in
-``RING_DROPS`` of ring 1, like a record that meets a full or disabled ring.
-The closing record is never dropped there; it waits for room. Records are
-written by the measurement ring's writer under the rules of Rings, except
-that a closing record waits while ring 1 is enabled and ``FULL``, so it is
-never dropped for a full ring. The closing record counts the members, their
+The assembler keeps the records in a record buffer of
+``2 x (NUM_CHANNELS + 1)`` records (194 in the large build, 50 in the small
+build), enough for every member and the closing record of both slots. Every
+record in the buffer belongs to a tic that holds a slot, so a token always
+finds room and no member record is dropped on its way to the writer. The
+tokens of a pass over ``b_K`` are never held back, because the engines never
+wait. Notes taken before that pass (``HOST``, ``PORT`` and commit ``CONFIG``)
+wait in channel control while the buffer is nearly full, which delays them
+but costs no record.
+
+Records are written by the measurement ring's writer under the rules of
+Rings, except that a closing record waits while ring 1 is enabled and
+``FULL``, so it is never dropped for a full ring. A member record that meets
+a full or disabled ring is dropped and counted in ``RING_DROPS`` of ring 1,
+and it still counts for its tic. The closing record counts the members, their
 snapshots and notes and the skipped tics, so software can tell a complete tic
 from one that lost records to a full ring. The closing record of a tic is
 offered to the writer within 64 core cycles of its last token, when the ring
 takes records without waiting.
+
+A write channel that the AXI interconnect holds back therefore delays a tic's
+records but never drops one while ring 1 has room. It can only cost a whole
+tic, which is then skipped and counted in the next closing record, and only
+when the writer has not taken the closing record of the tic two tics before.
+For example, with a tic every millisecond, a write channel held for 1 ms
+from just after a tic keeps that tic's records in the buffer, the next tic
+takes the second slot, and both are written in full once the channel runs
+again. A ring 1 that stays full keeps a closing record
+waiting, so its tic keeps its slot and later tics are skipped until software
+makes room.
 
 Acquisition
 -----------

@@ -222,7 +222,9 @@ ring's writer takes them, and cleared by ``o_start``. ``grd_meas`` opens a
 slot for each measured tic, turns tokens into member records, closes the
 oldest slot when all its members have delivered and offers the records to
 ``grd_dma``'s measurement input (``i_meas_valid``, ``o_meas_ready``,
-``i_meas``, ``i_meas_drop``).
+``i_meas``, ``i_meas_drop``). Its record buffer (parameter ``NUM_CHANNELS``)
+holds ``2 x (NUM_CHANNELS + 1)`` records in ``grd_fifo``, and a slot is free
+again once the writer has taken its closing record.
 
 Loop engine (``grd_loop``)
 --------------------------
