@@ -2,8 +2,8 @@
 //
 // We admit one dump at most every 16 cycles, round robin over the engines, so
 // the datapath never stalls. A slot holds the dump and its early results
-// until the dump is done, and the completed record then waits in a FIFO of
-// four for the dump ring's writer. A record that finds the FIFO full is
+// until the dump is done, and the completed record then waits in a FIFO for
+// the dump ring's writer. A record that finds the FIFO full is
 // dropped and reported, and its update is sent all the same, so memory never
 // holds up tracking. The taps go through the CORDIC, the prompt-projected taps through
 // the divider, and the channel's loop state is read from RAM just before the
@@ -168,7 +168,7 @@ module grd_loop
   dump_rec_t record;
 
   grd_loop_rec_fifo #(
-      .DEPTH(4)
+      .NUM_CHANNELS(NUM_CHANNELS)
   ) u_records (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),

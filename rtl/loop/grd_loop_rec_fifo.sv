@@ -1,12 +1,15 @@
 // Record FIFO of the loop engine
 //
-// Completed dump records wait here for the dump ring's writer. A record that
-// finds the FIFO full is dropped and reported, even in a cycle in which the
-// writer takes the head, so the loop engine never waits for memory.
+// Completed dump records wait here for the dump ring's writer. The FIFO holds
+// a record of every channel with eight to spare, rounded up to a power of
+// two, in a RAM behind grd_fifo. A record that finds it full is dropped and
+// reported, even in a cycle in which the writer takes the head, so the loop
+// engine never waits for memory.
 module grd_loop_rec_fifo
   import grd_pkg::*;
 #(
-    parameter int DEPTH = 4
+    parameter int NUM_CHANNELS = LARGE_CHANNELS,
+    parameter int DEPTH = 1 << $clog2(NUM_CHANNELS + 8)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -20,53 +23,45 @@ module grd_loop_rec_fifo
     output logic      o_rec_drop
 );
 
-  localparam int PTR_W = $clog2(DEPTH);
+  localparam int REC_W = $bits(dump_rec_t);
+  localparam int COUNT_W = $clog2(DEPTH + 1);
 
-  dump_rec_t [DEPTH-1:0] rec_r;
-  logic      [PTR_W-1:0] wr_r;
-  logic      [PTR_W-1:0] rd_r;
-  logic      [  PTR_W:0] count_r;
-  logic                  full;
-  logic                  push;
-  logic                  pop;
+  logic               ready;
+  logic [  REC_W-1:0] head;
+  logic [COUNT_W-1:0] count;
 
-  assign full        = count_r == (PTR_W + 1)'(DEPTH);
-  assign push        = i_valid && !full;
-  assign o_rec_valid = i_rst_n && count_r != '0;
-  assign pop         = o_rec_valid && i_rec_ready;
-  assign o_rec       = rec_r[rd_r];
+  grd_fifo #(
+      .WIDTH(REC_W),
+      .DEPTH(DEPTH)
+  ) u_records (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .o_ready(ready),
+      .i_data (REC_W'(i_record)),
+      .o_valid(o_rec_valid),
+      .i_ready(i_rec_ready),
+      .o_data (head),
+      .o_count(count)
+  );
+
+  assign o_rec = dump_rec_t'(head);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_r       <= '0;
-      rd_r       <= '0;
-      count_r    <= '0;
       o_rec_drop <= 1'b0;
     end else begin
-      if (push) begin
-        wr_r <= wr_r + 1'b1;
-      end
-      if (pop) begin
-        rd_r <= rd_r + 1'b1;
-      end
-      count_r    <= count_r + (PTR_W + 1)'(push) - (PTR_W + 1)'(pop);
-      o_rec_drop <= i_valid && full;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (push) begin
-      rec_r[wr_r] <= i_record;
+      o_rec_drop <= i_valid && !ready;
     end
   end
 
   // FIFO checks
   // verilog_format: off
   a_record_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count_r <= (PTR_W + 1)'(DEPTH))
+      32'(count) <= DEPTH)
     else $error("%m: record FIFO past its depth");
   a_record_drop: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rec_drop |-> $past(i_valid && full))
+      o_rec_drop |-> $past(i_valid && 32'(count) == DEPTH))
     else $error("%m: a record dropped with room in the FIFO");
   a_record_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(o_rec))

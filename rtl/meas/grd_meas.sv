@@ -6,11 +6,14 @@
 // measurement ring, and a withdrawal only counts. The oldest slot closes once
 // all have delivered, and its closing record goes through the same queue, so
 // it always follows its member records. A closing record is held back while
-// the ring is full, where it would be lost.
+// the ring is full, where it would be lost. The slot stays taken until the
+// writer has the closing record, and the queue has room for every record of
+// both slots, so no token ever finds it full.
 module grd_meas
   import grd_pkg::*;
 #(
-    parameter int QUEUE_DEPTH = 8
+    parameter int NUM_CHANNELS = SMALL_CHANNELS,
+    parameter int QUEUE_DEPTH  = MEAS_OPEN * (NUM_CHANNELS + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -45,6 +48,7 @@ module grd_meas
 
   localparam int REC_W = MEAS_BEATS * AXI_DATA_W;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int FREE_MAX = (1 << MEAS_FREE_W) - 1;
 
   // Slots
   logic [    MEAS_OPEN-1:0]                   open_r;
@@ -55,8 +59,10 @@ module grd_meas
   logic [    MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] snaps_r;
   logic [    MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] notes_r;
   logic [    MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] voids_r;
+  logic [    MEAS_OPEN-1:0]                   written_r;
   logic                                       head_r;
   logic                                       tail_r;
+  logic                                       release_r;
   logic [ MEAS_COUNT_W-1:0]                   skipped_r;
   logic [    MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] skipped_slot_r;
 
@@ -82,19 +88,24 @@ module grd_meas
   logic                                       queue_head_valid;
   logic                                       queue_take;
   logic                                       close_head;
+  logic                                       close_taken;
+  logic [    MEAS_OPEN-1:0]                   taken;
+  logic [QUEUE_COUNT_W-1:0]                   free;
   logic                                       shown_r;
 
   // A tic is measured only while the time base has not passed it, so that
   // every stop after the tic comes after its slot is open. A channel takes
   // one snapshot per pass, so a second tic in the block of an open one is
-  // skipped; its tokens would never come.
-  assign late = i_time > i_tic_index;
+  // skipped; its tokens would never come. Slots are taken and given back in
+  // tic order, so the tail slot is the one to check.
+  assign late  = i_time > i_tic_index;
+  assign taken = open_r | written_r;
   always_comb begin
     for (int t = 0; t < MEAS_OPEN; t++) begin
       same_block[t] = open_r[t] && index_r[t][SMP_IDX_W-1:8] == i_tic_index[SMP_IDX_W-1:8];
     end
   end
-  assign measure = i_tic && i_ring_enable && !late && !(&open_r) && !(|same_block);
+  assign measure = i_tic && i_ring_enable && !late && !taken[tail_r] && !(|same_block);
   assign skip = i_tic && !measure;
 
   assign delivered = snaps_r[head_r] + notes_r[head_r] + voids_r[head_r];
@@ -108,11 +119,13 @@ module grd_meas
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_r    <= '0;
-      known_r   <= '0;
-      head_r    <= 1'b0;
-      tail_r    <= 1'b0;
-      skipped_r <= '0;
+      open_r         <= '0;
+      written_r      <= '0;
+      known_r        <= '0;
+      head_r         <= 1'b0;
+      tail_r         <= 1'b0;
+      release_r      <= 1'b0;
+      skipped_r      <= '0;
       skipped_slot_r <= '0;
     end else begin
       if (measure) begin
@@ -150,8 +163,15 @@ module grd_meas
         end
       end
       if (close_push) begin
-        open_r[head_r] <= 1'b0;
-        head_r         <= !head_r;
+        open_r[head_r]    <= 1'b0;
+        written_r[head_r] <= 1'b1;
+        head_r            <= !head_r;
+      end
+
+      // The writer has the closing record, so the slot is free again
+      if (close_taken) begin
+        written_r[release_r] <= 1'b0;
+        release_r            <= !release_r;
       end
     end
   end
@@ -224,6 +244,7 @@ module grd_meas
   assign close_head = queue_out[104+MFLAG_CLOSE];
   assign o_rec_valid = queue_head_valid && (shown_r || !(close_head && i_ring_full && i_ring_enable));
   assign queue_take = o_rec_valid && i_rec_ready;
+  assign close_taken = queue_take && close_head;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -234,7 +255,9 @@ module grd_meas
   end
 
   assign o_rec = queue_out;
-  assign o_free = MEAS_FREE_W'(QUEUE_DEPTH) - MEAS_FREE_W'(queue_count);
+  // Free entries, saturated at the width of o_free
+  assign free = QUEUE_COUNT_W'(QUEUE_DEPTH) - queue_count;
+  assign o_free = 32'(free) > FREE_MAX ? MEAS_FREE_W'(FREE_MAX) : MEAS_FREE_W'(free);
   assign o_rec_drop = i_rst_n && i_token_valid && !token_void && !queue_ready;
   assign o_open_now = measure;
   assign o_open_slot = tail_r;
@@ -250,6 +273,9 @@ module grd_meas
     a_member_open: assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_member_valid[t] |-> open_r[t] && !known_r[t])
       else $error("%m: membership for a closed or known tic");
+    a_member_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_member_valid[t] |-> 32'(i_member_count[t]) <= NUM_CHANNELS)
+      else $error("%m: more possible members than channels");
   end
   a_token_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_token_valid && known_r[i_token.slot] |->
@@ -259,6 +285,15 @@ module grd_meas
   a_note_kept: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_token_valid && !i_token.pass && !token_void |-> queue_ready)
     else $error("%m: note dropped at the record queue");
+  a_member_kept: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_token_valid && i_token.pass && !token_void |-> queue_ready)
+    else $error("%m: member record of a pass dropped at the record queue");
+  a_queue_slots: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(queue_count) <= $countones(taken) * (NUM_CHANNELS + 1))
+    else $error("%m: record queue holds records of a free slot");
+  a_slot_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      written_r[release_r] || !written_r[!release_r])
+    else $error("%m: closing records written out of tic order");
   a_close_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       close_push |-> snaps_r[head_r] + notes_r[head_r] <= members_r[head_r])
     else $error("%m: tic closed with more members than were gathered");

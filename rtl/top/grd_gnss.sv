@@ -480,7 +480,9 @@ module grd_gnss
       .i_free       (meas_free)
   );
 
-  grd_meas u_meas (
+  grd_meas #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_meas (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_tic         (tic),
