@@ -204,8 +204,9 @@ in the specification.
        of its engine.
      - high
      - The loop engine never waits for the memory. Records wait in a FIFO of
-       four, a record that finds it full is dropped and counted in
-       ``RING_DROPS`` of ring 0, and the update is returned all the same.
+       128 records (32 in the small build), a record that finds it full is
+       dropped and counted in ``RING_DROPS`` of ring 0, and the update is
+       returned all the same.
      - ``top_engine_stalls`` (the AXI write channel held for up to 35,000
        cycles: records dropped and counted, no overrun), ``loop_backpressure``
    * - DR-18

@@ -668,7 +668,9 @@ one. The FIFO takes such a burst whole even when the writer takes none of it.
 While the write channel runs, the writer needs 18 cycles for a dump record
 and 6 for each measurement or acquisition record written in between, so a
 burst held up for 1 us is written within about 3,000 cycles, well inside the
-two block periods after which its channels can dump again.
+two block periods after which its channels can dump again. This assumes that
+each write response comes back within 128 cycles of its burst, because the
+writer keeps at most eight bursts outstanding.
 
 A record that finds the FIFO full is dropped and counted in ``RING_DROPS`` of
 ring 0, like a record that meets a full ring, and its update is returned all
