@@ -77,8 +77,9 @@ throughput, ``grd_gnss_large``.
        registers, small build)
      - Every update, record, record drop and reacquisition request against
        the model, round robin, one dump every 16 cycles, the 200-cycle update
-       bound and the four-record FIFO. ``model_check.py`` recomputes the
-       model's results in Python.
+       bound, and a record FIFO of 128 (large) or 32 (small) records that
+       fills and then drops while the record path is held. ``model_check.py``
+       recomputes the model's results in Python.
    * - Lock supervisor (``dv/loop``)
      - ``grd_loop``
      - ``lock_*`` (C/N0, phase, bit sync, symbol sync, symbol sync in

@@ -15,7 +15,8 @@ module tb_loop;
   localparam int NC = `LOOP_CHANNELS;
   localparam int UPDATE_LIMIT = 200;
   localparam int REG_LIMIT = 8;
-  localparam int RECORD_FIFO = 4;
+  // The channel count plus eight, rounded up to a power of two
+  localparam int RECORD_FIFO = 1 << $clog2(NC + 8);
   // A record is made within this many cycles of its dump being taken
   localparam longint unsigned HOLD_MARGIN = 400;
 
@@ -829,7 +830,7 @@ module tb_loop;
   endtask
 
   // Long stretches with the record path blocked: dumps are still taken one every 16 cycles and
-  // updated, the record FIFO keeps four records, and every later record is dropped and signalled
+  // updated, the record FIFO fills, and every later record is dropped and signalled
   task automatic case_backpressure();
     random_profiles(30);
     for (int k = 0; k < 6; k++) begin
@@ -846,7 +847,8 @@ module tb_loop;
       hold_not_ready = 1;
       @(bench_done);
       hold_start = cycle;
-      repeat (int'(rng.range(1500, 4000))) @(bench_done);
+      // Long enough to fill the FIFO with dumps one every 16 cycles, and then some
+      repeat (int'(rng.range(16 * RECORD_FIFO + 600, 16 * RECORD_FIFO + 3000))) @(bench_done);
       hold_release = cycle;
       hold_not_ready = 0;
       taken_in_hold = dumps_taken - taken_in_hold;

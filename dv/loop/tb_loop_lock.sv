@@ -1550,6 +1550,7 @@ module tb_loop_lock;
         case_symsync_noise();
         require("sym_sync", 4);
         require("sym_sync_long");
+        require("misfit_forgotten");
       end
       "random": begin
         case_random(4000);
@@ -1564,7 +1565,6 @@ module tb_loop_lock;
         require("sym_sync");
         require("forced_bj");
         require("forced_de");
-        require("misfit_forgotten");
       end
       default: fail($sformatf("unknown case %s", case_name));
     endcase
