@@ -1297,6 +1297,17 @@ because its misfits must come from two symbols, and typically one to two
 overlay periods. ``SS`` then shows in ``LOCK_STATUS``, ``LOCK_SYNC`` and loop
 word 0.
 
+The search time has a bound on a pilot whose overlay code ``c`` differs from
+each of its cyclic shifts and their negations (``c(n + s)`` is not ``c(n)``
+or ``-c(n)`` for any shift ``s`` from 1 to ``OVL_LEN - 1``). Take a search
+with no wrong sign, no ``COMMIT`` and ``PL`` set, in which every dump counts
+except the two after each slip. A wrong alignment then shows a misfit at the
+same overlay index in every period, so its slip comes on or before its
+``2 OVL_LEN``-th counting dump. Each slip moves the alignment by one epoch,
+and a search that starts ``k`` slips before the right alignment finds sync
+within ``k (2 OVL_LEN + 2) + SYM_COUNT OVL_LEN`` dumps, counting from its
+first counting dump. Each false slip adds up to ``OVL_LEN`` slips.
+
 To align a long coherent integration to the data without a restart, the host
 then writes the shadow with ``ALIGN_EN`` set, ``ALIGN_RES = BR`` and the new
 ``INT_EPOCHS`` (a multiple of ``OVL_LEN``), and arms the commit. The
