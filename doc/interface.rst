@@ -1180,7 +1180,7 @@ Steps per dump
       * - ``TRACK_DE``
         - by the side taps
         - by the side taps
-        - neither side tap hits
+        - neither side tap hits, and ``|delta_14| < 2^12`` (step 9)
       * - ``TRACK_BJ``
         - step 12 makes a jump, or by the side taps
         - step 12 makes a jump, or ``BJ_THR`` is not 0 and either jump
@@ -1235,6 +1235,14 @@ Steps per dump
    a very early or very late tap beats the prompt, and the channel loses
    more dumps than it wins. A channel that has lost the signal, where every
    tap is noise, also loses more dumps than it wins and never confirms.
+
+   In ``TRACK_DE`` the taps alone let one wrong state through. After a start
+   about a sub-chip off in code and subcarrier together, the SLL can hold a
+   wrong sub-chip while the DLL is still pulling the code in, and the prompt
+   then beats the side taps. As the DLL moves, the two estimates drift
+   apart, so a dump wins only while they agree within a quarter sub-chip
+   (``|delta_14| < 2^12``). At a settled lock the correction of step 10
+   keeps ``delta`` near 0, and the test costs nothing.
 
 8. Bit synchronization. It is meant for ``INT_EPOCHS = 1`` and ``OVL_LEN``
    equal to ``BIT_LEN`` (for GPS L1 C/A an all-zero overlay of 20 with

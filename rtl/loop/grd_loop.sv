@@ -596,6 +596,7 @@ module grd_loop
       .i_fll           (fll),
       .i_jump          (jump),
       .i_correction    (correction),
+      .i_diff          (sc_diff),
       .i_bj_early      (bj_early),
       .i_bj_late       (bj_late),
       .o_lock          (lock)

@@ -46,6 +46,7 @@ module grd_loop_lock
     input logic               i_fll,
     input logic               i_jump,
     input logic               i_correction,
+    input logic [ DISC_W-1:0] i_diff,
     input logic [COUNT_W-1:0] i_bj_early,
     input logic [COUNT_W-1:0] i_bj_late,
 
@@ -465,6 +466,7 @@ module grd_loop_lock
       logic                      side_detect;
       logic                      side_suspect;
       logic                      side_win;
+      logic                      agree;
       logic                      rejump;
       logic                      clear;
       logic                      forced;
@@ -494,12 +496,13 @@ module grd_loop_lock
           && !i_jump;
       side_suspect = side_on && 9'(flc_max_d) >= half_thr;
       side_win = !(hit_early_d || hit_late_d);
+      agree = $signed(i_diff) > -16'sd4096 && $signed(i_diff) < 16'sd4096;
       if (track_d == TRACK_DE) begin
         next.flc_e = flc_early_d;
         next.flc_l = flc_late_d;
         detect     = side_detect;
         suspect    = side_suspect;
-        win        = side_win;
+        win        = side_win && agree;
       end else if (track_d == TRACK_BJ) begin
         next.flc_e = flc_early_d;
         next.flc_l = flc_late_d;
