@@ -1242,7 +1242,7 @@ Steps per dump
    then beats the side taps. As the DLL moves, the two estimates drift
    apart, so a dump wins only while they agree within a quarter sub-chip
    (``|delta_14| < 2^12``). At a settled lock the correction of step 10
-   keeps ``delta`` near 0, and the test costs nothing.
+   keeps ``delta`` near 0, and the test rarely fails there.
 
 8. Bit synchronization. It is meant for ``INT_EPOCHS = 1`` and ``OVL_LEN``
    equal to ``BIT_LEN`` (for GPS L1 C/A an all-zero overlay of 20 with
