@@ -661,6 +661,11 @@ module grd_loop_lock
         : profile_d.fl_thr != '0))
     else $error("%m: ambiguity confirmed without the side-tap monitor");
 
+  a_de_win_agrees: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_decide) && track_d == TRACK_DE && out_r.beat[69] |->
+        $signed($past(i_diff)) > -16'sd4096 && $signed($past(i_diff)) < 16'sd4096)
+    else $error("%m: double-estimator dump won with code and subcarrier a quarter sub-chip apart");
+
   a_side_counters_in_boc_modes: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $past(i_decide) && track_d == TRACK_CONV |-> out_r.state.flc_e == '0 && out_r.state.flc_l == '0)
     else $error("%m: side-tap counters kept in the conventional mode");
