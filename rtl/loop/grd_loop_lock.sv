@@ -448,6 +448,15 @@ module grd_loop_lock
       .o_sync      (sync)
   );
 
+  // Code and subcarrier agreement of the double estimator. The difference
+  // holds from the double estimator's result until the next dump's, so the
+  // compare is registered a cycle ahead of the decision.
+  logic agree_r;
+
+  always_ff @(posedge i_clk) begin
+    agree_r <= $signed(i_diff) > -16'sd4096 && $signed(i_diff) < 16'sd4096;
+  end
+
   // Decisions after the filters
   lock_out_t out_r;
 
@@ -496,7 +505,7 @@ module grd_loop_lock
           && !i_jump;
       side_suspect = side_on && 9'(flc_max_d) >= half_thr;
       side_win = !(hit_early_d || hit_late_d);
-      agree = $signed(i_diff) > -16'sd4096 && $signed(i_diff) < 16'sd4096;
+      agree = agree_r;
       if (track_d == TRACK_DE) begin
         next.flc_e = flc_early_d;
         next.flc_l = flc_late_d;
@@ -665,6 +674,10 @@ module grd_loop_lock
       $past(i_decide) && track_d == TRACK_DE && out_r.beat[69] |->
         $signed($past(i_diff)) > -16'sd4096 && $signed($past(i_diff)) < 16'sd4096)
     else $error("%m: double-estimator dump won with code and subcarrier a quarter sub-chip apart");
+
+  a_diff_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_decide |-> $stable(i_diff))
+    else $error("%m: code and subcarrier difference changed in the cycle before the decision");
 
   a_side_counters_in_boc_modes: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $past(i_decide) && track_d == TRACK_CONV |-> out_r.state.flc_e == '0 && out_r.state.flc_l == '0)
