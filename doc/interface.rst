@@ -1195,7 +1195,7 @@ Steps per dump
       * - ``TRACK_DE``
         - by the side taps
         - by the side taps
-        - neither side tap hits
+        - neither side tap hits, and ``|delta_14| < 2^12`` (step 9)
       * - ``TRACK_BJ``
         - step 12 makes a jump, or by the side taps
         - step 12 makes a jump, or ``BJ_THR`` is not 0 and either jump
@@ -1250,6 +1250,14 @@ Steps per dump
    a very early or very late tap beats the prompt, and the channel loses
    more dumps than it wins. A channel that has lost the signal, where every
    tap is noise, also loses more dumps than it wins and never confirms.
+
+   In ``TRACK_DE`` the taps alone let one wrong state through. After a start
+   about a sub-chip off in code and subcarrier together, the SLL can hold a
+   wrong sub-chip while the DLL is still pulling the code in, and the prompt
+   then beats the side taps. As the DLL moves, the two estimates drift
+   apart, so a dump wins only while they agree within a quarter sub-chip
+   (``|delta_14| < 2^12``). At a settled lock the correction of step 10
+   keeps ``delta`` near 0, and the test rarely fails there.
 
 8. Bit synchronization. It is meant for ``INT_EPOCHS = 1`` and ``OVL_LEN``
    equal to ``BIT_LEN`` (for GPS L1 C/A an all-zero overlay of 20 with
@@ -1358,6 +1366,17 @@ overlay periods of counting dumps pass without a misfit, which takes at most
 because its misfits must come from two symbols, and typically one to two
 overlay periods. ``SS`` then shows in ``LOCK_STATUS``, ``LOCK_SYNC`` and loop
 word 0.
+
+The search time has a bound on a pilot whose overlay code ``c`` differs from
+each of its cyclic shifts and their negations (``c(n + s)`` is not ``c(n)``
+or ``-c(n)`` for any shift ``s`` from 1 to ``OVL_LEN - 1``). Take a search
+with no wrong sign, no ``COMMIT`` and ``PL`` set, in which every dump counts
+except the two after each slip. A wrong alignment then shows a misfit at the
+same overlay index in every period, so its slip comes on or before its
+``2 OVL_LEN``-th counting dump. Each slip moves the alignment by one epoch,
+and a search that starts ``k`` slips before the right alignment finds sync
+within ``k (2 OVL_LEN + 2) + SYM_COUNT OVL_LEN`` dumps, counting from its
+first counting dump. Each false slip adds up to ``OVL_LEN`` slips.
 
 To align a long coherent integration to the data without a restart, the host
 then writes the shadow with ``ALIGN_EN`` set, ``ALIGN_RES = BR`` and the new

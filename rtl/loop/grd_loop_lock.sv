@@ -46,6 +46,7 @@ module grd_loop_lock
     input logic               i_fll,
     input logic               i_jump,
     input logic               i_correction,
+    input logic [ DISC_W-1:0] i_diff,
     input logic [COUNT_W-1:0] i_bj_early,
     input logic [COUNT_W-1:0] i_bj_late,
 
@@ -447,6 +448,15 @@ module grd_loop_lock
       .o_sync      (sync)
   );
 
+  // Code and subcarrier agreement of the double estimator. The difference
+  // holds from the double estimator's result until the next dump's, so the
+  // compare is registered a cycle ahead of the decision.
+  logic agree_r;
+
+  always_ff @(posedge i_clk) begin
+    agree_r <= $signed(i_diff) > -16'sd4096 && $signed(i_diff) < 16'sd4096;
+  end
+
   // Decisions after the filters
   lock_out_t out_r;
 
@@ -465,6 +475,7 @@ module grd_loop_lock
       logic                      side_detect;
       logic                      side_suspect;
       logic                      side_win;
+      logic                      agree;
       logic                      rejump;
       logic                      clear;
       logic                      forced;
@@ -494,12 +505,13 @@ module grd_loop_lock
           && !i_jump;
       side_suspect = side_on && 9'(flc_max_d) >= half_thr;
       side_win = !(hit_early_d || hit_late_d);
+      agree = agree_r;
       if (track_d == TRACK_DE) begin
         next.flc_e = flc_early_d;
         next.flc_l = flc_late_d;
         detect     = side_detect;
         suspect    = side_suspect;
-        win        = side_win;
+        win        = side_win && agree;
       end else if (track_d == TRACK_BJ) begin
         next.flc_e = flc_early_d;
         next.flc_l = flc_late_d;
@@ -657,6 +669,15 @@ module grd_loop_lock
       $past(i_decide) && out_r.state.av |-> (track_d == TRACK_CONV ? boc_d == '0
         : profile_d.fl_thr != '0))
     else $error("%m: ambiguity confirmed without the side-tap monitor");
+
+  a_de_win_agrees: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_decide) && track_d == TRACK_DE && out_r.beat[69] |->
+        $signed($past(i_diff)) > -16'sd4096 && $signed($past(i_diff)) < 16'sd4096)
+    else $error("%m: double-estimator dump won with code and subcarrier a quarter sub-chip apart");
+
+  a_diff_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_decide |-> $stable(i_diff))
+    else $error("%m: code and subcarrier difference changed in the cycle before the decision");
 
   a_side_counters_in_boc_modes: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $past(i_decide) && track_d == TRACK_CONV |-> out_r.state.flc_e == '0 && out_r.state.flc_l == '0)
