@@ -2348,7 +2348,7 @@ Ring ``r`` is 0 for dumps, 1 for measurements, 2 for acquisition results and
    * - 0x14
      - ``RING_STATUS``
      - RO
-     - 0
+     - 0 (ring 3: 0x10)
      - [0] ``ERROR``, [1] ``FULL``, [3:2] last error response, [4] ``IDLE``
        (ring 3), [5] ``WPTR_ERROR`` (ring 3)
    * - 0x18

@@ -145,6 +145,8 @@
 #define GRD_RING_STATUS_FULL (1u << 1)
 #define GRD_RING_STATUS_RESP_SHIFT 2
 #define GRD_RING_STATUS_RESP_MASK 0x0000000Cu
+#define GRD_RING_STATUS_IDLE (1u << 4)
+#define GRD_RING_STATUS_WPTR_ERROR (1u << 5)
 
 /* Commands */
 #define GRD_CMD_DATA(i) (0x0500u + 4u * (i))

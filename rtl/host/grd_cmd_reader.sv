@@ -6,7 +6,9 @@
 // to the command checks once its four beats have arrived with OKAY. RPTR
 // advances when a command's verdict comes back. An error response, a cleared
 // ENABLE or CLEAR stops the fetch, and bursts still in flight are then
-// collected and their data thrown away.
+// collected and their data thrown away. IDLE tells software that nothing is
+// in flight, buffered or awaiting a verdict, and, while the ring runs, that
+// RPTR has reached WPTR.
 module grd_cmd_reader
   import grd_pkg::*;
 #(
@@ -44,7 +46,8 @@ module grd_cmd_reader
     // Status; the hardware pointer is RPTR
     output ring_status_t       o_status,
     output logic         [1:0] o_resp,
-    output logic               o_evt_stop
+    output logic               o_evt_stop,
+    output logic               o_idle
 );
 
   localparam int PTR_W = $bits(i_cfg.rptr);
@@ -117,6 +120,8 @@ module grd_cmd_reader
   logic                  pop;
   logic                  verdict;
   logic                  verdict_counts;
+  logic                  quiet;
+  logic                  idle;
 
   assign reenable       = i_cfg.enable && !enable_seen_r;
   assign host_stop      = enable_seen_r && !i_cfg.enable;
@@ -135,6 +140,11 @@ module grd_cmd_reader
   assign pop            = o_cmd_valid && i_cmd_ready;
   assign verdict        = i_cmd_rsp.valid;
   assign verdict_counts = verdict && ignore_r == '0;
+
+  // Nothing in flight, buffered or awaiting a verdict, and nothing left to
+  // fetch while the ring runs
+  assign quiet          = !ar_valid_r && out_r == '0 && count_r == '0 && owed_r == '0;
+  assign idle           = quiet && (!running || rptr_r == wptr);
 
   // Burst issue, one address at a time, while a slot is free for its data
   assign ar_fire        = ar_valid_r && i_ar_ready;
@@ -290,6 +300,7 @@ module grd_cmd_reader
   assign o_status.drops = drops_r;
   assign o_resp         = resp_r;
   assign o_evt_stop     = r_error;
+  assign o_idle         = idle;
 
   // The command ring has no fill threshold
   logic unused_thresh;
@@ -341,6 +352,12 @@ module grd_cmd_reader
   a_no_issue_stopped: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue |-> i_cfg.enable && !error_r)
     else $error("%m: burst issued while the ring is stopped");
+  a_idle_quiet: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_idle && !i_cfg.enable |=> !o_ar_valid && !i_r_valid && !o_cmd_valid && !i_cmd_rsp.valid)
+    else $error("%m: reader active right after it reported IDLE with the ring disabled");
+  a_idle_rptr: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_idle && !i_clear |=> $stable(rptr_r))
+    else $error("%m: RPTR moved right after IDLE");
   // verilog_format: on
 
 endmodule

@@ -40,6 +40,7 @@ module grd_dma
     output logic         [3:0][1:0] o_ring_resp,
     output logic         [2:0]      o_evt_thresh,
     output logic         [3:0]      o_ring_stop,
+    output logic                    o_cmd_idle,
 
     // Commands read from the command ring, and their verdicts
     output logic     o_cmd_valid,
@@ -373,7 +374,8 @@ module grd_dma
       .i_cmd_rsp  (i_cmd_rsp),
       .o_status   (o_ring_status[RING_CMD]),
       .o_resp     (o_ring_resp[RING_CMD]),
-      .o_evt_stop (o_ring_stop[RING_CMD])
+      .o_evt_stop (o_ring_stop[RING_CMD]),
+      .o_idle     (o_cmd_idle)
   );
 
   assign o_m_arid    = AXI_ID_W'(RING_CMD);

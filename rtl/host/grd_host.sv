@@ -65,6 +65,7 @@ module grd_host
     input  logic         [3:0]      i_ring_full,
     input  logic         [3:0][1:0] i_ring_resp,
     input  logic         [3:0]      i_ring_stop,
+    input  logic                    i_cmd_idle,
     input  logic         [2:0]      i_evt_ring_thresh,
 
     // Interrupt causes from the other units
@@ -84,6 +85,7 @@ module grd_host
   localparam logic [3:0] STRB_FULL = 4'hF;
 
   // Write address and data holding
+  logic                   cmd_wptr_stop;
   logic                   aw_held_r;
   logic [AXIL_ADDR_W-1:0] aw_addr_r;
   logic                   w_held_r;
@@ -276,6 +278,8 @@ module grd_host
       .i_ring_full        (i_ring_full),
       .i_ring_resp        (i_ring_resp),
       .i_ring_stop        (i_ring_stop),
+      .i_cmd_idle         (i_cmd_idle),
+      .o_cmd_wptr_stop    (cmd_wptr_stop),
       .i_stall_count      (i_stall_count),
       .i_irq_status       (irq_status),
       .i_irq_enable       (irq_enable),
@@ -299,7 +303,7 @@ module grd_host
     irq_set[IRQ_OVERRUN]       = i_evt_overrun;
     irq_set[IRQ_FIFO_OVERFLOW] = |set_overflow;
     irq_set[IRQ_CMD_REJECT]    = i_evt_cmd_reject;
-    irq_set[IRQ_AXI_ERROR]     = |i_ring_stop;
+    irq_set[IRQ_AXI_ERROR]     = |i_ring_stop || cmd_wptr_stop;
     irq_set[IRQ_CFG_ERROR]     = i_evt_cfg_error;
     irq_set[IRQ_PORT_DOWN]     = |i_port_down;
     irq_set[IRQ_TIME_MARK]     = i_evt_mark;

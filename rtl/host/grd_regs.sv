@@ -56,6 +56,8 @@ module grd_regs
     input  logic         [3:0]      i_ring_full,
     input  logic         [3:0][1:0] i_ring_resp,
     input  logic         [3:0]      i_ring_stop,
+    input  logic                    i_cmd_idle,
+    output logic                    o_cmd_wptr_stop,
 
     // Engines
     input logic [NUM_ENGINES-1:0][31:0] i_stall_count,
@@ -76,6 +78,8 @@ module grd_regs
   localparam logic [21:0] TIC_PERIOD_RESET = 22'(TIC_MIN);
   localparam logic [23:0] PPS_WIDTH_RESET = 24'(TIC_MAX);
   localparam int RINGS = 4;
+  localparam logic [4:0] RING_SIZE_LOG2_MIN = 5'd12;
+  localparam logic [4:0] RING_SIZE_LOG2_MAX = 5'd24;
   localparam int PORT_IDX_W = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1;
 
   // Register pages, byte address bits [15:8]
@@ -201,6 +205,9 @@ module grd_regs
   logic      [           RINGS-1:0][          23:0] ring_sw_ptr_r;
   logic      [           RINGS-1:0][          23:0] ring_thresh_r;
   logic      [CODE_HOST_ADDR_W-1:0]                 code_addr_r;
+  logic      [                 7:0]                 cmd_wptr_top_r;
+  logic                                             cmd_wptr_error_r;
+  logic                                             cmd_wptr_stop_r;
 
   // Write checks
   logic                                             tic_period_ok;
@@ -354,6 +361,63 @@ module grd_regs
   assign o_tb_cfg.pps_next    = pps_next_r;
   assign o_tb_cfg.pps_width   = pps_width_r;
 
+  // Command ring WPTR check. Every write of RING_CTRL or RING_WPTR of the
+  // command ring that leaves ENABLE set is checked with the values after the
+  // write, and a WPTR at or past the ring size stops the ring.
+  logic                   cmd_ctrl_wr;
+  logic                   cmd_wptr_wr;
+  logic                   cmd_clear;
+  logic                   cmd_enable_after;
+  logic [            4:0] cmd_size_after;
+  logic [            4:0] cmd_size_log2;
+  logic [AXIL_DATA_W-1:0] cmd_wptr_after;
+  logic                   cmd_wptr_bad;
+
+  assign cmd_ctrl_wr = wr && page == PAGE_RING && !i_req_addr[7] && ring == RING_CMD
+      && ring_word == R_CTRL;
+  assign cmd_wptr_wr = wr && page == PAGE_RING && !i_req_addr[7] && ring == RING_CMD
+      && ring_word == R_WPTR;
+  assign cmd_clear = cmd_ctrl_wr && i_req_wdata[1] && !ring_enable_r[RING_CMD];
+  assign cmd_enable_after = cmd_ctrl_wr ? i_req_wdata[0] : ring_enable_r[RING_CMD];
+  assign cmd_size_after = cmd_ctrl_wr ? i_req_wdata[12:8] : ring_size_r[RING_CMD];
+  assign cmd_size_log2 = cmd_size_after < RING_SIZE_LOG2_MIN ? RING_SIZE_LOG2_MIN
+      : cmd_size_after > RING_SIZE_LOG2_MAX ? RING_SIZE_LOG2_MAX : cmd_size_after;
+
+  always_comb begin
+    if (cmd_clear) begin
+      cmd_wptr_after = '0;
+    end else if (cmd_wptr_wr) begin
+      cmd_wptr_after = i_req_wdata;
+    end else begin
+      cmd_wptr_after = {cmd_wptr_top_r, ring_sw_ptr_r[RING_CMD]};
+    end
+  end
+
+  assign cmd_wptr_bad = (cmd_ctrl_wr || cmd_wptr_wr) && cmd_enable_after
+      && (cmd_wptr_after >> cmd_size_log2) != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_wptr_top_r   <= '0;
+      cmd_wptr_error_r <= 1'b0;
+      cmd_wptr_stop_r  <= 1'b0;
+    end else begin
+      cmd_wptr_stop_r <= cmd_wptr_bad;
+      if (cmd_clear) begin
+        cmd_wptr_top_r <= '0;
+      end else if (cmd_wptr_wr) begin
+        cmd_wptr_top_r <= i_req_wdata[31:24];
+      end
+      if (cmd_wptr_bad) begin
+        cmd_wptr_error_r <= 1'b1;
+      end else if (cmd_ctrl_wr && i_req_wdata[0]) begin
+        cmd_wptr_error_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_cmd_wptr_stop = cmd_wptr_stop_r;
+
   // Ring settings
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
     logic sel;
@@ -373,8 +437,9 @@ module grd_regs
         ring_sw_ptr_r[r] <= '0;
         ring_thresh_r[r] <= '0;
       end else begin
-        // An error response stops the ring even against a host write
-        if (i_ring_stop[r]) begin
+        // An error response stops the ring even against a host write, and so
+        // does a command ring WPTR out of range
+        if (i_ring_stop[r] || r == RING_CMD && cmd_wptr_bad) begin
           ring_enable_r[r] <= 1'b0;
         end else if (sel && ring_word == R_CTRL) begin
           ring_enable_r[r] <= i_req_wdata[0];
@@ -515,7 +580,8 @@ module grd_regs
             end
             R_BASE:   local_rdata = ring_base_r[ring];
             R_WPTR: begin
-              local_rdata = 32'(ring == RING_CMD ? ring_sw_ptr_r[ring] : i_ring_status[ring].wptr);
+              local_rdata = ring == RING_CMD ? {cmd_wptr_top_r, ring_sw_ptr_r[ring]} :
+                  32'(i_ring_status[ring].wptr);
             end
             R_RPTR: begin
               local_rdata = 32'(ring == RING_CMD ? i_ring_status[ring].wptr : ring_sw_ptr_r[ring]);
@@ -525,6 +591,11 @@ module grd_regs
               local_rdata[0]   = i_ring_status[ring].error;
               local_rdata[1]   = i_ring_full[ring];
               local_rdata[3:2] = i_ring_resp[ring];
+              if (ring == RING_CMD) begin
+                local_rdata[0] = i_ring_status[ring].error || cmd_wptr_error_r;
+                local_rdata[4] = i_cmd_idle;
+                local_rdata[5] = cmd_wptr_error_r;
+              end
             end
             R_DROPS:  local_rdata = i_ring_status[ring].drops;
             default:  ;
@@ -683,6 +754,14 @@ module grd_regs
   a_one_forward: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $onehot0({wait_chan_r, wait_code_r, wait_loop_r, wait_acq_r}))
     else $error("%m: two forwarded accesses in flight");
+  a_cmd_wptr_in_ring: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ring_enable_r[RING_CMD] && $changed({ring_enable_r[RING_CMD], ring_size_r[RING_CMD],
+        cmd_wptr_top_r, ring_sw_ptr_r[RING_CMD]}) |->
+        ({cmd_wptr_top_r, ring_sw_ptr_r[RING_CMD]} >> cmd_size_log2) == '0)
+    else $error("%m: command ring enabled with WPTR at or past the ring size");
+  a_cmd_wptr_stop: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_wptr_bad |=> !ring_enable_r[RING_CMD] && cmd_wptr_error_r && cmd_wptr_stop_r)
+    else $error("%m: a WPTR out of range did not stop the command ring");
   // verilog_format: on
 
 endmodule

@@ -155,6 +155,7 @@ module grd_gnss
   logic           [             3:0][             1:0]                 ring_resp;
   logic           [             2:0]                                   evt_ring_thresh;
   logic           [             3:0]                                   ring_stop;
+  logic                                                                cmd_ring_idle;
   logic           [  MEAS_BEATS-1:0][  AXI_DATA_W-1:0]                 meas_rec;
   logic           [   ACQ_BEATS-1:0][  AXI_DATA_W-1:0]                 acq_rec;
   logic                                                                meas_ready;
@@ -449,6 +450,7 @@ module grd_gnss
       .i_ring_resp       (ring_resp),
       .i_evt_ring_thresh (evt_ring_thresh),
       .i_ring_stop       (ring_stop),
+      .i_cmd_idle        (cmd_ring_idle),
       .i_stall_count     (stall_count),
       .i_evt_overrun     (evt_overrun),
       .i_evt_cfg_error   (evt_cfg_error),
@@ -526,6 +528,7 @@ module grd_gnss
       .o_ring_resp  (ring_resp),
       .o_evt_thresh (evt_ring_thresh),
       .o_ring_stop  (ring_stop),
+      .o_cmd_idle   (cmd_ring_idle),
       .o_cmd_valid  (ring_cmd_valid),
       .i_cmd_ready  (ring_cmd_ready),
       .o_cmd        (ring_cmd),
