@@ -46,7 +46,7 @@ throughput, ``grd_gnss_large``.
      - Checks
    * - Engine (``dv/engine``)
      - ``grd_engine``
-     - ``engine_*`` (22 cases)
+     - ``engine_*`` (23 cases)
      - Passes from the model with epochs at every vector position, steps
        around epochs at offsets 240 to 255, RATE at the first sample and on
        the epoch's vector, Doppler through zero, saturation and the shift,
@@ -55,13 +55,26 @@ throughput, ``grd_gnss_large``.
        resets, random contexts, adaptive spacing and a held dump output with
        ``ENGINE_STALLS`` checked cycle by cycle. Every dump and written-back
        context is compared bit for bit, and ``model_check.py`` recomputes
-       dumps in NumPy.
+       dumps in NumPy. In ``engine_handover`` channels enter the double
+       estimator at START and by commit from both slaved modes, with
+       subcarrier command rates that follow no rule, code loop terms in
+       every control mode and a RATE before the switch, after it in its pass
+       or in a later pass. Every double-estimator dump must then have its
+       subcarrier at exactly the ratio times the epoch-extended code phase.
    * - DMA (``dv/unit/dma``)
      - ``grd_dma``
      - ``dma``, ``dma_size_limit``
      - Random completed dump records, every burst and 16-beat record field by
        field, ``WPTR`` only on OKAY, full ring, drops counted before the
        writer, error responses, ``CLEAR`` and a reset in mid-traffic.
+   * - Command ring reader (``dv/unit/cmd_reader``)
+     - ``grd_cmd_reader``
+     - ``cmd_reader``
+     - Laps of the ring in ring order, ``ENABLE`` cleared with bursts in
+       flight and resumed, an error response, ``CLEAR`` with verdicts owed,
+       random read and check latencies. ``IDLE`` is checked every cycle
+       against the bus and the checks, and nothing may move after it while
+       the ring is disabled.
    * - Asynchronous FIFO
      - ``grd_async_fifo``
      - ``async_fifo``
