@@ -251,9 +251,15 @@ in the specification.
        a RATE changed its code rate without ``SC_RATE_EN``. The subcarrier
        then runs at its old command rate and the SLL starts far off.
      - low
-     - The specification states the host rule that the subcarrier command
-       rate follows ``BOC_RATIO`` times the code command rate.
-     - no test; a rule for software
+     - The hardware hands the subcarrier over from the code on entry to
+       double-estimator mode, at START and at the commit's switch sample:
+       phase, command term and loop term become ``BOC_RATIO`` times the
+       code's, a stale update there gives the ratio times its code loop term,
+       and the loop engine starts ``V`` at ``BOC_RATIO U``. No software rule
+       is left.
+     - ``engine_handover`` (every double-estimator dump exactly on the ratio
+       times the code), ``engine_commit``, ``loop_random``,
+       ``top_loop_switch``
    * - DR-23
      - A very-early tap placed four chips out makes a bump-jump of four
        chips, past the two-chip limit of a code step.
