@@ -485,13 +485,14 @@ START
   ``CARR_PHASE``, code phase ``CODE_PHASE`` (chip count times 2^48 plus
   fraction), epoch 0, ``D = 0``, overlay index 0, carrier and code command
   rates from the command, loop terms zero, accumulators zero. The subcarrier
-  is slaved in ``TRACK_CONV`` and ``TRACK_BJ``. In ``TRACK_DE`` it is handed
-  over from the code (see Subcarrier hand-over under Loop update
+  is handed over from the code (see Subcarrier hand-over under Loop update
   application): its phase is ``(R CODE_PHASE) mod 2^64`` and its command
   rate ``(R CODE_RATE) mod 2^48``, with ``R = BOC_RATIO``. With
   ``SC_STEP_EN`` set, ``SC_PHASE`` is added to that phase as a signed step,
   and with ``SC_RATE_EN`` set, ``SC_RATE`` replaces that command rate, so
-  software can start the subcarrier off the code on purpose. Samples of the
+  software can start the subcarrier off the code on purpose in ``TRACK_DE``.
+  In ``TRACK_CONV`` and ``TRACK_BJ`` the phase is then slaved and the
+  subcarrier terms are not used. Samples of the
   block before ``t`` are not processed. The first dump after START carries
   ``FIRST``. A START for a running channel ends the old run at the start of
   the block holding ``t``. The old open integration is discarded. A commit frozen for

@@ -9,10 +9,10 @@
 // the second step. A code rate in use of half a chip per sample or more stops
 // the channel, and we then zero the rate multiples from that point so the pass
 // stays inside its code window. An overlay slip of the update moves the
-// stored overlay index on by one before anything reads it. A pass that may
-// enter double-estimator mode through its commit, and a START into that mode,
-// take the subcarrier rates as the ratio times the code's, and the START its
-// phase too.
+// stored overlay index on by one before anything reads it. A START, and a
+// pass that may enter double-estimator mode through its commit, take the
+// subcarrier rates as the ratio times the code's, and the START its phase
+// too.
 module grd_pass_setup
   import grd_pkg::*;
   import grd_engine_pkg::*;
@@ -369,7 +369,7 @@ module grd_pass_setup
         rate_first_r <= rate_first;
 
         // Hand-over products with the ratio of the configuration in use
-        hand_start_r <= is_start && de;
+        hand_start_r <= is_start;
         hand_entry_r <= !is_start && pass_r.commit_valid && !de && pass_r.cfg_new.track == TRACK_DE;
         hand_follow_r <= !is_start && de && upd_rate && !ver_ok;
         hand_rate_en_r <= pass_r.cmd.sc_rate_en;
@@ -446,7 +446,7 @@ module grd_pass_setup
 
           // The hand-over adds the ratio product later, in place of a
           // RATE step
-          sc_base_r          <= de && !pass_r.cmd.sc_step_en ? '0 : pass_r.cmd.sc_phase;
+          sc_base_r          <= pass_r.cmd.sc_step_en ? pass_r.cmd.sc_phase : '0;
         end else begin
           bank_r.carr_cycles <= pass_r.ctx.carr_cycles;
           bank_r.carr_phase  <= pass_r.ctx.carr_phase;
@@ -507,8 +507,8 @@ module grd_pass_setup
         prev_rate_hi_r                                          <= prev_hi;
         {due_carry_r, bank_r.due_epoch[COUNT_LO-1:0]}           <= due_lo;
 
-        // Subcarrier terms for the adds. A START into double-estimator mode
-        // and a pass that may enter it take the ratio times the code terms,
+        // Subcarrier terms for the adds. A START and a pass that may enter
+        // double-estimator mode take the ratio times the code terms,
         // and so does the loop term of a stale update in that mode. A RATE at
         // the first sample sets the rates from the start.
         hand_phase_r                                            <= ratio_join(hand_phase_parts_r);
