@@ -932,8 +932,8 @@ Subcarrier hand-over
   From the next pass start on, RATE sets the subcarrier command term as
   usual. The update of the ``COMMIT`` dump carries the old version, so its
   subcarrier loop term is taken as ``R`` times its code loop term, and the
-  subcarrier keeps following the code until the first update of the new
-  version. The loop engine starts the SLL's integrator at
+  subcarrier's loop term keeps following the code's until the first update of
+  the new version. The loop engine starts the SLL's integrator at
   ``V = sat_48(R U)`` on entry (step 1), so that first update continues the
   rate. START hands over in the same way at its target (see START), with the
   loop terms 0.
