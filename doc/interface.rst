@@ -485,13 +485,14 @@ START
   ``CARR_PHASE``, code phase ``CODE_PHASE`` (chip count times 2^48 plus
   fraction), epoch 0, ``D = 0``, overlay index 0, carrier and code command
   rates from the command, loop terms zero, accumulators zero. The subcarrier
-  is slaved in ``TRACK_CONV`` and ``TRACK_BJ``. In ``TRACK_DE`` it is handed
-  over from the code (see Subcarrier hand-over under Loop update
+  is handed over from the code (see Subcarrier hand-over under Loop update
   application): its phase is ``(R CODE_PHASE) mod 2^64`` and its command
   rate ``(R CODE_RATE) mod 2^48``, with ``R = BOC_RATIO``. With
   ``SC_STEP_EN`` set, ``SC_PHASE`` is added to that phase as a signed step,
   and with ``SC_RATE_EN`` set, ``SC_RATE`` replaces that command rate, so
-  software can start the subcarrier off the code on purpose. Samples of the
+  software can start the subcarrier off the code on purpose in ``TRACK_DE``.
+  In ``TRACK_CONV`` and ``TRACK_BJ`` the phase is then slaved and the
+  subcarrier terms are not used. Samples of the
   block before ``t`` are not processed. The first dump after START carries
   ``FIRST``. A START for a running channel ends the old run at the start of
   the block holding ``t``. The old open integration is discarded. A commit frozen for
@@ -946,8 +947,8 @@ Subcarrier hand-over
   From the next pass start on, RATE sets the subcarrier command term as
   usual. The update of the ``COMMIT`` dump carries the old version, so its
   subcarrier loop term is taken as ``R`` times its code loop term, and the
-  subcarrier keeps following the code until the first update of the new
-  version. The loop engine starts the SLL's integrator at
+  subcarrier's loop term keeps following the code's until the first update of
+  the new version. The loop engine starts the SLL's integrator at
   ``V = sat_48(R U)`` on entry (step 1), so that first update continues the
   rate. START hands over in the same way at its target (see START), with the
   loop terms 0.
@@ -2494,7 +2495,7 @@ Ring ``r`` is 0 for dumps, 1 for measurements, 2 for acquisition results and
    * - 0x14
      - ``RING_STATUS``
      - RO
-     - 0
+     - 0 (ring 3: 0x10)
      - [0] ``ERROR``, [1] ``FULL``, [3:2] last error response, [4] ``IDLE``
        (ring 3), [5] ``WPTR_ERROR`` (ring 3)
    * - 0x18
