@@ -686,14 +686,16 @@ Symbol synchronization in noise
 where the prompt's sign is wrong on about 0.6% of the dumps
 (``p = Q(sqrt(2 C/N0 T))``). It searches pilot and data overlays of 25 and
 100 from 1 to 24 wrong alignments and dwells 20,000 dumps at the right
-alignment of a 25-chip pilot with symbol sync out of reach. The bounds come
-from the rules of the lock supervisor's step 9. The slips of a search must be
-the slips needed plus ``OVL_LEN`` for each false slip (a slip made at the
-right alignment), and fewer than ``OVL_LEN`` without one. The overlay codes
-change sign at least four times per period against every shift, so a wrong
-alignment slips within two periods, and a search must end within
-``(slips) (2 OVL_LEN + 2) + (1 + false slips + misfits at the right
-alignment) SYM_COUNT OVL_LEN + 2`` dumps, plus one period for each wrong sign.
+alignment of a 25-chip pilot with symbol sync out of reach. The slips of a
+search must be the slips needed plus ``OVL_LEN`` for each false slip (a slip
+made at the right alignment), and fewer than ``OVL_LEN`` without one. The
+time bound is the specification's ``k (2 OVL_LEN + 2) + SYM_COUNT OVL_LEN``
+dumps for ``k`` slips (Symbol search procedure), which assumes no wrong sign,
+with two dumps for the start, ``SYM_COUNT OVL_LEN`` more for each false slip
+and each misfit at the right alignment (each restarts the count), and one
+period for each wrong sign. The data rounds are held to the same bound,
+because a data edge can hide a misfit at one overlay index only and the codes
+change sign at least four times per period against every shift.
 Over all rounds the false slips must stay within three standard deviations
 and one slip of the specification's ``(OVL_LEN + 1) p^2`` per counting dump
 at the right alignment. ``BR`` is read from ``LOCK_SYNC`` and must be the

@@ -1044,12 +1044,11 @@ module tb_loop_lock;
   // Symbol search at 35 dB-Hz over 1 ms dumps. The prompt's sign is wrong on a dump with the
   // probability p = Q(sqrt(2 C/N0 T)), about 6e-3, so a search at the right alignment sees false
   // sign changes. The specification gives at most about (OVL_LEN + 1) p^2 false slips per
-  // counting dump at the right alignment. A wrong alignment of a pilot whose overlay meets the
-  // shift rule of overlay_code() shows a misfit in every period, so its slip comes within two
-  // periods and the two dumps after the last slip; the search therefore ends within
-  // (slips) (2 OVL_LEN + 2) + SYM_COUNT OVL_LEN + 2 dumps, plus a period for each false sign
-  // that hid a misfit. Each trial checks the slips and the time against these figures, and BR
-  // is read from LOCK_SYNC.
+  // counting dump at the right alignment, and a search of k slips without wrong signs ends
+  // within k (2 OVL_LEN + 2) + SYM_COUNT OVL_LEN dumps of its first counting dump. Each trial
+  // adds two dumps for the start, SYM_COUNT OVL_LEN for each false slip and each misfit at the
+  // right alignment, which restart the count, and a period for each wrong sign, and checks its
+  // slips and time against that. BR is read from LOCK_SYNC.
   typedef struct {
     int unsigned len;
     int unsigned sym_count;
@@ -1319,6 +1318,29 @@ module tb_loop_lock;
     int c;
     int unsigned since;
     int unsigned confirm;
+    real deltas[4] = '{4096.0, 4095.0, -4096.0, -4095.0};
+
+    // Double-estimator agreement: with quiet side taps a dump wins only while |delta_14| < 2^12
+    c = 25;
+    use_profile(1, lock0_word(3, 2, 60, 90, 2), lock1_word(0, 0, 6, 0));
+    setup(c, TRACK_DE, 1, loop2_word(300, 20, 0, 0), 48, 2);
+    chans[c].tap_ofs = '{0, 64, -64, 0, 0, 208, -208, -768};
+    chans[c].level = '{1.0, 0.8, 0.8, 0.8, 0.8, 0.2, 0.2, 0.0};
+    step(c, 12);
+    foreach (deltas[e]) begin
+      chans[c].sc_offset = deltas[e] / 16384.0;
+      step(c);
+      check(int'($signed(exp_rec.loop.sc_diff)) == int'(deltas[e]), $sformatf(
+            "testbench: delta_14 %0d, the stimulus meant %0d", $signed(exp_rec.loop.sc_diff),
+            int'(deltas[e])));
+      check(last_res.win == (e % 2 == 1), $sformatf(
+            "testbench: delta_14 %0d: the dump %s", int'(deltas[e]), last_res.win ? "wins" : "loses"));
+      hit(last_res.win ? "agree_edge_win" : "agree_edge_lose");
+    end
+    chans[c].sc_offset = 0.0;
+    step(c, 10);
+    check_status(c);
+
     c = 22;
     confirm = 3;
     use_profile(0, lock0_word(3, 2, 60, 90, confirm), lock1_word(0, 0, 6, 3), 32'd3, {
@@ -1530,6 +1552,8 @@ module tb_loop_lock;
         require("av_set", 5);
         require("correction");
         require("cleared", 10);
+        require("agree_edge_win", 2);
+        require("agree_edge_lose", 2);
       end
       "symsync": begin
         case_symsync();

@@ -341,8 +341,10 @@ class grd_lock_model;
     end
     case (d.track)
       TRACK_DE: begin
+        // The dump wins only while code and subcarrier agree within a quarter sub-chip
         detected = side_detected;
         suspect  = side_suspect;
+        if (!($signed(lo.sc_diff) < 4096 && $signed(lo.sc_diff) > -4096)) win = 0;
       end
       TRACK_BJ: begin
         detected = lo.jump || side_detected;
