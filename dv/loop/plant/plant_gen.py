@@ -186,11 +186,12 @@ TAPS = {
     ("boc_cos", TRACK_DE): [(0, 0), (32, 0), (-32, 0), (0, 64), (0, -64), (128, 256), (-128, -256), (64, 128)],
 }
 
-# False-lock trials. In double-estimator mode taps 5 and 6 are the side taps,
-# moved 0.8 chip in code and 1.6 sub-chips in subcarrier together, where the
-# peak lies when the channel holds a false lock. In bump-jumping mode every
-# tap moves code and subcarrier together, with the very early and very late
-# taps one sub-chip out. Tap 7 is the noise tap.
+# False-lock trials. Taps 5 and 6 are the side taps of the false-lock monitor,
+# moved in code and subcarrier together to where the peak lies when the
+# channel holds a false lock: 0.8 chip and 1.6 sub-chips in double-estimator
+# mode, one chip and two sub-chips in bump-jumping mode. In bump-jumping mode
+# every tap moves code and subcarrier together, with the very early and very
+# late taps one sub-chip out. Tap 7 is the noise tap.
 FALSE_LOCK_TAPS = {
     TRACK_DE: [(0, 0), (64, 0), (-64, 0), (0, 64), (0, -64), (208, 416), (-208, -416), (768, 0)],
     TRACK_BJ: [(0, 0), (32, 64), (-32, -64), (128, 256), (-128, -256), (256, 512), (-256, -512), (768, 0)],
