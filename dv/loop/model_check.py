@@ -68,7 +68,7 @@ def lg(x):
     return 256 * e + LOG2T[f]
 
 
-def lock(p, d, st, t, mags, ns, e_p, correction, jump, bj_thr, handed_over):
+def lock(p, d, st, t, mags, ns, e_p, correction, jump, bj_thr, handed_over, delta_14):
     """Lock supervisor of one dump; returns loop word 0, beat 15, the stop request and a forced step."""
     lock0, lock1 = p[14], p[15]
     k = min(lock0 & 15, 10)
@@ -121,30 +121,32 @@ def lock(p, d, st, t, mags, ns, e_p, correction, jump, bj_thr, handed_over):
     st.lc = 0 if st.cl else min(st.lc + 1, 4095)
     loss = loss_limit != 0 and st.lc >= 16 * loss_limit
 
-    # false-lock monitor
-    detected = suspect = False
+    # false-lock monitor: side taps in both BOC tracking modes, jump counters beside them in BJ
+    detected = suspect = side_detect = False
     side = 5
     won = True
-    if track == 1:
+    if track in (1, 2):
         hit_e = 64 * mags[5] > fl_ratio * mags[0]
         hit_l = 64 * mags[6] > fl_ratio * mags[0]
         st.flc_e = min(st.flc_e + 1, 255) if hit_e else max(st.flc_e - 1, 0)
         st.flc_l = min(st.flc_l + 1, 255) if hit_l else max(st.flc_l - 1, 0)
         m = max(st.flc_e, st.flc_l)
         side = 5 if st.flc_e >= st.flc_l else 6
-        detected = fl_thr != 0 and m >= fl_thr and not d["commit"] and not correction
-        suspect = fl_thr != 0 and m >= (fl_thr + 1) >> 1
-        won = fl_thr == 0 or not (hit_e or hit_l)
-    elif track == 2:
-        detected = bool(jump)
-        half = (bj_thr + 1) >> 1
-        suspect = bool(jump) or (bj_thr != 0 and (st.early >= half or st.late >= half))
-        won = bj_thr == 0 or not (mags[3] > mags[0] or mags[4] > mags[0])
-        st.flc_e = st.flc_l = 0
+        side_detect = fl_thr != 0 and m >= fl_thr and not d["commit"] and not correction and not jump
+        side_suspect = fl_thr != 0 and m >= (fl_thr + 1) >> 1
+        won = not (hit_e or hit_l)
+        if track == 1:
+            detected, suspect = side_detect, side_suspect
+            won = won and -4096 < delta_14 < 4096
+        else:
+            half = (bj_thr + 1) >> 1
+            detected = bool(jump) or side_detect
+            suspect = bool(jump) or side_suspect or (bj_thr != 0 and (st.early >= half or st.late >= half))
+            won = won and (bj_thr == 0 or not (mags[3] > mags[0] or mags[4] > mags[0]))
     else:
         st.flc_e = st.flc_l = 0
 
-    # re-jump and stop
+    # re-jump and stop; the side taps force their re-jump
     stop = stop_rj = rejump = 0
     forced = None
     if detected and rj_limit != 0 and st.rj >= rj_limit:
@@ -152,16 +154,19 @@ def lock(p, d, st, t, mags, ns, e_p, correction, jump, bj_thr, handed_over):
     elif detected:
         rejump = 1
         st.rj = min(st.rj + 1, 15)
-        if track == 1:
+        st.flc_e = st.flc_l = 0
+        if side_detect:
             c = max(-2**49, min(2**49, d["ofs"][side] << 40))
-            forced = (c & M64, (ratio * c) & M64)
-            st.flc_e = st.flc_l = 0
+            forced = (c & M64, (ratio * c) & M64 if track == 1 else 0)
+            if track == 2:
+                st.early = st.late = 0
     if loss:
         stop = 1
 
-    # ambiguity
+    # ambiguity, watched on side-tap evidence in the BOC tracking modes and on BPSK
+    watched = (track in (1, 2) and fl_thr != 0) or (track == 0 and ratio == 0)
     cleared = bool(d["first"] or handed_over or jump or correction or rejump or suspect)
-    if cleared or (track == 0 and ratio != 0):
+    if cleared or not watched:
         st.av = st.ac = 0
     else:
         st.ac = min(st.ac + 1, 1023) if won else max(st.ac - 1, 0)
@@ -181,14 +186,15 @@ def lock(p, d, st, t, mags, ns, e_p, correction, jump, bj_thr, handed_over):
     st.pv = 0 if d["short"] else 1
     st.ps = negative
     st.pe = d["epoch"] % 256
-    st.po = min(d["ovl"], 31)
+    st.po = d["ovl"]
 
     word0 = cn0 | (st.pl << 10) | (st.cl << 11) | ((1 - st.fll) << 12) | (st.av << 13) | (int(suspect) << 14) | \
         (st.bs << 15)
     flags = stop | (int(loss) << 1) | (int(detected) << 2) | (rejump << 3) | (int(cleared) << 4) | \
-        (int(won) << 5)
-    beat = st.pf | (st.flc_e << 24) | (st.rj << 32) | (st.lc << 36) | (st.ac << 48) | (st.br << 58) | \
-        (flags << 64) | (st.flc_l << 72) | (lg_sn << 80) | (lg_d << 96) | ((dd & 0xFFFF) << 112)
+        (int(won) << 5) | (int(forced is not None) << 6)
+    # The symbol search is never armed here, so MF and MS stay 0
+    beat = st.pf | (st.flc_e << 24) | (st.rj << 32) | (st.lc << 36) | (st.ac << 48) | \
+        (flags << 64) | (st.flc_l << 72) | (lg_sn << 80) | (lg_d << 96) | (st.br << 112)
     return word0, beat, stop, forced
 
 
@@ -229,7 +235,7 @@ def process(prof, states, d):
         if track != st.track:
             handed_over = True
             if track == 1:
-                st.v, st.f, st.sf = 0, 0, wide * 2**16
+                st.v, st.f, st.sf = sat(ratio * st.u, 48), 0, wide * 2**16
             if track == 2:
                 st.early = st.late = 0
             st.track = track
@@ -345,7 +351,8 @@ def process(prof, states, d):
     vector = ctrl == 1
     if vector:
         st.w1 = st.w2 = st.u = st.v = 0
-    word0, beat, stop, forced = lock(p, d, st, t, mags, ns, e_p, correction, jump, bj_thr, handed_over)
+    word0, beat, stop, forced = lock(p, d, st, t, mags, ns, e_p, correction, jump, bj_thr, handed_over,
+                                     delta_14)
     if forced is not None:
         code_step, sc_step = forced
     states[d["ch"]] = st

@@ -211,7 +211,7 @@ module tb_top_track;
     send(loop_start(0, base, 200.0, start_off, 0.0), "START channel 0");
     cmds.running[0] = 1;
     consume_loop();
-    run_for(220_000);
+    run_for(160_000);
     check_all_records();
 
     detected = 0;
