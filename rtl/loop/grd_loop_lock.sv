@@ -54,6 +54,7 @@ module grd_loop_lock
 );
 
   localparam int STEPS = 16;
+  localparam int BEAT_WIN = 69;
 
   logic [STEPS-1:0] step_r;
 
@@ -475,7 +476,6 @@ module grd_loop_lock
       logic                      side_detect;
       logic                      side_suspect;
       logic                      side_win;
-      logic                      agree;
       logic                      rejump;
       logic                      clear;
       logic                      forced;
@@ -505,13 +505,12 @@ module grd_loop_lock
           && !i_jump;
       side_suspect = side_on && 9'(flc_max_d) >= half_thr;
       side_win = !(hit_early_d || hit_late_d);
-      agree = agree_r;
       if (track_d == TRACK_DE) begin
         next.flc_e = flc_early_d;
         next.flc_l = flc_late_d;
         detect     = side_detect;
         suspect    = side_suspect;
-        win        = side_win && agree;
+        win        = side_win && agree_r;
       end else if (track_d == TRACK_BJ) begin
         next.flc_e = flc_early_d;
         next.flc_l = flc_late_d;
@@ -671,7 +670,7 @@ module grd_loop_lock
     else $error("%m: ambiguity confirmed without the side-tap monitor");
 
   a_de_win_agrees: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_decide) && track_d == TRACK_DE && out_r.beat[69] |->
+      $past(i_decide) && track_d == TRACK_DE && out_r.beat[BEAT_WIN] |->
         $signed($past(i_diff)) > -16'sd4096 && $signed($past(i_diff)) < 16'sd4096)
     else $error("%m: double-estimator dump won with code and subcarrier a quarter sub-chip apart");
 
