@@ -676,6 +676,13 @@ Both plant runs also check the ambiguity-valid flag on every dump: a dump
 with the flag set and the combined range half a sub-chip or more from the
 plant's true delay (half a chip for BPSK) fails ``make false-lock`` or
 ``make loop-accuracy``, and each such dump is printed with its case and seed.
+The loop-accuracy cases of the double estimator run the side-tap monitor as
+the false-lock trials do (side taps half a chip out in code and subcarrier
+together, ``FL_THR`` 16, ``FL_RATIO`` 48, no stop on re-jumps), so that the
+flag is watched there too. On seed 1 it is set on 221,358 of the 242,000
+dumps, never half a sub-chip or more off, no re-jump is made and the accuracy
+figures are those without the monitor. In ``make false-lock`` it is set on
+126,367 of 159,681 dumps, none of them half a sub-chip or more off.
 Before the side-tap monitor ran in bump-jumping mode, three bump-jumping
 trials held the flag set about a chip off and the check failed.
 

@@ -333,7 +333,12 @@ def build(out_dir, seed, updates, warmup):
         gains, code_slope, sc_slope = profile(*key, tables[c["kind"]])
         words = [gain_word(gains[f]) for f in PROFILE_FIELDS]
         fields = [((e & 0x1F) << 16) | (m & 0xFFFF) for m, e in words]
-        fields += [(FLL_COUNT << 16) | FLL_THR, (BETA << 16) | ALPHA, (STEP_LOG2 << 16) | NARROW, 0, 0, 0]
+        # The double estimator's side taps watch the ambiguity as in the false-lock trials, with no
+        # stop on re-jumps, so that the flag check of every dump covers these cases too
+        de = key[1] == TRACK_DE
+        lock0 = FL_CONFIRM << 24 if de else 0
+        lock1 = FL_THR << 16 if de else 0
+        fields += [(FLL_COUNT << 16) | FLL_THR, (BETA << 16) | ALPHA, (STEP_LOG2 << 16) | NARROW, 0, lock0, lock1]
         profiles[key] = len(profiles)
         lines.append(f"profile {profiles[key]} " + " ".join(f"{w:08x}" for w in fields))
         label = " ".join([c["kind"], "DE" if c["track"] == TRACK_DE else "conv"] + ["FLL"] * c["fll"]
@@ -355,7 +360,8 @@ def build(out_dir, seed, updates, warmup):
         lines.append(f"case {ch} {c['name']} {KINDS.index(kind)} {BOC_RATIO[kind]} {c['track']} {loop0} {loop1} "
                      f"{c['cn0']:.17g} {case_seed} {c['doppler'] + c['cmd_error']:.17g} {c['doppler']:.17g} "
                      f"{c['rate']:.17g} 0 {phase0:.17g} {code_err0:.17g} {c['mp_delay']:.17g} "
-                     f"{c['mp_amp']:.17g} 0 {int(c['accuracy'])} {warmup} {updates} {ch} 0 0")
+                     f"{c['mp_amp']:.17g} 0 {int(c['accuracy'])} {warmup} {updates} {ch} 0 "
+                     f"{FL_RATIO if c['track'] == TRACK_DE else 0:x}")
         lines.append(f"taps {ch} " + " ".join(f"{code} {sc}" for code, sc in taps))
 
         # Noise factor of the tap table, and of each spacing that adaptive spacing can reach
