@@ -386,26 +386,6 @@ module grd_dma
   // No record is written to the command ring, so it is never full
   assign o_ring_full[RING_CMD] = 1'b0;
 
-  // Write channel refusals while a dump record waits, counted from the last
-  // cycle in which the loop engine's record FIFO was empty. Only the record
-  // check below reads them.
-  localparam int HOLD_LIMIT = 400;
-  localparam int HOLD_W = $clog2(HOLD_LIMIT + 2);
-  localparam logic [HOLD_W-1:0] HOLD_MAX = '1;
-
-  logic              write_refused;
-  logic [HOLD_W-1:0] dump_hold_r;
-
-  assign write_refused = (o_m_awvalid && !i_m_awready) || (o_m_wvalid && !i_m_wready);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_dump_valid) begin
-      dump_hold_r <= '0;
-    end else if (write_refused && dump_hold_r != HOLD_MAX) begin
-      dump_hold_r <= dump_hold_r + 1'b1;
-    end
-  end
-
   // Handshake and ordering checks
   // verilog_format: off
   a_awvalid_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -425,10 +405,6 @@ module grd_dma
       o_m_arvalid |-> o_m_arlen == AXI_LEN_W'(CMD_BEATS - 1) && o_m_arburst == BURST_INCR
         && o_m_arsize == BEAT_SIZE && o_m_arid == AXI_ID_W'(RING_CMD))
     else $error("%m: AR burst length, type, size or ID not those of a command");
-  a_dump_kept: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dump_drop |-> 32'(dump_hold_r) > HOLD_LIMIT)
-    else $error("%m: dump record dropped with the write channel held %0d cycles at most",
-                HOLD_LIMIT);
   a_rid_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_m_rvalid |-> i_m_rid == AXI_ID_W'(RING_CMD))
     else $error("%m: read data with an ID that the reader did not issue");

@@ -571,11 +571,35 @@ module grd_gnss
   logic unused_outputs;
   assign unused_outputs = ^{meas_open, lock_reacq_ch};
 
+  // Write channel refusals while a dump record waits, counted from the last
+  // cycle in which the loop engine's record FIFO was empty. Only the record
+  // check below reads them.
+  localparam int HOLD_LIMIT = 400;
+  localparam int HOLD_W = $clog2(HOLD_LIMIT + 2);
+  localparam logic [HOLD_W-1:0] HOLD_MAX = '1;
+
+  logic              write_refused;
+  logic [HOLD_W-1:0] dump_hold_r;
+
+  assign write_refused = (o_m_awvalid && !i_m_awready) || (o_m_wvalid && !i_m_wready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !rec_valid) begin
+      dump_hold_r <= '0;
+    end else if (write_refused && dump_hold_r != HOLD_MAX) begin
+      dump_hold_r <= dump_hold_r + 1'b1;
+    end
+  end
+
   // Dump path and reset checks
   // verilog_format: off
   a_one_dump_taken: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $onehot0(dump_valid & dump_ready))
     else $error("%m: two dumps taken in one cycle");
+  a_dump_kept: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rec_drop |-> 32'(dump_hold_r) > HOLD_LIMIT)
+    else $error("%m: dump record dropped with the write channel held %0d cycles at most",
+                HOLD_LIMIT);
   a_quiet_in_reset: assert property (@(posedge i_clk)
       !i_rst_n |-> !o_s_awready && !o_s_wready && !o_s_arready && !o_m_awvalid && !o_m_wvalid
         && !o_m_arvalid)
