@@ -1524,9 +1524,8 @@ Measured and skipped tics
 A tic is measured when, at the cycle it is signalled, ``ENABLE`` of ring 1 is
 set, the time base has not passed the tic (``T <= K``), fewer than two tics
 hold a slot of the assembler (see Records and order) and no open tic lies in
-the same block (``b_K``). Every other tic is
-skipped: it has no members and writes no record, and the closing record of
-the next measured tic counts it. A tic fired late because ``TIC_NEXT`` was
+the same block (``b_K``). Every other tic is skipped: it has no members and
+writes no record, and the closing record of the next measured tic counts it. A tic fired late because ``TIC_NEXT`` was
 written below ``T`` is therefore skipped, because channels may already have
 passed its sample. A channel takes at most one snapshot per pass, so a second
 tic in the block of an open one is skipped too. That needs ``TIC_NEXT`` to
@@ -1584,9 +1583,8 @@ when the writer has not taken the closing record of the tic two tics before.
 For example, with a tic every millisecond, a write channel held for 1 ms
 from just after a tic keeps that tic's records in the buffer, the next tic
 takes the second slot, and both are written in full once the channel runs
-again. A ring 1 that stays full keeps a closing record
-waiting, so its tic keeps its slot and later tics are skipped until software
-makes room.
+again. A ring 1 that stays full keeps a closing record waiting, so its tic
+keeps its slot and later tics are skipped until software makes room.
 
 Acquisition
 -----------
