@@ -75,7 +75,9 @@ module grd_meas_loop
   assign rec_take  = i_rec_valid && (rec_first || !rec_wait) && !rec_start;
   assign rec_bank  = !rec_newest;
 
-  // Per-channel state of the record's channel and of the looked-up one
+  // Per-channel state of the record's channel and of the looked-up one. The
+  // selects are an OR over decoded terms, which synthesis builds as a tree; an
+  // if-chain over the channels became a priority chain too long for a cycle.
   always_comb begin
     rec_wait    = 1'b0;
     rec_start   = 1'b0;
@@ -83,15 +85,11 @@ module grd_meas_loop
     look_filled = '0;
     look_newest = 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (rec_addr == ADDR_W'(c)) begin
-        rec_wait   = wait_first_r[c];
-        rec_start  = i_start[c];
-        rec_newest = newest_r[c];
-      end
-      if (look_addr == ADDR_W'(c)) begin
-        look_filled = filled_r[c];
-        look_newest = newest_r[c];
-      end
+      rec_wait    |= wait_first_r[c] && rec_addr == ADDR_W'(c);
+      rec_start   |= i_start[c] && rec_addr == ADDR_W'(c);
+      rec_newest  |= newest_r[c] && rec_addr == ADDR_W'(c);
+      look_filled |= filled_r[c] & {2{look_addr == ADDR_W'(c)}};
+      look_newest |= newest_r[c] && look_addr == ADDR_W'(c);
     end
   end
 
