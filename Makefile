@@ -98,9 +98,12 @@ false-lock:
 formal:
 	@dv/formal/run.sh -o $(BUILD)/formal -j $(J)
 
+# MUTANTS=dv/mutants/fixes.tsv runs the old lines of fixed faults instead of the drawn rows
+MUTANTS ?= dv/mutants/mutants.tsv
+
 mutants:
 	@SIM_BUILD='$(SIM_BUILD)' SIM_ELAB='$(SIM_ELAB)' SIM_RUN='$(SIM_RUN)' TEST_TIMEOUT=$(TIMEOUT) \
-	  dv/mutants/run.sh -o $(BUILD)/mutants -j $(J)
+	  dv/mutants/run.sh -o $(BUILD)/$(basename $(notdir $(MUTANTS))) -t $(MUTANTS) -j $(J)
 
 clean:
 	rm -rf $(BUILD)

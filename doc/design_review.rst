@@ -7,7 +7,8 @@ case that failed, with its severity, the fix that the specification now carries
 and the test or run that covers it. Rows DR-11 to DR-16 come from a second
 reading of the architecture. Rows DR-17 to DR-29 come from the same kind of
 reading of the specification of the loop engine, the lock supervisor, the notch
-filters and the command ring, before their tests were written. A covering test
+filters and the command ring, before their tests were written. Rows from
+DR-30 on come from a review of the code and its tests. A covering test
 marked "not built" belongs to a unit that does not exist yet, and the rule is
 in the specification.
 
@@ -302,3 +303,18 @@ in the specification.
      - The order table states that it is accepted and flushed or rejected as
        ``STOPPED``, with no effect either way.
      - no test; the outcome is free
+   * - DR-30
+     - Port 1 runs a little over four samples ahead of the reference port 0,
+       and a tic lies four samples before the end of block ``b``. A channel
+       on port 1 has its block ``b`` complete less than one sample before
+       the tic fires, so its pass over ``b`` was set up before the tic froze
+       its commit, and a switch due at an epoch between the tic and the end
+       of the block came one epoch late.
+     - medium
+     - A pass over block ``b`` starts only once the time base has also
+       reached the end of the block, so every tic inside the block has
+       frozen its commits first.
+     - ``top_commit_race`` and ``top_commit_race_large`` (rounds 1, 2 and
+       4). Both fail with the old line restored in a copy of the RTL (rows
+       F01 and F02 of ``dv/mutants/fixes.tsv``, run by ``make mutants
+       MUTANTS=dv/mutants/fixes.tsv``): three and six switches come late.

@@ -11,14 +11,18 @@ module tb_top_commit_race;
 
   // Per round the tic's offset from the start of a block (256 is the first sample of the
   // next one), the reference port and how far port 1 runs ahead of port 0, and per channel
-  // its epoch against the tic. With reference 0 the channels' blocks complete up to one
-  // sample before the time base reaches them, and with reference 1 after. A tic on a
-  // block's first sample then falls just after the pass over the block before it was set
-  // up, and an epoch on the tic closes its integration at that pass boundary. The channels
-  // are the highest-numbered ones, which a freeze that walks the channels reaches last.
-  localparam int TIC_OFS[ROUNDS] = '{256, 256, 256, 252, 256, 256};
+  // its epoch against the tic. With reference 0 the channels' blocks complete before the
+  // time base reaches them, and with reference 1 after. A tic on a block's first sample
+  // falls just after the pass over the block before it was set up, and an epoch on the tic
+  // closes its integration at that pass boundary. In rounds 1, 2 and 4 the tic lies four
+  // samples before the end of its block and port 1 leads by a little over four samples, so
+  // the channels' block is complete less than one sample before the tic fires: a pass built
+  // as soon as its block is complete would miss the freeze and switch an epoch late. The
+  // channels are the highest-numbered ones, which a freeze that walks the channels reaches
+  // last.
+  localparam int TIC_OFS[ROUNDS] = '{256, 252, 252, 252, 252, 256};
   localparam int REF_OF[ROUNDS] = '{0, 0, 0, 0, 0, 1};
-  localparam real LEAD_OF[ROUNDS] = '{0.95, 0.8, 0.65, 0.9, 0.4, 0.8};
+  localparam real LEAD_OF[ROUNDS] = '{0.95, 4.05, 4.45, 0.9, 4.85, 0.8};
   localparam int EPOCH_OFS[PER_ROUND] = '{0, 1, 3, -1};
 
   bit consuming = 1;
