@@ -1,10 +1,24 @@
-// One channel alone with a backlog of complete blocks: the dump path is held by memory backpressure
-// until the engine stalls, so the channel is picked for several passes back to back
+// One channel alone with a backlog of complete blocks: the loop engine's dump input is held until
+// the engine's dump FIFO fills and the engine stalls, so the channel is picked for several passes
+// back to back
 module tb_top_e2e_single;
   `include "grd_top_harness.svh"
   `include "grd_e2e.svh"
 
   localparam int CH = 8;
+
+  // The loop engine never waits for the memory, so only a hold at its own input backs dumps up
+  // into the engine. Both sides of the handshake are forced, so no dump is taken or lost.
+  task automatic hold_loop_input(bit hold);
+    @(negedge clk);
+    if (hold) begin
+      force dut.u_gnss.u_loop.i_dump_valid = '0;
+      force dut.u_gnss.u_loop.o_dump_ready = '0;
+    end else begin
+      release dut.u_gnss.u_loop.i_dump_valid;
+      release dut.u_gnss.u_loop.o_dump_ready;
+    end
+  endtask
 
   initial begin
     longint unsigned now;
@@ -32,8 +46,8 @@ module tb_top_e2e_single;
     wait_samples(0, 1500);
     ring_consume();
 
-    // Memory holds the writes until the channel falls two blocks behind
-    mem_stall = 1;
+    // Dumps wait at the loop engine until the channel falls two blocks behind
+    hold_loop_input(1);
     max_backlog = 0;
     do begin
       wait_samples(0, 32);
@@ -42,7 +56,7 @@ module tb_top_e2e_single;
       backlog = int'((now >> 8) - 64'(value));
       if (backlog > max_backlog) max_backlog = backlog;
     end while (backlog < 2 && smp_edges[0] < anchor_edge[0] + 40000);
-    mem_stall = 0;
+    hold_loop_input(0);
     note($sformatf("backlog of %0d blocks behind the write index", max_backlog));
     check(max_backlog >= 2, "the channel never had two complete blocks waiting: the case was not exercised");
 
