@@ -42,6 +42,14 @@ int mem_r_lat_min = 2;
 int mem_r_lat_max = 16;
 // Holds every write channel ready low while set
 bit mem_stall = 0;
+// With mem_hold_cycles set, an AW valid after mem_hold_idle cycles without one holds AW and W
+// for that many cycles. AW and W ready then rise only after their valid, so that the first
+// transfer of the burst waits for the whole hold.
+int unsigned     mem_hold_cycles = 0;
+int unsigned     mem_hold_idle = 600;
+int unsigned     mem_holds = 0;
+longint unsigned mem_hold_until = 0;
+longint unsigned mem_aw_seen = 0;
 // Burst number (in AW order, from 0) to the error response it gets
 bit [1:0] mem_err_burst[int unsigned];
 // Read channel: ready and valid percentage, a stall of AR and R, and errors by AR burst
@@ -177,6 +185,14 @@ always @(posedge clk) begin
     m_bvalid <= 1'b0;
     m_rvalid <= 1'b0;
   end else begin
+    // Write hold at the start of a burst
+    if (mem_hold_cycles != 0 && m_awvalid === 1'b1 && cycle >= mem_hold_until &&
+        cycle - mem_aw_seen >= longint'(mem_hold_idle)) begin
+      mem_hold_until = cycle + longint'(mem_hold_cycles);
+      mem_holds++;
+    end
+    if (m_awvalid === 1'b1) mem_aw_seen = cycle;
+
     // Write address
     if (mem_aw_hold && aw_payload() != mem_aw_prev) fail("AW payload changed while waiting");
     if (mem_aw_hold && m_awvalid !== 1'b1) fail("AW valid dropped before ready");
@@ -191,7 +207,8 @@ always @(posedge clk) begin
     end
     mem_aw_hold = m_awvalid === 1'b1 && !m_awready;
     mem_aw_prev = aw_payload();
-    m_awready <= !mem_stall && mem_rng.chance(mem_ready_pct);
+    m_awready <= !mem_stall && cycle + 1 >= mem_hold_until && mem_rng.chance(mem_ready_pct) &&
+        (mem_hold_cycles == 0 || m_awvalid === 1'b1);
 
     // Write data
     if (mem_w_hold && {m_wlast, m_wstrb, m_wdata} != mem_w_prev) fail("W payload changed while waiting");
@@ -202,7 +219,8 @@ always @(posedge clk) begin
     end
     mem_w_hold = m_wvalid === 1'b1 && !m_wready;
     mem_w_prev = {m_wlast, m_wstrb, m_wdata};
-    m_wready <= !mem_stall && mem_rng.chance(mem_ready_pct);
+    m_wready <= !mem_stall && cycle + 1 >= mem_hold_until && mem_rng.chance(mem_ready_pct) &&
+        (mem_hold_cycles == 0 || m_wvalid === 1'b1);
     mem_drain_writes();
 
     // Write response
