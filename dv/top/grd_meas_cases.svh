@@ -643,14 +643,12 @@ class grd_meas_cases extends grd_meas_checks;
     check_all(1, 1);
   endtask
 
-  // Ring 1 held by the memory while every token of a tic arrives: the assembler keeps six member
-  // records beside the two entries kept for closing records and drops the rest, the closing record
-  // waits and counts every member
+  // Ring 1 held by the memory while every token of a tic arrives: every member record waits in the
+  // assembler's buffer, none is dropped, and the closing record counts every member
   task case_queue_full();
     longint unsigned base;
     longint unsigned b1;
     bit skip[NC];
-    int members;
 
     begin_run(base);
     b1 = (base + 7000) >> 8;
@@ -665,14 +663,71 @@ class grd_meas_cases extends grd_meas_checks;
     mem_stall = 0;
     fire_tic(256 * (b1 + 5) + 64, 1);
     wait_index(256 * (b1 + 10));
-    check_all(1, 0);
+    check_all();
+    check(meas_drops == 0, $sformatf("%0d measurement records dropped while ring 1 had room", meas_drops));
+  endtask
 
-    // The assembler keeps six member records; how many more the writer holds in front of the bus
-    // is not specified, so only a drop is required of the rest
-    members = meas.tics[0].members.num();
-    check(meas_drops > 0 && int'(meas_drops) <= members - 6,
-          $sformatf("%0d records dropped with %0d member records held back, expected 1 to %0d", meas_drops, members,
-                    members - 6));
+  // The write channel held from just after a tic until after the next has fired and most of its
+  // tokens are in, then random write backpressure, then held across three tics, of which the third
+  // finds both slots held and is skipped. Every snapshot of every measured tic must reach ring 1.
+  // Tics are placed through TIC_NEXT six blocks apart, closer than the specified tic periods, so
+  // that the large build runs in a few minutes. Vector control keeps the loop terms at zero, so the
+  // snapshot invariant holds without the dump records that the long holds drop.
+  task case_write_hold();
+    localparam int SPACING = 6;
+    longint unsigned base;
+    longint unsigned k;
+    bit skip[NC];
+
+    for (int ch = 0; ch < NC; ch++) begin
+      cfgs[ch].ctrl = CTRL_VECTOR;
+      write_shadow(ch, cfgs[ch]);
+      cmds.shadow[ch] = to_shadow(cfgs[ch]);
+    end
+    dump_drops_allowed = 1;
+    begin_run(base);
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, (NC > 24) ? 16 : 64, skip);
+    meas_ring_setup(MEAS_BASE, 17, 1);
+    wr(REG_TB_CTRL, 32'h10);
+    k = 256 * ((base + 7000) >> 8) + 100;
+
+    // Held for a whole tic spacing and three blocks more
+    fire_tic(k, 1);
+    mem_stall = 1;
+    k += 256 * SPACING;
+    fire_tic(k, 1);
+    wait_index(k + 256 * 3);
+    mem_stall = 0;
+    note("write channel released after one tic spacing");
+
+    // Random backpressure
+    mem_ready_pct = 20;
+    for (int t = 0; t < 2; t++) begin
+      k += 256 * SPACING;
+      fire_tic(k, 1);
+    end
+    wait_index(k + 256 * 4);
+    mem_ready_pct = 70;
+
+    // Held across three tics: the third is skipped and counted by the next
+    k += 256 * SPACING;
+    fire_tic(k, 1);
+    mem_stall = 1;
+    k += 256 * SPACING;
+    fire_tic(k, 1);
+    k += 256 * SPACING;
+    fire_tic(k, 0);
+    wait_index(k + 256);
+    mem_stall = 0;
+    note("write channel released after two tic spacings");
+    k += 256 * SPACING;
+    fire_tic(k, 1);
+    wait_index(k + 256 * 5);
+    check_all();
+    check(meas_drops == 0, $sformatf("%0d measurement records dropped while ring 1 had room", meas_drops));
+    rd(ring_reg(RING_DUMP, REG_RING_DROPS), meas_drops);
+    note($sformatf("%0d dump records dropped at the loop engine during the holds", meas_drops));
   endtask
 
   // Core reset while a tic is open: no closing record for it, and the block measures again
@@ -1456,6 +1511,7 @@ class grd_meas_cases extends grd_meas_checks;
       "meas_off": case_meas_off();
       "axi_error": case_axi_error();
       "queue_full": case_queue_full();
+      "write_hold": case_write_hold();
       "core_reset": case_core_reset();
       "stop_edge": case_stop_edge();
       "held_down": case_held_down();

@@ -300,6 +300,31 @@ class grd_meas_checks;
   endfunction
 
   // Expected records of every tic, the dump records of every channel, then the measurement ring
+  // Dump records that a long write hold drops at the loop engine's FIFO: each record read is then
+  // compared with the model's dump of the same index
+  bit dump_drops_allowed = 0;
+
+  function void compare_present(int ch);
+    int k;
+    k = 0;
+    foreach (got[ch][g]) begin
+      grd_dump_rec expected;
+      string difference;
+      while (k < runners[ch].dumps.size() && runners[ch].dumps[k].index < got[ch][g].index) k++;
+      if (k == runners[ch].dumps.size() || runners[ch].dumps[k].index != got[ch][g].index) begin
+        fail($sformatf("channel %0d: dump record at %0d, which the model does not have", ch, got[ch][g].index));
+        return;
+      end
+      expected = new();
+      expected.from_rec(runners[ch].record(k));
+      difference = got[ch][g].diff(expected);
+      if (difference != "") begin
+        fail($sformatf("channel %0d record at %0d (got/expected):%s", ch, got[ch][g].index, difference));
+        return;
+      end
+    end
+  endfunction
+
   task check_all(int complete_from = 0, int close_from = 0);
     longint unsigned now;
     longint unsigned w_end[NP];
@@ -339,7 +364,9 @@ class grd_meas_checks;
     end
 
     run_models(w_end);
-    for (int ch = 0; ch < NC; ch++) compare_channel(ch, 256 * ((now >> 8) - 3));
+    for (int ch = 0; ch < NC; ch++)
+      if (dump_drops_allowed) compare_present(ch);
+      else compare_channel(ch, 256 * ((now >> 8) - 3));
     note($sformatf("%0d dump records checked", ring_records));
 
     // The model's snapshots and the design's against the invariant
