@@ -671,12 +671,15 @@ class grd_meas_cases extends grd_meas_checks;
   // tokens are in, then random write backpressure, then held across three tics, of which the third
   // finds both slots held and is skipped. Every snapshot of every measured tic must reach ring 1.
   // Tics are placed through TIC_NEXT six blocks apart, closer than the specified tic periods, so
-  // that the large build runs in a few minutes. Vector control keeps the loop terms at zero, so the
-  // snapshot invariant holds without the dump records that the long holds drop.
+  // that the large build runs in a few minutes. Before each tic that must be measured the host
+  // waits until ring 1 has written the closing records that free a slot. Vector control keeps the
+  // loop terms at zero, so the snapshot invariant holds without the dump records that the long
+  // holds drop.
   task case_write_hold();
     localparam int SPACING = 6;
     longint unsigned base;
     longint unsigned k;
+    int tics_written;
     bit skip[NC];
 
     for (int ch = 0; ch < NC; ch++) begin
@@ -703,15 +706,16 @@ class grd_meas_cases extends grd_meas_checks;
 
     // Random backpressure
     mem_ready_pct = 20;
+    tics_written = 2;
     for (int t = 0; t < 2; t++) begin
-      k += 256 * SPACING;
+      next_free_tic(k, SPACING, 1 + t);
       fire_tic(k, 1);
     end
-    wait_index(k + 256 * 4);
-    mem_ready_pct = 70;
+    tics_written = 4;
 
     // Held across three tics: the third is skipped and counted by the next
-    k += 256 * SPACING;
+    next_free_tic(k, SPACING, tics_written);
+    mem_ready_pct = 70;
     fire_tic(k, 1);
     mem_stall = 1;
     k += 256 * SPACING;
@@ -721,13 +725,31 @@ class grd_meas_cases extends grd_meas_checks;
     wait_index(k + 256);
     mem_stall = 0;
     note("write channel released after two tic spacings");
-    k += 256 * SPACING;
+    tics_written = 6;
+    next_free_tic(k, SPACING, tics_written);
     fire_tic(k, 1);
     wait_index(k + 256 * 5);
     check_all();
     check(meas_drops == 0, $sformatf("%0d measurement records dropped while ring 1 had room", meas_drops));
     rd(ring_reg(RING_DUMP, REG_RING_DROPS), meas_drops);
     note($sformatf("%0d dump records dropped at the loop engine during the holds", meas_drops));
+  endtask
+
+  // The next tic, at least spacing blocks after k, once ring 1 has written every record of the
+  // first tics measured tics, so that at most one slot is held when it fires
+  task next_free_tic(inout longint unsigned k, input int spacing, input int tics);
+    bit [31:0] wptr;
+    longint unsigned now;
+    longint unsigned limit;
+    limit = cycle + 200_000;
+    do begin
+      repeat (100) @(posedge clk);
+      rd(ring_reg(RING_MEAS, REG_RING_WPTR), wptr);
+      check(cycle < limit, $sformatf("ring 1 WPTR 0x%h, waiting for %0d tics", wptr, tics));
+    end while (cycle < limit && wptr < 32'(tics * (NC + 1) * 16 * MEAS_BEATS));
+    read_tb_now(now);
+    k += 256 * spacing;
+    if (k < now + 256) k = 256 * ((now >> 8) + 2) + 100;
   endtask
 
   // Core reset while a tic is open: no closing record for it, and the block measures again
