@@ -1,6 +1,53 @@
-// Core reset alone in mid-traffic, with bus transfers in the first cycle after it
+// Core reset alone in mid-traffic, with bus transfers in the first cycle after it; the large build
+// defines GRD_TOP_LARGE first
 module tb_top_core_reset;
   `include "grd_top_harness.svh"
+
+  // The master's response ready signals at the first clock edge after each core reset, the edge at
+  // which the AXI4-Lite slave takes its first transfer. The interconnect is reset with the core,
+  // so no response is due there, but one presented would be taken.
+  logic rst_seen = 1'b0;
+  bit   first_bready[$];
+  bit   first_rready[$];
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && rst_seen === 1'b0) begin
+      first_bready.push_back(m_bready === 1'b1);
+      first_rready.push_back(m_rready === 1'b1);
+    end
+    rst_seen <= rst_n;
+  end
+
+  // Command ring started right after a reset, against a memory that answers at once: the first
+  // read burst and its data are taken as soon as they are offered
+  task automatic ring_after_reset();
+    bit [AXI_DATA_W-1:0] beat;
+    bit [31:0] value;
+    longint unsigned ar_at;
+    int ar_before;
+    mem_r_ready_pct = 100;
+    mem_r_lat_min = 0;
+    mem_r_lat_max = 0;
+    beat = '0;
+    beat[31:0] = 32'(OP_STOP) | (32'd5 << 8);
+    mem_data[32'h4001_0000 >> 4] = beat;
+    for (int b = 1; b < 4; b++) mem_data[(32'h4001_0000 >> 4) + b] = '0;
+    ar_before = mem_ar_log.size();
+    wr(ring_reg(RING_CMD, REG_RING_BASE), 32'h4001_0000);
+    wr(ring_reg(RING_CMD, REG_RING_CTRL), (32'd12 << 8) | 32'h3);
+    wr(ring_reg(RING_CMD, REG_RING_WPTR), 32'h40);
+    ar_at = cycle;
+    do begin
+      repeat (8) @(posedge clk);
+      rd(ring_reg(RING_CMD, REG_RING_RPTR), value);
+    end while (value != 32'h40 && cycle < ar_at + 2000);
+    check(value == 32'h40, $sformatf("command ring RPTR 0x%h after one command fetched from a fast memory", value));
+    check(mem_ar_log.size() == ar_before + 1, $sformatf("%0d read bursts for one command", mem_ar_log.size() - ar_before));
+    rd_expect(REG_ACCEPT_COUNT, 1, "the ring's STOP accepted");
+    mem_r_ready_pct = 70;
+    mem_r_lat_min = 2;
+    mem_r_lat_max = 16;
+  endtask
 
 
   initial begin
@@ -13,8 +60,7 @@ module tb_top_core_reset;
 
     watchdog_cycles = 200_000;
     #1;
-    gen.noise_sigma[0] = 4.0;
-    gen.noise_sigma[1] = 4.0;
+    for (int p = 0; p < NP; p++) gen.noise_sigma[p] = 4.0;
     bring_up();
     for (int p = 0; p < NP; p++) wait_port_up(p);
 
@@ -34,6 +80,7 @@ module tb_top_core_reset;
     // Core reset in mid-traffic, with transfers in the first cycle after it
     first_cycle_access(32'hC0DE_0001);
     for (int p = 0; p < NP; p++) release_edge[p] = smp_edges[p];
+    ring_after_reset();
 
     note("checking reset values");
     // Registers are back at their reset values
@@ -60,7 +107,7 @@ module tb_top_core_reset;
     edges = smp_edges[0] - release_edge[0];
     check(w[0] <= edges && w[0] + 6 >= edges,
           $sformatf("T = %0d after core reset, %0d sample edges since the release", w[0], edges));
-    check_aligned(0, w[0], 1, w[1], "after core reset");
+    for (int p = 1; p < NP; p++) check_aligned(0, w[0], p, w[p], "after core reset");
     rd_expect(REG_TB_STATUS, 32'h4, "TB_STATUS after core reset", 32'h7);
     smp_resume();
 
@@ -75,8 +122,15 @@ module tb_top_core_reset;
     wait_samples(0, 200);
     smp_pause();
     read_write_indexes(32'h0, w);
-    check_aligned(0, w[0], 1, w[1], "after the second core reset");
+    for (int p = 1; p < NP; p++) check_aligned(0, w[0], p, w[p], "after the second core reset");
     smp_resume();
+
+    // Response ready at the first edge after each reset (the first entry is the bring-up)
+    check(first_bready.size() == 3, $sformatf("testbench: %0d core reset releases seen", first_bready.size()));
+    foreach (first_bready[k])
+      check(first_bready[k] && first_rready[k], $sformatf(
+            "reset %0d: o_m_bready %0d and o_m_rready %0d at the first edge after the release", k, first_bready[k],
+            first_rready[k]));
 
     // Access rules: partial strobes refused, unmapped reads zero, read-only writes ignored
     axil_write(REG_SCRATCH, 32'h1111_2222, resp, 4'h3);

@@ -1,4 +1,5 @@
-// Reset of each port's sample domain alone in mid-traffic, and a stopped sample clock
+// Reset of each port's sample domain alone in mid-traffic, and a stopped sample clock; the large
+// build defines GRD_TOP_LARGE first
 module tb_top_port_reset;
   `include "grd_top_harness.svh"
 
@@ -28,7 +29,7 @@ module tb_top_port_reset;
   task automatic anchor();
     longint unsigned w[NP];
     read_write_indexes(32'h30, w);
-    check_aligned(0, w[0], 1, w[1], "anchor");
+    for (int p = 1; p < NP; p++) check_aligned(0, w[0], p, w[p], "anchor");
     for (int p = 0; p < NP; p++) begin
       anchor_edge[p] = smp_edges[p];
       anchor_w[p] = w[p];
@@ -55,7 +56,7 @@ module tb_top_port_reset;
     read_write_indexes(32'h30, w);
     for (int p = 0; p < NP; p++) if (!fe.ports[p].up) fe.ports[p].come_up(w[p]);
     rd_expect(REG_TB_STATUS, {29'h0, fe.live(), 2'(fe.active_ref())}, {what, " TB_STATUS back on port 0"}, 32'h7);
-    check_aligned(0, w[0], 1, w[1], what);
+    for (int p = 1; p < NP; p++) check_aligned(0, w[0], p, w[p], what);
     wr(REG_IRQ_STATUS, 32'h3FFF);
     for (int p = 0; p < NP; p++) wr(port_reg(p, REG_PORT_STATUS), 32'h6);
   endtask
@@ -106,24 +107,28 @@ module tb_top_port_reset;
       check_follows(ref_now, pps_fall[0], pps_index + 40, (p == 0) ? 2 : 0, {what, ": PPS fall"});
     end
 
-    // Release while held; the first sample edge after the release must reach the port
+    // Release while held; the sample of the first edge after the release must be the port's
+    // first, and the next one its second
     smp_pause();
     rd(port_reg(p, REG_HIST_SEQ), seq_before);
     smp_rst_req[p] = 1;
     release_edge = smp_edges[p];
     smp_resume();
-    wait (smp_edges[p] >= release_edge + 3);
-    smp_pause();
-    check(smp_log[p][release_edge].in_reset && !smp_log[p][release_edge+1].in_reset,
-          "testbench: reset release edge");
-    rd(port_reg(p, REG_HIST_SEQ), value);
-    check(value - seq_before == 2, $sformatf("%s: %0d samples counted from the first two edges after the release",
-                                             what, value - seq_before));
-    for (int k = 0; k < HIST_BINS; k++) begin
-      int expected;
-      expected = (smp_log[p][release_edge+2].i == k) + (smp_log[p][release_edge+2].q == k);
-      rd_expect(port_reg(p, REG_HIST_BIN + 16'(4 * k)), expected,
-                $sformatf("%s: bin %0d of the second sample after the release", what, k));
+    for (int n = 1; n <= 2; n++) begin
+      wait (smp_edges[p] >= release_edge + n + 1);
+      smp_pause();
+      check(smp_log[p][release_edge].in_reset && !smp_log[p][release_edge+1].in_reset,
+            "testbench: reset release edge");
+      rd(port_reg(p, REG_HIST_SEQ), value);
+      check(value - seq_before == n, $sformatf("%s: %0d samples counted from the first %0d edges after the release",
+                                               what, value - seq_before, n));
+      for (int k = 0; k < HIST_BINS; k++) begin
+        int expected;
+        expected = (smp_log[p][release_edge+n].i == k) + (smp_log[p][release_edge+n].q == k);
+        rd_expect(port_reg(p, REG_HIST_BIN + 16'(4 * k)), expected,
+                  $sformatf("%s: bin %0d of sample %0d after the release", what, k, n));
+      end
+      if (n == 1) smp_resume();
     end
     smp_resume();
     wait_samples(p, 40);
@@ -174,8 +179,7 @@ module tb_top_port_reset;
     watchdog_cycles = 400_000;
     fe = new(NP);
     #1;
-    gen.noise_sigma[0] = 4.0;
-    gen.noise_sigma[1] = 4.0;
+    for (int p = 0; p < NP; p++) gen.noise_sigma[p] = 4.0;
     bring_up();
     for (int p = 0; p < NP; p++) wait_port_up(p);
     for (int p = 0; p < NP; p++) fe.ports[p].come_up(0);
@@ -186,10 +190,8 @@ module tb_top_port_reset;
     for (int p = 0; p < NP; p++) wr(port_reg(p, REG_HIST_WINDOW), 1);
     wait_samples(0, 100);
 
-    port_reset_case(0);
-    port_reset_case(1);
-    stopped_clock_case(0);
-    stopped_clock_case(1);
+    for (int p = 0; p < NP; p++) port_reset_case(p);
+    for (int p = 0; p < NP; p++) stopped_clock_case(p);
 
     for (int p = 0; p < NP; p++) rd_expect(port_reg(p, REG_DROP_COUNT), 0, "DROP_COUNT after resets");
     finish_test();

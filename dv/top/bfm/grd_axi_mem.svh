@@ -56,6 +56,8 @@ bit [1:0] mem_err_burst[int unsigned];
 // number (from 0, counted across resets) on one beat of the burst
 int mem_r_ready_pct = 70;
 bit mem_r_stall = 0;
+// Holds the read data channel alone, so that accepted bursts stay outstanding
+bit mem_r_data_stall = 0;
 bit [1:0] mem_r_err_burst[int unsigned];
 int unsigned mem_r_err_beat[int unsigned];
 
@@ -269,7 +271,7 @@ always @(posedge clk) begin
       end else begin
         mem_r_beat++;
       end
-    end else if (!m_rvalid && !mem_r_stall && mem_ar_q.size() != 0 && mem_r_due <= cycle &&
+    end else if (!m_rvalid && !mem_r_stall && !mem_r_data_stall && mem_ar_q.size() != 0 && mem_r_due <= cycle &&
                  mem_rng.chance(mem_r_ready_pct)) begin
       bit [AXI_ADDR_W-1:0] addr;
       int unsigned num;

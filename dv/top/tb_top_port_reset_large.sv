@@ -1,0 +1,3 @@
+// The port reset test on the large build
+`define GRD_TOP_LARGE
+`include "tb_top_port_reset.sv"
