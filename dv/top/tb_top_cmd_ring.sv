@@ -77,7 +77,7 @@ module tb_top_cmd_ring;
     rd_expect(ring_reg(RING_CMD, REG_RING_RPTR), 0, "RPTR after CLEAR");
     // Late targets need some history on the ports
     wait_samples(0, 3000);
-    rd_expect(ring_reg(RING_CMD, REG_RING_STATUS), 0, "command ring status after setup");
+    rd_expect(ring_reg(RING_CMD, REG_RING_STATUS), 32'h10, "command ring status after setup");
     refresh_now();
 
     // A register reject sets CMD_LAST, which ring commands must leave alone
@@ -317,7 +317,7 @@ module tb_top_cmd_ring;
       end
     end
 
-    rd_expect(ring_reg(RING_CMD, REG_RING_STATUS), 0, "command ring status at the end");
+    rd_expect(ring_reg(RING_CMD, REG_RING_STATUS), 32'h10, "command ring status at the end");
     check(mem_ar_max_outstanding <= 4, $sformatf("%0d read bursts outstanding", mem_ar_max_outstanding));
     note($sformatf("%0d ring commands checked, %0d rejected, at most %0d bursts outstanding", ring_commands,
                    ring_rejects, mem_ar_max_outstanding));

@@ -90,7 +90,8 @@ module tb_top_cmd_ring_axi;
     ar_at_stop = mem_ar_log.size();
     account_pending(ahead);
     rd_expect(ring_reg(RING_CMD, REG_RING_RPTR), 32'(fail_offset), {what, ": RPTR at the failing command"});
-    rd_expect(ring_reg(RING_CMD, REG_RING_STATUS), 32'h1 | (32'(resp) << 2), {what, ": RING_STATUS"});
+    // The reader has settled by now, so IDLE is set
+    rd_expect(ring_reg(RING_CMD, REG_RING_STATUS), 32'h11 | (32'(resp) << 2), {what, ": RING_STATUS"});
     rd_expect(ring_reg(RING_CMD, REG_RING_CTRL), 32'(cring_log2_written) << 8, {what, ": RING_CTRL after the error"});
     rd(REG_IRQ_STATUS, value);
     check(value[IRQ_AXI_ERROR] && irq === 1'b1, $sformatf("%s: IRQ_STATUS 0x%h, o_irq %b", what, value, irq));
@@ -107,7 +108,7 @@ module tb_top_cmd_ring_axi;
       repeat (2000) @(posedge clk);
       ar_at_stop = mem_ar_log.size();
       rd_expect(ring_reg(RING_CMD, REG_RING_RPTR), 32'(fail_offset), {what, ": RPTR after the refetch error"});
-      rd_expect(ring_reg(RING_CMD, REG_RING_STATUS), 32'h1 | (32'(refetch_resp) << 2),
+      rd_expect(ring_reg(RING_CMD, REG_RING_STATUS), 32'h11 | (32'(refetch_resp) << 2),
                 {what, ": RING_STATUS after the refetch error"});
       check_counts({what, ", stopped again"});
     end

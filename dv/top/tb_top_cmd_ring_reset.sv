@@ -119,7 +119,7 @@ module tb_top_cmd_ring_reset;
     rd_expect(ring_reg(RING_CMD, REG_RING_BASE), base, {what, ": RING_BASE"});
     rd_expect(ring_reg(RING_CMD, REG_RING_WPTR), 0, {what, ": WPTR"});
     rd_expect(ring_reg(RING_CMD, REG_RING_RPTR), 0, {what, ": RPTR"});
-    rd_expect(ring_reg(RING_CMD, REG_RING_STATUS), 0, {what, ": RING_STATUS"});
+    rd_expect(ring_reg(RING_CMD, REG_RING_STATUS), 32'h10, {what, ": RING_STATUS (IDLE)"});
     rd_expect(REG_IRQ_STATUS, 0, {what, ": IRQ_STATUS"});
     rd_expect(REG_IRQ_ENABLE, 0, {what, ": IRQ_ENABLE"});
     check_counts(what);
