@@ -120,20 +120,31 @@ throughput, ``grd_gnss_large``.
    * - ``top_timebase``
      - Tic at its period limits, PPS timing, width and re-arming, time mark
        to the sample on either reference port.
-   * - ``top_port_reset``, ``top_core_reset``
+   * - ``top_port_reset``, ``top_core_reset`` and their ``_large`` runs
      - Each port's reset alone in mid-traffic (port 0 included), a stopped
        sample clock, the core reset, failover, re-alignment, and an access in
-       the first cycle after each reset.
+       the first cycle after each reset (see Resets below).
    * - ``top_cmd_check``
      - Every reject reason on the register path, SLVERR, counters, the
        two-entry queue, and the access after a rejection.
    * - ``top_e2e``, ``top_e2e_single``
      - All 24 channels on both ports started by START at target indexes,
        RATE steps and a mode commit mid-track in both directions, every dump
-       record in the ring checked against the model.
-   * - ``top_e2e_reset``, ``top_dma_ring``
-     - Each clock domain reset under traffic, ring full, threshold and error
+       record in the ring checked against the model. ``top_e2e_single`` runs
+       one channel alone and holds the loop engine's dump input (a force on
+       its handshake) until the engine's dump FIFO fills and the channel falls
+       two blocks behind, so that it is picked for several passes back to
+       back.
+   * - ``top_e2e_reset``, ``top_e2e_reset_large``, ``top_dma_ring``
+     - Each clock domain reset under traffic (in the large build with eight
+       channels on each of the four ports), ring full, threshold and error
        responses.
+   * - ``top_dump_burst``, ``top_dump_burst_large``
+     - Every channel on one code length and code rate in vector control, so
+       that all epochs fall in the same block every 522 samples. The memory
+       holds the write channel for 1 us (400 cycles) from the first record of
+       each of six bursts. No dump record may be dropped (``RING_DROPS`` of
+       ring 0 stays 0), and every record is checked against the model.
    * - ``top_e2e_backlog``, ``top_e2e_overrun``
      - One channel with a backlog of blocks, and overruns followed by STOP
        and a new START.
@@ -144,8 +155,12 @@ throughput, ``grd_gnss_large``.
      - The same with the loop engine closing all 96 channels at about the
        minimum integration, the worst wait for a pass against the budget.
    * - ``top_commit_race``, ``top_commit_race_large``
-     - Commits frozen by a tic just after a pass was built, with ports one
-       sample apart.
+     - Commits frozen by a tic on a block's first sample with the ports about
+       one sample apart, and by a tic four samples before the end of a block
+       whose port leads the time base by 4.05 to 4.85 samples, so that the
+       block is complete less than one sample before the tic fires. Both fail
+       on the pass limit from before its fix (``make mutants
+       MUTANTS=dv/mutants/fixes.tsv``, see DR-30 in the design review).
    * - ``top_large_range``
      - Register accesses of channels 96 to 127 in the large build answer
        SLVERR and change nothing.
@@ -181,6 +196,17 @@ throughput, ``grd_gnss_large``.
        wrap, AXI read backpressure, latency and errors, a core reset in
        mid-fetch, the first access after reset, and about 1,400 RATE commands
        on or beside epoch vectors.
+   * - ``top_cmd_ring_status``
+     - ``IDLE`` clear while commands wait for their address or data and set
+       once ``RPTR`` reaches ``WPTR``. A ``WPTR`` at the ring size written
+       with read data held, and one written while data flows: the ring
+       stops with ``ERROR`` and ``WPTR_ERROR`` and ``IRQ_AXI_ERROR``, the
+       bursts in flight are discarded, commands that arrived whole are
+       checked, ``IDLE`` follows once the reader has settled, and ``RPTR``
+       then holds still. ``ENABLE`` set with ``WPTR`` out of range after an
+       error response (whose code stays), ``SIZE_LOG2`` lowered under
+       ``WPTR``, ``SIZE_LOG2`` of 30 and of 5 taken as 24 and 12, ``WPTR``
+       written back while disabled, and the refetch after ``ENABLE``.
    * - ``top_vector_scalar``, ``top_vector_filter``, ``top_vector_blended``
      - Scalar loops run by the host model at 1 kHz through the command ring,
        a small vector filter steering every channel of a port, and blended
@@ -200,6 +226,14 @@ throughput, ``grd_gnss_large``.
        open tic, two open tics and a third one skipped, measurements off,
        a full ring, a ring that wraps three times, an error response and a
        held bus on ring 1, a core reset with a tic open, and the large build.
+       In ``top_meas_queue_full`` the write channel is held while every token
+       of a tic arrives, and in ``top_meas_write_hold`` (both builds) it is
+       held from just after one tic until after the next, then stalled at
+       random, then held across three tics, of which the third finds both
+       slots held and must be skipped. Their tics are placed through
+       ``TIC_NEXT`` six blocks apart, closer than the specified tic periods,
+       to keep the large build's run to about a minute. No measurement record
+       may be dropped and every snapshot of every measured tic is checked.
        Directed cases pin membership down at the boundary: STOPs written
        just before and after the time base passes the tic, a port going down
        while another holds the tic back, twelve ``PORT`` notes at once with
@@ -208,6 +242,54 @@ throughput, ``grd_gnss_large``.
        by field to the measurement model, and each snapshot's phases are
        recomputed from its START, the accepted commands and the loop terms
        of the dump records.
+
+Resets
+------
+
+Each reset is tested alone, under traffic, and with an access in the first
+cycle after it ends. The core reset and the sample resets of ports 0 and 1
+behave alike in both builds; ports 2 and 3 exist only in the large build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Alone
+     - Under traffic
+     - First cycle after the reset
+   * - Core (``i_rst_n``), small build
+     - ``top_core_reset``: samples flowing on both ports, registers back at
+       their reset values, the code RAM kept, ports back at ``T = 0``
+       aligned, a sample burst held off during a long reset
+     - ``top_e2e_reset`` (every channel tracking, dump ring writing),
+       ``top_cmd_ring_reset`` (command bursts in flight, one partly
+       delivered), ``top_meas_core_reset`` (a tic open)
+     - ``top_core_reset``: an AXI4-Lite read and write taken at the first
+       edge, the AXI4 master's ``bready`` and ``rready`` high there, and a
+       command fetched from a memory that answers at once;
+       ``top_cmd_ring_reset``: ring registers in the first cycle
+   * - Core, large build
+     - ``top_core_reset_large``
+     - ``top_e2e_reset_large`` (32 channels tracking)
+     - ``top_core_reset_large``, as in the small build
+   * - Sample domain of port 0 or 1, small build
+     - ``top_port_reset``: the port's reset with the other port, the tic
+       and PPS running, failover and re-alignment
+     - ``top_e2e_reset`` (its channels stopped with ``PORT`` while the other
+       port's channels run on), ``top_meas_port_reset`` (a tic open),
+       ``top_acq_port_reset`` (during capture)
+     - ``top_port_reset``: the samples of the first and second edges after
+       the release are the port's first two, by value, through the
+       histogram
+   * - Sample domain of port 0 to 3, large build
+     - ``top_port_reset_large``
+     - ``top_e2e_reset_large`` (eight channels on each port)
+     - ``top_port_reset_large``, as in the small build
+
+The AXI4 master has no request outstanding in the first cycle after a core
+reset, because the interconnect is reset with the core, so no response can
+be due there. The test checks that one would be taken, and that the first
+request after the reset takes a response offered in the next cycle.
 
 Formal proofs
 -------------

@@ -1,12 +1,19 @@
-// Each clock domain reset alone while all channels track; dumps checked across every reset
+// Each clock domain reset alone while the channels track; dumps checked across every reset. The
+// large build defines GRD_TOP_LARGE first and runs 32 channels, eight on each port.
 module tb_top_e2e_reset;
   `include "grd_top_harness.svh"
   `include "grd_e2e.svh"
 
+`ifdef GRD_TOP_LARGE
+  localparam int ACTIVE = 32;
+`else
+  localparam int ACTIVE = NC;
+`endif
+
   bit consuming = 1;
 
   task automatic start_all(bit only_port_valid, int only_port, longint unsigned base);
-    for (int ch = 0; ch < NC; ch++)
+    for (int ch = 0; ch < ACTIVE; ch++)
       if (!only_port_valid || cfgs[ch].port == only_port) begin
         send(start_words(ch, base + 600 + 4 * (29 * ch % 61) + 48 * ch, 0.0), $sformatf("START channel %0d", ch));
         cmds.running[ch] = 1;
@@ -49,7 +56,7 @@ module tb_top_e2e_reset;
     read_tb_now(now);
     smp_rst_req[p] = 0;
     reset_edge = smp_edges[p];
-    for (int ch = 0; ch < NC; ch++)
+    for (int ch = 0; ch < ACTIVE; ch++)
       if (cfgs[ch].port == p) begin
         runners[ch].stop_valid = 1;
         runners[ch].stop_block = now >> 8;
@@ -59,7 +66,7 @@ module tb_top_e2e_reset;
     wait_samples(p, 700);
 
     // Stopped with PORT on the down port, running on the other; the tic went on
-    for (int ch = 0; ch < NC; ch++) begin
+    for (int ch = 0; ch < ACTIVE; ch++) begin
       rd(ch_reg(ch, REG_CH_STATE), value);
       if (cfgs[ch].port == p)
         check(value[0] == 0 && value[3:1] == STOP_PORT, $sformatf("%s: channel %0d CH_STATE 0x%h", what, ch, value));
@@ -86,6 +93,13 @@ module tb_top_e2e_reset;
     watchdog_cycles = 700_000;
     #1;
     e2e_init(0);
+    // Channels on every port of the large build; those away from their satellite's port track noise
+    if (NP > 2)
+      for (int ch = 0; ch < ACTIVE; ch++) begin
+        cfgs[ch].port = ch % NP;
+        write_shadow(ch, cfgs[ch]);
+        cmds.shadow[ch] = to_shadow(cfgs[ch]);
+      end
     anchor_ports();
     base = (anchor_w[0] + 3) & ~64'd3;
     start_all(0, 0, base);
@@ -98,8 +112,7 @@ module tb_top_e2e_reset;
     wait_samples(0, 3500);
     check_phase("before the resets");
 
-    port_reset_phase(1);
-    port_reset_phase(0);
+    for (int p = NP - 1; p >= 0; p--) port_reset_phase(p);
 
     // Core reset: every channel stops, registers reset, code RAM kept
     consuming = 0;
