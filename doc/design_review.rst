@@ -292,10 +292,13 @@ in the specification.
        never equals it, so the reader runs round the ring and checks stale
        commands again.
      - low
-     - ``WPTR`` is taken modulo the ring size, and the effect of a write that
-       sets ``ENABLE`` and ``CLEAR`` together is stated.
-     - ``top_cmd_ring`` checks the low bits only; a ``WPTR`` past the ring
-       size is not tested
+     - A ``WPTR`` at or past the ring size stops the ring with ``ERROR`` and
+       ``WPTR_ERROR``, checked at every write of ``RING_CTRL`` or
+       ``RING_WPTR`` that leaves the ring enabled, and the effect of a write
+       that sets ``ENABLE`` and ``CLEAR`` together is stated.
+     - ``top_cmd_ring_status`` (``WPTR`` at the ring size and at 2^24,
+       ``ENABLE`` set and ``SIZE_LOG2`` lowered with ``WPTR`` out of range),
+       ``top_cmd_ring`` (low bits)
    * - DR-29
      - A command arrives in the cycle in which an overrun stop of its channel
        is decided, and the outcome was not stated.
