@@ -10,7 +10,11 @@ module tb_top_core_reset;
   bit   first_bready[$];
   bit   first_rready[$];
 
+  // The command reader keeps rready high, so every read beat is taken in the cycle it is offered
+  int rready_low = 0;
+
   always @(posedge clk) begin
+    if (rst_n === 1'b1 && m_rvalid && m_rready !== 1'b1) rready_low++;
     if (rst_n === 1'b1 && rst_seen === 1'b0) begin
       first_bready.push_back(m_bready === 1'b1);
       first_rready.push_back(m_rready === 1'b1);
@@ -44,6 +48,7 @@ module tb_top_core_reset;
     check(value == 32'h40, $sformatf("command ring RPTR 0x%h after one command fetched from a fast memory", value));
     check(mem_ar_log.size() == ar_before + 1, $sformatf("%0d read bursts for one command", mem_ar_log.size() - ar_before));
     rd_expect(REG_ACCEPT_COUNT, 1, "the ring's STOP accepted");
+    check(rready_low == 0, $sformatf("read data waited %0d cycles for rready", rready_low));
     mem_r_ready_pct = 70;
     mem_r_lat_min = 2;
     mem_r_lat_max = 16;
