@@ -735,6 +735,53 @@ class grd_meas_cases extends grd_meas_checks;
     note($sformatf("%0d dump records dropped at the loop engine during the holds", meas_drops));
   endtask
 
+  // The same at the specified tic period of 1 ms: the write channel held from just after a tic
+  // until three blocks after the next, then stalled at random for the tic after that
+  task case_hold_period();
+    localparam int PERIOD = 32736;
+    longint unsigned base;
+    longint unsigned k;
+    bit skip[NC];
+
+    watchdog_cycles = 1_600_000;
+    for (int ch = 0; ch < NC; ch++) begin
+      cfgs[ch].ctrl = CTRL_VECTOR;
+      write_shadow(ch, cfgs[ch]);
+      cmds.shadow[ch] = to_shadow(cfgs[ch]);
+    end
+    dump_drops_allowed = 1;
+    begin_run(base);
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, (NC > 24) ? 16 : 64, skip);
+    meas_ring_setup(MEAS_BASE, 17, 1);
+    wr(REG_TIC_PERIOD, PERIOD);
+    k = 256 * ((base + 7000) >> 8) + 100;
+    tic_at(k);
+    wr(REG_TB_CTRL, 32'h10);
+
+    // Each tic fires from TIC_PERIOD; the plan follows it
+    plan.push_back(make_plan(k, 1));
+    wait_tic_count(plan.size(), 200_000);
+    mem_stall = 1;
+    k += PERIOD;
+    plan.push_back(make_plan(k, 1));
+    wait_tic_count(plan.size(), 500_000);
+    wait_index(k + 256 * 3);
+    mem_stall = 0;
+    note("write channel released after one tic period");
+    mem_ready_pct = 20;
+    k += PERIOD;
+    plan.push_back(make_plan(k, 1));
+    wait_tic_count(plan.size(), 500_000);
+    wait_index(k + 256 * 5);
+    mem_ready_pct = 70;
+    wr(REG_TB_CTRL, 32'h0);
+    check_all();
+    check(meas_drops == 0, $sformatf("%0d measurement records dropped while ring 1 had room", meas_drops));
+    rd(ring_reg(RING_DUMP, REG_RING_DROPS), meas_drops);
+    note($sformatf("%0d dump records dropped at the loop engine during the hold", meas_drops));
+  endtask
+
   // The next tic, at least spacing blocks after k, once ring 1 has written every record of the
   // first tics measured tics, so that at most one slot is held when it fires
   task next_free_tic(inout longint unsigned k, input int spacing, input int tics);
@@ -1534,6 +1581,7 @@ class grd_meas_cases extends grd_meas_checks;
       "axi_error": case_axi_error();
       "queue_full": case_queue_full();
       "write_hold": case_write_hold();
+      "hold_period": case_hold_period();
       "core_reset": case_core_reset();
       "stop_edge": case_stop_edge();
       "held_down": case_held_down();
