@@ -37,7 +37,7 @@ ci:
 # minutes under Verilator with coverage.
 VERILATOR_SKIP = perf_large perf_large_10ms perf_loop perf_loop_10ms top_commit_race_large \
 	top_large_range top_acq_time_large top_meas_large top_dump_burst_large top_meas_write_hold_large \
-	top_port_reset_large top_core_reset_large top_e2e_reset_large \
+	top_port_reset_large top_core_reset_large top_e2e_reset_large top_meas_hold_period_large \
 	$(shell awk '$$3 == "dv/acq/tb_acq_large.f" { print $$1 }' dv/acq/tests.list) \
 	props_top_acq_handoff top_vector_filter top_vector_blended top_lock_reacq top_acq_reacq
 

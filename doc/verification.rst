@@ -230,10 +230,15 @@ throughput, ``grd_gnss_large``.
        of a tic arrives, and in ``top_meas_write_hold`` (both builds) it is
        held from just after one tic until after the next, then stalled at
        random, then held across three tics, of which the third finds both
-       slots held and must be skipped. Their tics are placed through
+       slots held and must be skipped. Its tics are placed through
        ``TIC_NEXT`` six blocks apart, closer than the specified tic periods,
-       to keep the large build's run to about a minute. No measurement record
-       may be dropped and every snapshot of every measured tic is checked.
+       to keep the large build's run to about a minute. In
+       ``top_meas_hold_period`` (both builds) the tics come from a
+       ``TIC_PERIOD`` of 1 ms, the write channel is held from just after one
+       tic until three blocks after the next, and the tic after that is
+       written under random backpressure. In all of them no measurement
+       record may be dropped and every snapshot of every measured tic is
+       checked.
        Directed cases pin membership down at the boundary: STOPs written
        just before and after the time base passes the tic, a port going down
        while another holds the tic back, twelve ``PORT`` notes at once with
