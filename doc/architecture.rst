@@ -475,10 +475,14 @@ cache, and segments beyond it are recomputed on each use. Doppler is searched
 by shifting the data spectrum by whole bins and rotating the capture by
 fractions of a bin. Each segment product is multiplied by ``(-1)^(k m)`` for
 bin shift ``k`` and segment ``m``, because without that sign the segments
-cancel at odd bins. The engine keeps the four strongest peaks and a noise
-floor, tests the best peak for a BOC side peak, writes a result record to the
-acquisition ring, and can start a channel through the command path's
-hand-off source.
+cancel at odd bins. The coherent sum enters the inverse transform shifted by
+a block exponent taken from its largest component, and the inverse transform
+halves at every stage, so a strong signal never clips. Powers are shifted back
+by twice the exponent before the non-coherent sum, which keeps every cell on
+one scale. The engine keeps the four strongest peaks and a noise floor that
+leaves out the cells within a chip of each peak in its own row, tests the best
+peak for a BOC side peak, writes a result record to the acquisition ring, and
+can start a channel through the command path's hand-off source.
 
 Measurements
 ------------

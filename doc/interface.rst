@@ -1577,7 +1577,8 @@ build and 32,768 in the small one. Every quantity is an integer and every
 operation is exact unless stated. ``sat_b(x)`` clamps ``x`` to the ``b``-bit
 signed range, ``x >>> k`` is the arithmetic right shift and
 ``rnd_k(x) = (x + 2^(k-1)) >>> k`` for ``k >= 1`` (``rnd_0(x) = x``).
-``bitrev(t)`` reverses the ``n`` bits of ``t``.
+``bitrev(t)`` reverses the ``n`` bits of ``t``, and ``bitlen(z)`` is the
+number of bits of ``z >= 0`` (``floor(log2 z) + 1``, and 0 for 0).
 
 Request
 ~~~~~~~
@@ -1725,8 +1726,10 @@ writes the table.
 
 This is a decimation-in-frequency FFT: without rounding, output ``t`` equals
 ``X[bitrev(t)] = sum over i of x[i] exp(-2 pi j i bitrev(t) / N)`` times
-``2^-(number of scale bits set)``. Each transform type has its own scale mask,
-bit ``s`` for stage ``s``:
+``2^-(number of scale bits set)``. Data and code transforms take their scale
+masks from registers, bit ``s`` for stage ``s``. The inverse transform scales
+at every stage (a mask of all ones), because its input is normalized by a
+block exponent (see Doppler search).
 
 .. list-table::
    :header-rows: 1
@@ -1743,10 +1746,6 @@ bit ``s`` for stage ``s``:
      - ``ACQ_SCALE_CODE``
      - 0x02AA (5 shifts)
      - 0x00AA (4 shifts)
-   * - Inverse (coherent sum to lags)
-     - ``ACQ_SCALE_INV``
-     - 0x0AAA (6 shifts)
-     - 0x02AA (5 shifts)
 
 The error against a double-precision FFT of the same input, scaled by
 2^-(number of scale bits set), is a property of this definition. For inputs of
@@ -1804,17 +1803,35 @@ for each output position ``t`` with ``b = bitrev(t)``:
 * ``Y[t] = sat_20(P)`` for ``m = 0`` and ``Y[t] = sat_20(Y[t] + P)`` after,
   per component.
 
-The inverse transform then takes, for ``i = 0`` to ``N - 1`` in this order,
-``(sat_16(Yr[bitrev(i)]), sat_16(-Yi[bitrev(i)]))``, the conjugate of the
-coherent sum in natural bin order. This is the forward transform of the
-conjugate, whose output is the conjugate of ``N`` times the inverse
-transform, so its magnitude is that of the correlation. Output ``t`` with
-``u = bitrev(t) < L`` is lag ``u`` of window ``w``, code phase
-``tau = w L + u``, and its power ``re^2 + im^2`` (32 bits unsigned) is added
-into the accumulator of lag ``u``: ``A[u] = power`` for ``p = 0`` and
-``A[u] = A[u] + power`` after (37 bits, never saturates). Outputs with
-``u >= L`` hold wrapped lags and are dropped. A peak at code phase ``tau``
-means that a code period starts at decimated sample ``tau`` of the capture.
+A strong signal concentrates the whole coherent sum into a few lags, so the
+inverse transform is scaled automatically by a block exponent ``e`` of the
+group. With ``mag(v) = v`` for ``v >= 0`` and ``mag(v) = -v - 1`` otherwise,
+``Z`` is the largest ``mag`` over both components of every ``Y[t]`` after the
+last segment, and
+
+``e = max(0, bitlen(Z) - 14)``,
+
+so ``e`` lies in 0 to 5. The inverse transform then takes, for ``i = 0`` to ``N - 1`` in
+this order, ``(rnd_e(Yr[bitrev(i)]), rnd_e(-Yi[bitrev(i)]))``, the conjugate
+of the coherent sum in natural bin order, and it halves at every stage. Its
+input components lie in ``-2^14`` to ``2^14``, and a stage that halves never
+raises the largest magnitude by more than its rounding, so no inverse output
+comes near the 16-bit limit (a magnitude of at most about 23,200), whatever
+the signal's strength. The coherent sum ``Y`` saturates at 20 bits only when
+``PROD_SHIFT`` is set several steps below its reset value.
+
+The inverse transform is the forward transform of the conjugate, whose output
+is the conjugate of ``N`` times the inverse transform, so its magnitude is
+that of the correlation. Output ``t`` with ``u = bitrev(t) < L`` is lag ``u``
+of window ``w``, code phase ``tau = w L + u``. Its power
+``re^2 + im^2`` (below 2^30) is brought back to the common scale of the
+search, ``pw = (re^2 + im^2) 2^(2e)``, and added into the accumulator of lag
+``u``: ``A[u] = pw`` for ``p = 0`` and ``A[u] = A[u] + pw`` after (45 bits,
+never saturates). Every cell is therefore on one scale, whatever the
+exponents of its periods, and cells of different hypotheses compare directly.
+Outputs with ``u >= L`` hold wrapped lags and are dropped. A peak at code
+phase ``tau`` means that a code period starts at decimated sample ``tau`` of
+the capture.
 
 After the last period of a window and hypothesis, its cells
 ``(tau, dop, A[u])`` are final. They are scanned in the order in which the last
@@ -1841,9 +1858,26 @@ An entry that is replaced or inserted takes its place after every entry whose
 power is at least its own, so on equal powers the earlier cell stays ahead.
 Empty entries are reported as zero.
 
-The noise floor is ``NF = floor(SUM / (ND S))``, with ``SUM`` the sum of the
-final powers of every scanned cell (``ND S`` cells), computed by a sequential
-divider.
+The noise floor leaves out the cells around the reported peaks, because a
+strong signal also raises the cells within a chip of its peak. An entry's band
+is the set of cells of the row its cell came from (the same window and
+hypothesis) whose lag ``u`` satisfies ``|u - u0| <= SPC``, ``0 <= u < L`` and
+``w L + u < S``, with ``u0`` the entry's lag. When the scan of a row ends, the
+entries whose cell came from that row (inserted or replaced by one of its
+cells, and still in the list) take the sum ``B`` and the count ``c`` of their
+band's final powers, in list order. Lags within one chip of an entry of the
+same row ahead in the list (``|u - u1| <= SPC`` with ``u1`` that entry's lag)
+are left out of a later entry's band, so no cell is counted twice. An entry
+keeps ``B`` and ``c`` while it stays in the list, and a cell of a later row
+that replaces it brings its own band. With ``SUM`` the sum of the final powers
+of every scanned cell (``ND S`` cells) and ``B`` and ``c`` summed over the
+entries at the end of the search (0 for empty entries), the noise floor is
+
+``NF = floor((SUM - sum of B) / (ND S - sum of c))``,
+
+computed by a sequential divider. The denominator is at least ``ND S - 36``.
+For a search without a signal the bands hold about 36 of many thousand cells,
+so the threshold keeps its meaning.
 
 The side-peak test checks the best peak of a BOC search. With
 ``D = SPC / BOC_RATIO``, it is made when ``BOC_RATIO`` is 1, 2 or 4 and
@@ -1964,8 +1998,9 @@ With ``G = W ND P`` groups the search takes
 with ``0 <= K_G <= 80`` and ``0 <= K_E <= 1,024``, plus the time the command
 checks take to answer a hand-off START. ``K_G`` is the pipeline latency beyond
 ``N`` plus a few cycles, about 61 in the small build and 71 in the large one,
-and ``K_E`` about 600. ``ACQ_CYCLES`` reports ``T`` of the
-last search (without the verdict wait). Cache fills run during the capture,
+and ``K_E`` about 600. The block exponent and the noise-floor bands add no
+group time, and the bands of the last row are part of ``K_E``.
+``ACQ_CYCLES`` reports ``T`` of the last search (without the verdict wait). Cache fills run during the capture,
 which takes ``8 NEED + 7`` port samples (``NEED`` times 8 / 32.736 us). For
 example GPS C/A with ``COH = 1``, ``NONCOH = 8``, 21 bins and ``F = 2`` in the
 large build (``W = M = 1``) is ``G = 336`` groups of 3 ``N``, about 8.3 M
@@ -1992,8 +2027,8 @@ Memories
      - 8,192 x 40
      - 2,048 x 40
    * - Accumulators
-     - 4,096 x 37
-     - 1,024 x 37
+     - 4,096 x 45
+     - 1,024 x 45
    * - FFT delay lines (16-bit I and Q)
      - 8,191 x 32
      - 2,047 x 32
@@ -2461,9 +2496,10 @@ supervisor). Addresses of channels at or above ``NUM_CHANNELS`` read 0.
 Acquisition (0x0A00)
 ~~~~~~~~~~~~~~~~~~~~
 
-The request fields are read when a request is accepted. ``ACQ_SCALE_DATA``,
-``ACQ_SCALE_CODE`` and ``ACQ_SCALE_INV`` reset to the build's values in the
-FFT table under Acquisition.
+The request fields are read when a request is accepted. ``ACQ_SCALE_DATA`` and
+``ACQ_SCALE_CODE`` reset to the build's values in the FFT table under
+Acquisition. Offset 0xA44 holds no register (it reads 0), because the inverse
+transform scales itself.
 
 .. list-table::
    :header-rows: 1
@@ -2558,11 +2594,6 @@ FFT table under Acquisition.
      - RW
      - build
      - [12:0] scale mask of code transforms
-   * - 0xA44
-     - ``ACQ_SCALE_INV``
-     - RW
-     - build
-     - [12:0] scale mask of inverse transforms
    * - 0xA48
      - ``ACQ_REFUSED``
      - RO
@@ -2902,8 +2933,11 @@ Acquisition result record (4 beats, 64 bytes)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 One record per accepted request and per refused reacquisition request. The
-quantities are those of the Acquisition section. Powers are reported as the
-37-bit accumulator value shifted right by 5.
+quantities are those of the Acquisition section. Powers are reported on the
+record's own scale: the 45-bit values are shifted right by the power shift
+``x = max(0, bitlen(P0) - 32)``, so the best peak fills at most 32 bits, and
+a side power that would still exceed 32 bits reads 0xFFFFFFFF. A record
+without peaks has ``x = 0``.
 
 .. list-table::
    :header-rows: 1
@@ -2929,11 +2963,14 @@ quantities are those of the Acquisition section. Powers are reported as the
      - Hand-off channel, verdict of the START (0 accepted, otherwise the
        reason code of Command checks)
    * - 1
+     - [43:40]
+     - Power shift ``x``
+   * - 1
      - [95:64]
-     - Noise floor ``NF >>> 5``
+     - Noise floor ``NF >> x``
    * - 1
      - [127:96]
-     - ``max(P-, P+) >>> 5`` (0 when the test was not made)
+     - ``max(P-, P+) >> x`` (0 when the test was not made)
    * - 2
      - [63:0], [127:64]
      - Peaks 0 and 1
@@ -2942,7 +2979,8 @@ quantities are those of the Acquisition section. Powers are reported as the
      - Peaks 2 and 3
 
 Each peak is 64 bits: [15:0] code phase ``tau`` in decimated samples,
-[31:16] Doppler ``dop`` (signed, 2^-8 bin) and [63:32] power. A record with a
+[31:16] Doppler ``dop`` (signed, 2^-8 bin) and [63:32] power ``>> x``. A
+record with a
 status other than ``DONE`` has no peaks, no noise floor and no hand-off.
 
 Rings
