@@ -117,72 +117,76 @@ module grd_acq
   end
 
   // Control
-  acq_state_e                    state_r;
-  acq_req_t                      req_r;
-  acq_status_e                   status_r;
-  logic                          copied_r;
-  logic                          filled_r;
-  logic                          captured_r;
-  logic                          search_go;
-  logic        [    DRAIN_W-1:0] drain_r;
-  logic                          fin_start;
-  acq_status_e                   fin_status;
-  logic                          cache_valid_r;
-  acq_tag_t                      cache_tag_r;
-  acq_tag_t                      req_tag;
-  logic                          cache_hit_r;
-  logic        [           31:0] count_r;
-  logic        [           31:0] cycles_r;
-  logic                          counting_r;
+  acq_state_e                         state_r;
+  acq_req_t                           req_r;
+  acq_status_e                        status_r;
+  logic                               copied_r;
+  logic                               filled_r;
+  logic                               captured_r;
+  logic                               search_go;
+  logic        [         DRAIN_W-1:0] drain_r;
+  logic                               fin_start;
+  acq_status_e                        fin_status;
+  logic                               cache_valid_r;
+  acq_tag_t                           cache_tag_r;
+  acq_tag_t                           req_tag;
+  logic                               cache_hit_r;
+  logic        [                31:0] count_r;
+  logic        [                31:0] cycles_r;
+  logic                               counting_r;
 
   // Unit links
-  logic                          request;
-  acq_req_t                      req_new;
-  acq_status_e                   req_status;
-  logic                          abort;
-  logic                          cancel;
-  logic                          flush;
-  logic                          accept;
-  logic                          cap_done;
-  logic                          cap_port_fail;
-  logic                          copy_done;
-  logic                          fill_done;
-  logic                          search_done;
-  logic                          data_done;
-  logic                          code_done;
-  logic                          row_done;
-  logic                          fft_in_start;
-  logic        [ACQ_SCALE_W-1:0] fft_in_mask;
-  logic signed [    ACQ_D_W-1:0] fft_in_re;
-  logic signed [    ACQ_D_W-1:0] fft_in_im;
-  logic                          fft_out_start;
-  logic signed [    ACQ_D_W-1:0] fft_out_re;
-  logic signed [    ACQ_D_W-1:0] fft_out_im;
-  logic                          desc_valid;
-  acq_pass_t                     desc;
-  logic                          cap_rd_en;
-  logic        [ CAP_ADDR_W-1:0] cap_rd_addr;
-  logic        [           31:0] cap_rd_word;
-  logic                          seg_start;
-  logic        [    ACQ_S_W-1:0] seg_first;
-  logic        [       LOG2-1:0] seg_count;
-  logic signed [    ACQ_D_W-1:0] code_value;
-  logic                          sum_rd_en;
-  logic        [       LOG2-2:0] sum_rd_addr;
-  logic signed [  2*ACQ_Y_W-1:0] sum_rd_lo;
-  logic signed [  2*ACQ_Y_W-1:0] sum_rd_hi;
-  logic                          final_valid;
-  acq_cell_t                     final_cell;
-  acq_peak_t   [            3:0] peaks;
-  logic                          best_new;
-  logic        [  ACQ_SUM_W-1:0] noise_sum;
-  logic                          side_tested;
-  logic        [  ACQ_ACC_W-1:0] side_minus;
-  logic        [  ACQ_ACC_W-1:0] side_plus;
-  logic                          fin_busy;
-  logic                          fin_waiting;
-  logic                          rec_done;
-  logic                          busy;
+  logic                               request;
+  acq_req_t                           req_new;
+  acq_status_e                        req_status;
+  logic                               abort;
+  logic                               cancel;
+  logic                               flush;
+  logic                               accept;
+  logic                               cap_done;
+  logic                               cap_port_fail;
+  logic                               copy_done;
+  logic                               fill_done;
+  logic                               search_done;
+  logic                               data_done;
+  logic                               code_done;
+  logic                               row_done;
+  logic                               fft_in_start;
+  logic        [     ACQ_SCALE_W-1:0] fft_in_mask;
+  logic signed [         ACQ_D_W-1:0] fft_in_re;
+  logic signed [         ACQ_D_W-1:0] fft_in_im;
+  logic                               fft_out_start;
+  logic signed [         ACQ_D_W-1:0] fft_out_re;
+  logic signed [         ACQ_D_W-1:0] fft_out_im;
+  logic                               desc_valid;
+  acq_pass_t                          desc;
+  logic                               cap_rd_en;
+  logic        [      CAP_ADDR_W-1:0] cap_rd_addr;
+  logic        [                31:0] cap_rd_word;
+  logic                               seg_start;
+  logic        [         ACQ_S_W-1:0] seg_first;
+  logic        [            LOG2-1:0] seg_count;
+  logic signed [         ACQ_D_W-1:0] code_value;
+  logic                               sum_rd_en;
+  logic        [            LOG2-2:0] sum_rd_addr;
+  logic signed [       2*ACQ_Y_W-1:0] sum_rd_lo;
+  logic signed [       2*ACQ_Y_W-1:0] sum_rd_hi;
+  logic                               final_valid;
+  acq_cell_t                          final_cell;
+  acq_peak_t   [                 3:0] peaks;
+  logic        [       ACQ_EXP_W-1:0] exponent;
+  logic                               band_valid;
+  logic        [                 1:0] band_entry;
+  logic        [      ACQ_BAND_W-1:0] band_sum;
+  logic        [ACQ_BAND_CELLS_W-1:0] band_cells;
+  logic        [       ACQ_SUM_W-1:0] noise_sum;
+  logic                               side_tested;
+  logic        [       ACQ_ACC_W-1:0] side_minus;
+  logic        [       ACQ_ACC_W-1:0] side_plus;
+  logic                               fin_busy;
+  logic                               fin_waiting;
+  logic                               rec_done;
+  logic                               busy;
 
   assign busy = state_r != ACQ_IDLE;
 
@@ -406,6 +410,7 @@ module grd_acq
       .i_data_done  (data_done),
       .i_code_done  (code_done),
       .i_row_done   (row_done),
+      .i_exponent   (exponent),
       .o_fft_start  (fft_in_start),
       .o_fft_mask   (fft_in_mask),
       .o_fft_re     (fft_in_re),
@@ -456,6 +461,7 @@ module grd_acq
       .i_desc       (desc),
       .o_data_done  (data_done),
       .o_code_done  (code_done),
+      .o_exponent   (exponent),
       .i_sum_rd_en  (sum_rd_en),
       .i_sum_rd_addr(sum_rd_addr),
       .o_sum_rd_lo  (sum_rd_lo),
@@ -477,8 +483,11 @@ module grd_acq
       .i_desc       (desc),
       .o_cell_valid (final_valid),
       .o_cell       (final_cell),
-      .i_best_new   (best_new),
-      .i_best_lag   (peaks[0].lag[LOG2-2:0]),
+      .i_peaks      (peaks),
+      .o_band_valid (band_valid),
+      .o_band_entry (band_entry),
+      .o_band_sum   (band_sum),
+      .o_band_cells (band_cells),
       .o_row_done   (row_done),
       .o_side_tested(side_tested),
       .o_side_minus (side_minus),
@@ -493,8 +502,11 @@ module grd_acq
       .i_req       (req_r),
       .i_cell_valid(final_valid),
       .i_cell      (final_cell),
+      .i_band_valid(band_valid),
+      .i_band_entry(band_entry),
+      .i_band_sum  (band_sum),
+      .i_band_cells(band_cells),
       .o_peaks     (peaks),
-      .o_best_new  (best_new),
       .o_noise_sum (noise_sum)
   );
 

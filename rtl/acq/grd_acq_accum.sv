@@ -1,12 +1,13 @@
 // Power and non-coherent accumulation of the acquisition engine
 //
 // Each inverse transform leaves the lags of its window in bit-reversed order,
-// valid lags on even positions only. The power of a valid lag is added into
-// its accumulator, read on an odd cycle and written three cycles later on an
-// even one, so the one-port RAM is never asked twice. The last
-// period's sums are the final cells of the row and go to the peak search.
-// When the best peak has moved into the row, its two side lags are read back
-// once the row is written.
+// valid lags on even positions only. The power of a valid lag, shifted back
+// by twice the block exponent, is added into its accumulator, read on an odd
+// cycle and written three cycles later on an even one, so the one-port RAM is
+// never asked twice. The last period's sums are the final cells of the row
+// and go to the peak search. Once the row is written, the side lags of a best
+// peak from this row are read back, and then the noise-floor band of every
+// peak list entry from this row.
 module grd_acq_accum
   import grd_pkg::*;
   import grd_acq_pkg::*;
@@ -31,9 +32,14 @@ module grd_acq_accum
     output logic      o_cell_valid,
     output acq_cell_t o_cell,
 
-    // Best peak, from the peak search
-    input logic            i_best_new,
-    input logic [LOG2-2:0] i_best_lag,
+    // Peak list
+    input acq_peak_t [3:0] i_peaks,
+
+    // Band of an entry from the row
+    output logic                        o_band_valid,
+    output logic [                 1:0] o_band_entry,
+    output logic [      ACQ_BAND_W-1:0] o_band_sum,
+    output logic [ACQ_BAND_CELLS_W-1:0] o_band_cells,
 
     // Row end and the side lags of the best peak
     output logic                 o_row_done,
@@ -45,7 +51,14 @@ module grd_acq_accum
   localparam int LAGS = FFT_POINTS / 2;
   localparam int LAG_W = LOG2 - 1;
   localparam int SQ_W = 2 * ACQ_D_W;
-  localparam int SIDE_WAIT = 9;
+  localparam int SIDE_WAIT = 10;
+  localparam int ACC_LO_W = ACQ_ACC_W / 2;
+  localparam int ACC_HI_W = ACQ_ACC_W - ACC_LO_W;
+  localparam int BAND_LO_W = ACQ_BAND_W / 2;
+  localparam int BAND_HI_W = ACQ_BAND_W - BAND_LO_W;
+  localparam int OFFSET_W = LAG_W + 2;
+  localparam int BAND_STEP_W = 4;
+  localparam int BAND_EMIT = 2 ** BAND_STEP_W - 1;
 
   typedef enum logic [2:0] {
     ROW_IDLE,
@@ -53,81 +66,117 @@ module grd_acq_accum
     ROW_MINUS,
     ROW_PLUS,
     ROW_TAKE,
+    ROW_BAND,
     ROW_DONE
   } row_state_e;
 
   // Output window
-  logic                        win_active_r;
-  logic        [     LOG2-1:0] win_pos_r;
-  acq_pass_t                   win_desc_r;
-  logic                        win_valid;
-  logic        [     LOG2-1:0] win_pos;
-  acq_pass_t                   win_desc;
-  logic                        win_end;
+  logic                               win_active_r;
+  logic        [            LOG2-1:0] win_pos_r;
+  acq_pass_t                          win_desc_r;
+  logic                               win_valid;
+  logic        [            LOG2-1:0] win_pos;
+  acq_pass_t                          win_desc;
+  logic                               win_end;
 
   // Pipeline
-  logic                        a_valid_r;
-  logic        [    LAG_W-1:0] a_lag_r;
-  logic                        a_first_r;
-  logic                        a_last_r;
-  logic        [ACQ_WIN_W-1:0] a_window_r;
-  logic signed [ACQ_DOP_W-1:0] a_dop_r;
-  logic signed [  ACQ_D_W-1:0] a_re_r;
-  logic signed [  ACQ_D_W-1:0] a_im_r;
-  logic                        b_valid_r;
-  logic        [    LAG_W-1:0] b_lag_r;
-  logic                        b_first_r;
-  logic                        b_last_r;
-  logic        [ACQ_WIN_W-1:0] b_window_r;
-  logic signed [ACQ_DOP_W-1:0] b_dop_r;
-  logic        [     SQ_W-1:0] b_re2_r;
-  logic        [     SQ_W-1:0] b_im2_r;
-  logic                        c_valid_r;
-  logic        [    LAG_W-1:0] c_lag_r;
-  logic                        c_first_r;
-  logic                        c_last_r;
-  logic        [  ACQ_S_W-1:0] c_tau_r;
-  logic signed [ACQ_DOP_W-1:0] c_dop_r;
-  logic        [       SQ_W:0] c_pow_r;
-  logic                        d_valid_r;
-  logic        [    LAG_W-1:0] d_lag_r;
-  logic                        d_last_r;
-  logic        [  ACQ_S_W-1:0] d_tau_r;
-  logic signed [ACQ_DOP_W-1:0] d_dop_r;
-  logic        [       SQ_W:0] d_pow_r;
-  logic                        d_first_r;
-  logic                        e_valid_r;
-  logic                        e_last_r;
-  logic        [  ACQ_S_W-1:0] e_tau_r;
-  logic signed [ACQ_DOP_W-1:0] e_dop_r;
-  logic        [    LAG_W-1:0] e_lag_r;
-  logic        [ACQ_ACC_W-1:0] e_acc_r;
-  logic                        f_valid_r;
-  logic        [    LAG_W-1:0] f_lag_r;
-  logic        [ACQ_ACC_W-1:0] f_acc_r;
+  logic                               a_valid_r;
+  logic        [           LAG_W-1:0] a_lag_r;
+  logic                               a_first_r;
+  logic                               a_last_r;
+  logic        [       ACQ_WIN_W-1:0] a_window_r;
+  logic        [       ACQ_EXP_W-1:0] a_exp_r;
+  logic signed [       ACQ_DOP_W-1:0] a_dop_r;
+  logic signed [         ACQ_D_W-1:0] a_re_r;
+  logic signed [         ACQ_D_W-1:0] a_im_r;
+  logic                               b_valid_r;
+  logic        [           LAG_W-1:0] b_lag_r;
+  logic                               b_first_r;
+  logic                               b_last_r;
+  logic        [       ACQ_WIN_W-1:0] b_window_r;
+  logic        [       ACQ_EXP_W-1:0] b_exp_r;
+  logic signed [       ACQ_DOP_W-1:0] b_dop_r;
+  logic        [            SQ_W-1:0] b_re2_r;
+  logic        [            SQ_W-1:0] b_im2_r;
+  logic                               c_valid_r;
+  logic        [           LAG_W-1:0] c_lag_r;
+  logic                               c_first_r;
+  logic                               c_last_r;
+  logic        [         ACQ_S_W-1:0] c_tau_r;
+  logic signed [       ACQ_DOP_W-1:0] c_dop_r;
+  logic        [       ACQ_EXP_W-1:0] c_exp_r;
+  logic        [       ACQ_POW_W-1:0] c_pow_r;
+  logic                               d_valid_r;
+  logic        [           LAG_W-1:0] d_lag_r;
+  logic                               d_last_r;
+  logic        [         ACQ_S_W-1:0] d_tau_r;
+  logic signed [       ACQ_DOP_W-1:0] d_dop_r;
+  logic        [       ACQ_ACC_W-1:0] d_pow_r;
+  logic                               d_first_r;
+  logic                               e_valid_r;
+  logic                               e_last_r;
+  logic        [         ACQ_S_W-1:0] e_tau_r;
+  logic signed [       ACQ_DOP_W-1:0] e_dop_r;
+  logic        [           LAG_W-1:0] e_lag_r;
+  logic        [        ACC_LO_W-1:0] e_low_r;
+  logic                               e_carry_r;
+  logic        [        ACC_HI_W-1:0] e_old_high_r;
+  logic        [        ACC_HI_W-1:0] e_pow_high_r;
+  logic                               f_valid_r;
+  logic                               f_last_r;
+  logic        [         ACQ_S_W-1:0] f_tau_r;
+  logic signed [       ACQ_DOP_W-1:0] f_dop_r;
+  logic        [           LAG_W-1:0] f_lag_r;
+  logic        [       ACQ_ACC_W-1:0] f_acc_r;
 
   // Accumulator RAM
-  logic                        acc_en;
-  logic                        acc_we;
-  logic        [    LAG_W-1:0] acc_addr;
-  logic        [ACQ_ACC_W-1:0] acc_rdata;
+  logic                               acc_en;
+  logic                               acc_we;
+  logic        [           LAG_W-1:0] acc_addr;
+  logic        [       ACQ_ACC_W-1:0] acc_rdata;
 
   // Row end
-  row_state_e                  row_state_r;
-  logic        [          3:0] row_wait_r;
-  logic                        row_last_r;
-  logic                        best_in_row_r;
-  logic                        side_cfg;
-  logic        [    LAG_W-1:0] side_distance;
-  logic                        side_in_range;
-  logic                        tested_r;
-  logic        [ACQ_ACC_W-1:0] minus_r;
-  logic        [ACQ_ACC_W-1:0] plus_r;
-  logic        [ACQ_ACC_W-1:0] side_minus_r;
-  logic        [ACQ_ACC_W-1:0] side_plus_r;
-  logic                        side_tested_r;
-  logic                        side_valid_r;
-  logic                        row_done_r;
+  row_state_e                         row_state_r;
+  logic        [                 3:0] row_wait_r;
+  logic                               row_last_r;
+  logic        [       ACQ_WIN_W-1:0] row_window_r;
+  logic                               best_in_row;
+  logic                               side_cfg;
+  logic        [           LAG_W-1:0] side_distance;
+  logic        [           LAG_W-1:0] best_lag;
+  logic                               side_in_range;
+  logic                               tested_r;
+  logic        [       ACQ_ACC_W-1:0] minus_r;
+  logic        [       ACQ_ACC_W-1:0] plus_r;
+  logic        [       ACQ_ACC_W-1:0] side_minus_r;
+  logic        [       ACQ_ACC_W-1:0] side_plus_r;
+  logic                               side_tested_r;
+  logic                               side_valid_r;
+  logic                               row_done_r;
+
+  // Noise-floor bands
+  logic        [                 1:0] band_entry_r;
+  logic        [     BAND_STEP_W-1:0] band_step_r;
+  logic        [           LAG_W-1:0] spc;
+  logic        [                 3:0] band_fresh;
+  logic        [                 3:0] band_fresh_r;
+  logic signed [          OFFSET_W:0] spc_signed;
+  logic signed [        OFFSET_W-1:0] band_lag;
+  logic                               band_pick_r;
+  logic signed [        OFFSET_W-1:0] band_lag_r;
+  logic        [                 1:0] band_pick_entry_r;
+  logic                               band_taken;
+  logic                               band_read_r;
+  logic        [       ACQ_ACC_W-1:0] band_value_r;
+  logic                               band_value_valid_r;
+  logic        [       BAND_LO_W-1:0] band_low_r;
+  logic        [       BAND_HI_W-1:0] band_high_r;
+  logic                               band_carry_r;
+  logic        [       BAND_HI_W-1:0] band_high_add_r;
+  logic                               band_high_pending_r;
+  logic        [ACQ_BAND_CELLS_W-1:0] band_cells_r;
+  logic                               band_emit_r;
+  logic        [                 1:0] band_emit_entry_r;
 
   function automatic logic [LOG2-1:0] bitrev(logic [LOG2-1:0] t);
     for (int b = 0; b < LOG2; b++) begin
@@ -178,6 +227,7 @@ module grd_acq_accum
     a_first_r  <= win_desc.period_first;
     a_last_r   <= win_desc.period_last;
     a_window_r <= win_desc.window;
+    a_exp_r    <= win_desc.exponent;
     a_dop_r    <= win_desc.dop;
     a_re_r     <= i_fft_re;
     a_im_r     <= i_fft_im;
@@ -197,6 +247,7 @@ module grd_acq_accum
     b_first_r  <= a_first_r;
     b_last_r   <= a_last_r;
     b_window_r <= a_window_r;
+    b_exp_r    <= a_exp_r;
     b_dop_r    <= a_dop_r;
     b_re2_r    <= SQ_W'(a_re_r * a_re_r);
     b_im2_r    <= SQ_W'(a_im_r * a_im_r);
@@ -216,11 +267,13 @@ module grd_acq_accum
     c_first_r <= b_first_r;
     c_last_r  <= b_last_r;
     c_dop_r   <= b_dop_r;
+    c_exp_r   <= b_exp_r;
     c_tau_r   <= ACQ_S_W'((ACQ_S_W'(b_window_r) << LAG_W) + ACQ_S_W'(b_lag_r));
-    c_pow_r   <= (SQ_W + 1)'(b_re2_r) + (SQ_W + 1)'(b_im2_r);
+    c_pow_r   <= ACQ_POW_W'(b_re2_r + b_im2_r);
   end
 
-  // Stage D: the read data arrives
+  // Stage D: the read data arrives, and the power goes back to the common
+  // scale
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       d_valid_r <= 1'b0;
@@ -235,10 +288,12 @@ module grd_acq_accum
     d_last_r  <= c_last_r;
     d_dop_r   <= c_dop_r;
     d_tau_r   <= c_tau_r;
-    d_pow_r   <= c_pow_r;
+    d_pow_r   <= ACQ_ACC_W'(c_pow_r) << {c_exp_r, 1'b0};
   end
 
-  // Stage E: new sum. Stage F: write back on the even cycle.
+  // Stage E: low half of the new sum. Stage F: high half, written back on the
+  // even cycle. The 45-bit add is split because the read data arrives late in
+  // its cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       e_valid_r <= 1'b0;
@@ -250,21 +305,29 @@ module grd_acq_accum
   end
 
   always_ff @(posedge i_clk) begin
-    e_lag_r  <= d_lag_r;
+    logic [ACQ_ACC_W-1:0] old;
+    old = d_first_r ? '0 : acc_rdata;
+    e_lag_r <= d_lag_r;
     e_last_r <= d_last_r;
-    e_dop_r  <= d_dop_r;
-    e_tau_r  <= d_tau_r;
-    e_acc_r  <= (d_first_r ? '0 : acc_rdata) + ACQ_ACC_W'(d_pow_r);
-    f_lag_r  <= e_lag_r;
-    f_acc_r  <= e_acc_r;
+    e_dop_r <= d_dop_r;
+    e_tau_r <= d_tau_r;
+    {e_carry_r, e_low_r} <= (ACC_LO_W + 1)'(old[ACC_LO_W-1:0])
+        + (ACC_LO_W + 1)'(d_pow_r[ACC_LO_W-1:0]);
+    e_old_high_r <= old[ACQ_ACC_W-1:ACC_LO_W];
+    e_pow_high_r <= d_pow_r[ACQ_ACC_W-1:ACC_LO_W];
+    f_lag_r <= e_lag_r;
+    f_last_r <= e_last_r;
+    f_dop_r <= e_dop_r;
+    f_tau_r <= e_tau_r;
+    f_acc_r <= {e_old_high_r + e_pow_high_r + ACC_HI_W'(e_carry_r), e_low_r};
   end
 
   // Final cells of the row, code phases below one period only
-  assign o_cell_valid = e_valid_r && e_last_r && e_tau_r < i_req.s_len;
-  assign o_cell.tau   = e_tau_r;
-  assign o_cell.lag   = 13'(e_lag_r);
-  assign o_cell.dop   = e_dop_r;
-  assign o_cell.power = e_acc_r;
+  assign o_cell_valid = f_valid_r && f_last_r && f_tau_r < i_req.s_len;
+  assign o_cell.tau   = f_tau_r;
+  assign o_cell.lag   = 13'(f_lag_r);
+  assign o_cell.dop   = f_dop_r;
+  assign o_cell.power = f_acc_r;
 
   // Side lags of the best peak: one sub-chip either side, for BOC ratios 1, 2
   // and 4 that divide the samples per chip
@@ -288,24 +351,20 @@ module grd_acq_accum
     endcase
   end
 
-  assign side_in_range = i_best_lag >= side_distance
-      && LAG_W'(i_best_lag) <= LAG_W'(LAGS - 1) - side_distance;
+  assign best_lag = i_peaks[0].lag[LAG_W-1:0];
+  assign best_in_row = i_peaks[0].valid && i_peaks[0].fresh;
+  assign side_in_range = best_lag >= side_distance
+      && LAG_W'(best_lag) <= LAG_W'(LAGS - 1) - side_distance;
 
   // Row end sequence
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      row_state_r   <= ROW_IDLE;
-      best_in_row_r <= 1'b0;
-      row_done_r    <= 1'b0;
-      side_valid_r  <= 1'b0;
+      row_state_r  <= ROW_IDLE;
+      row_done_r   <= 1'b0;
+      side_valid_r <= 1'b0;
     end else begin
       row_done_r   <= 1'b0;
       side_valid_r <= 1'b0;
-      if (i_fft_start && i_desc_valid && i_desc.kind == PASS_INV && i_desc.period_last) begin
-        best_in_row_r <= 1'b0;
-      end else if (i_best_new) begin
-        best_in_row_r <= 1'b1;
-      end
       case (row_state_r)
         ROW_IDLE: begin
           if (win_end) begin
@@ -316,18 +375,23 @@ module grd_acq_accum
           if (row_wait_r == '0) begin
             if (!row_last_r) begin
               row_state_r <= ROW_IDLE;
-            end else if (best_in_row_r) begin
+            end else if (best_in_row) begin
               row_state_r <= ROW_MINUS;
             end else begin
-              row_state_r <= ROW_DONE;
+              row_state_r <= ROW_BAND;
             end
           end
         end
         ROW_MINUS: row_state_r <= ROW_PLUS;
         ROW_PLUS:  row_state_r <= ROW_TAKE;
         ROW_TAKE: begin
-          row_state_r  <= ROW_DONE;
+          row_state_r  <= ROW_BAND;
           side_valid_r <= 1'b1;
+        end
+        ROW_BAND: begin
+          if (band_entry_r == 2'd3 && band_step_r == BAND_STEP_W'(BAND_EMIT)) begin
+            row_state_r <= ROW_DONE;
+          end
         end
         default: begin
           row_state_r <= ROW_IDLE;
@@ -339,8 +403,9 @@ module grd_acq_accum
 
   always_ff @(posedge i_clk) begin
     if (win_end) begin
-      row_wait_r <= 4'(SIDE_WAIT);
-      row_last_r <= win_desc.period_last;
+      row_wait_r   <= 4'(SIDE_WAIT);
+      row_last_r   <= win_desc.period_last;
+      row_window_r <= win_desc.window;
     end else if (row_wait_r != '0) begin
       row_wait_r <= row_wait_r - 1'b1;
     end
@@ -367,8 +432,131 @@ module grd_acq_accum
     end
   end
 
-  // Accumulator RAM: reads on odd positions, writes on even ones, side reads
-  // after the row
+  // Noise-floor bands. Each entry gets a fixed slot of 16 steps: its lags
+  // within one chip are picked in the first 2 SPC + 1 steps, read one step
+  // later, summed in two halves, and the band leaves in the last step.
+  assign spc = LAG_W'(1) << i_req.spc_log2;
+
+  for (genvar q = 0; q < 4; q++) begin : g_fresh
+    assign band_fresh[q] = i_peaks[q].valid && i_peaks[q].fresh;
+  end
+
+  // The entries' fresh marks as the row ended, because each is cleared as its
+  // band is written
+  always_ff @(posedge i_clk) begin
+    if (row_state_r != ROW_BAND) begin
+      band_fresh_r <= band_fresh;
+    end
+  end
+
+  assign spc_signed = $signed((OFFSET_W + 1)'(spc));
+
+  assign band_lag = OFFSET_W'(i_peaks[band_entry_r].lag[LAG_W-1:0]) - OFFSET_W'(spc)
+      + OFFSET_W'(band_step_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      band_entry_r <= '0;
+      band_step_r  <= '0;
+    end else if (row_state_r == ROW_BAND) begin
+      band_step_r <= band_step_r + 1'b1;
+      if (band_step_r == BAND_STEP_W'(BAND_EMIT)) begin
+        band_entry_r <= band_entry_r + 1'b1;
+      end
+    end else begin
+      band_entry_r <= '0;
+      band_step_r  <= '0;
+    end
+  end
+
+  // Pick: a lag of the band of a fresh entry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      band_pick_r <= 1'b0;
+    end else begin
+      band_pick_r <= row_state_r == ROW_BAND && band_fresh_r[band_entry_r]
+          && LAG_W'(band_step_r) <= (spc << 1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    band_lag_r        <= band_lag;
+    band_pick_entry_r <= band_entry_r;
+  end
+
+  // Take: the lag lies in the window and below one period, and no fresh entry
+  // ahead in the list lies within one chip of it
+  always_comb begin
+    band_taken = band_pick_r && band_lag_r >= 0 && band_lag_r < $signed(OFFSET_W'(LAGS)) &&
+        {row_window_r, LAG_W'(band_lag_r)} < (ACQ_WIN_W + LAG_W)'(i_req.s_len);
+    for (int j = 0; j < 3; j++) begin
+      logic signed [OFFSET_W:0] distance;
+      distance = (OFFSET_W + 1)'(band_lag_r) - (OFFSET_W + 1)'(i_peaks[j].lag[LAG_W-1:0]);
+      if (2'(j) < band_pick_entry_r && band_fresh_r[j] && distance <= spc_signed
+          && distance >= -spc_signed) begin
+        band_taken = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      band_read_r        <= 1'b0;
+      band_value_valid_r <= 1'b0;
+    end else begin
+      band_read_r        <= band_taken;
+      band_value_valid_r <= band_read_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    band_value_r <= band_read_r ? acc_rdata : '0;
+  end
+
+  // Sum in two halves, the high one a cycle behind with the carry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || row_state_r != ROW_BAND || band_emit_r) begin
+      band_low_r          <= '0;
+      band_high_r         <= '0;
+      band_carry_r        <= 1'b0;
+      band_high_add_r     <= '0;
+      band_high_pending_r <= 1'b0;
+      band_cells_r        <= '0;
+    end else begin
+      band_high_pending_r <= band_value_valid_r;
+      if (band_value_valid_r) begin
+        {band_carry_r, band_low_r} <= (BAND_LO_W + 1)'(band_low_r)
+            + (BAND_LO_W + 1)'(band_value_r[BAND_LO_W-1:0]);
+        band_high_add_r <= BAND_HI_W'(band_value_r >> BAND_LO_W);
+        band_cells_r <= band_cells_r + 1'b1;
+      end
+      if (band_high_pending_r) begin
+        band_high_r <= band_high_r + band_high_add_r + BAND_HI_W'(band_carry_r);
+      end
+    end
+  end
+
+  // Emit in the last step of the slot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      band_emit_r <= 1'b0;
+    end else begin
+      band_emit_r <= row_state_r == ROW_BAND && band_step_r == BAND_STEP_W'(BAND_EMIT - 1)
+          && band_fresh_r[band_entry_r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    band_emit_entry_r <= band_entry_r;
+  end
+
+  assign o_band_valid = band_emit_r;
+  assign o_band_entry = band_emit_entry_r;
+  assign o_band_sum   = {band_high_r, band_low_r};
+  assign o_band_cells = band_cells_r;
+
+  // Accumulator RAM: reads on odd positions, writes on even ones, side and
+  // band reads after the row
   always_comb begin
     acc_en   = 1'b0;
     acc_we   = 1'b0;
@@ -382,10 +570,13 @@ module grd_acq_accum
       acc_addr = c_lag_r;
     end else if (row_state_r == ROW_MINUS) begin
       acc_en   = 1'b1;
-      acc_addr = i_best_lag - side_distance;
+      acc_addr = best_lag - side_distance;
     end else if (row_state_r == ROW_PLUS) begin
       acc_en   = 1'b1;
-      acc_addr = i_best_lag + side_distance;
+      acc_addr = best_lag + side_distance;
+    end else if (band_taken) begin
+      acc_en   = 1'b1;
+      acc_addr = LAG_W'(band_lag_r);
     end
   end
 
@@ -407,7 +598,7 @@ module grd_acq_accum
   assign o_side_plus   = side_plus_r;
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_req, win_desc, lag_full[LOG2-1]};
+  assign unused_inputs = ^{i_req, win_desc, lag_full[LOG2-1], i_peaks};
 
   // Checks
   // verilog_format: off
@@ -415,8 +606,14 @@ module grd_acq_accum
       !(f_valid_r && c_valid_r && !c_first_r))
     else $error("%m: accumulator read and write in one cycle");
   a_side_after_row: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      row_state_r == ROW_MINUS || row_state_r == ROW_PLUS |-> !c_valid_r && !f_valid_r)
-    else $error("%m: side lag read while a row is accumulated");
+      row_state_r inside {ROW_MINUS, ROW_PLUS, ROW_TAKE, ROW_BAND} |-> !c_valid_r && !f_valid_r)
+    else $error("%m: side lag or band read while a row is accumulated");
+  a_power_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_valid_r |-> 33'(b_re2_r) + 33'(b_im2_r) < 33'(2) ** ACQ_POW_W)
+    else $error("%m: inverse transform output beyond the block exponent's bound");
+  a_band_one_chip: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_band_valid |-> 32'(o_band_cells) <= 2 * 32'(spc) + 1)
+    else $error("%m: band with more cells than one chip either side");
   // verilog_format: on
 
 endmodule

@@ -2,6 +2,8 @@
 //
 // This runs once per search, so it is a short sequence over one restoring
 // divider and one shift-and-add multiplier, each taking a bit per cycle. The
+// bands of the peak list entries are taken out of the noise sum and its cell
+// count before the divide. The
 // hand-off START is formed from the best peak and the port's write index of
 // the moment, offered to the command checks, and its verdict goes into the
 // record. A request that ended early gets a record with its status only.
@@ -52,13 +54,18 @@ module grd_acq_finish
   localparam int PROD_W = MUL_A_W + MUL_B_W;
   localparam int MUL_LOW_W = 25;
   localparam int DIV_D_W = ACQ_CELLS_W + 1;
-  localparam int NF_W = 40;
+  localparam int NF_W = ACQ_ACC_W;
+  localparam int SUM_LO_W = ACQ_SUM_W / 2;
+  localparam int SUM_HI_W = ACQ_SUM_W - SUM_LO_W;
+  localparam int POWER_SHIFT_W = 4;
   localparam int CARR_SHIFT = 37 - LOG2;
   localparam int PORT_IDX_W = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1;
 
   typedef enum logic [5:0] {
     FIN_IDLE,
     FIN_CELLS,
+    FIN_EXCLUDE_LO,
+    FIN_EXCLUDE_HI,
     FIN_DIVIDE,
     FIN_DETECT,
     FIN_DETECT_WAIT,
@@ -106,6 +113,11 @@ module grd_acq_finish
   logic        [      ACQ_SUM_W-1:0] dividend_r;
   logic        [          DIV_D_W:0] rem_shift;
   logic        [           NF_W-1:0] floor_r;
+  logic        [                1:0] entry_r;
+  logic                              borrow_r;
+  logic        [     ACQ_BAND_W-1:0] band_sum;
+  logic        [  POWER_SHIFT_W-1:0] shift_r;
+  logic        [  POWER_SHIFT_W-1:0] shift_best;
 
   // Multiplier
   logic                              mul_start;
@@ -148,6 +160,17 @@ module grd_acq_finish
 
   assign index = i_wr_index[PORT_IDX_W'(32'(i_req.port)<NUM_PORTS?i_req.port : '0)];
   assign side_max = i_side_minus > i_side_plus ? i_side_minus : i_side_plus;
+  assign band_sum = i_peaks[entry_r].valid ? i_peaks[entry_r].band_sum : '0;
+
+  // Power shift of the record: the best peak fills at most 32 bits
+  always_comb begin
+    shift_best = '0;
+    for (int b = ACQ_REPORT_W; b < ACQ_ACC_W; b++) begin
+      if (i_peaks[0].power[b]) begin
+        shift_best = POWER_SHIFT_W'(b - ACQ_REPORT_W + 1);
+      end
+    end
+  end
 
   // Shift-and-add multiplier: one bit of b every two cycles, b from its low
   // end. The 49-bit add is split in halves with a registered carry, because
@@ -246,7 +269,13 @@ module grd_acq_finish
             rec_valid_r <= i_status != ACQ_DONE;
           end
         end
-        FIN_CELLS:      state_r <= FIN_DIVIDE;
+        FIN_EXCLUDE_HI: begin
+          if (entry_r == 2'd3) begin
+            state_r <= FIN_DIVIDE;
+          end else begin
+            state_r <= FIN_EXCLUDE_LO;
+          end
+        end
         FIN_DIVIDE: begin
           if (step_r == '0) begin
             state_r <= FIN_DETECT;
@@ -341,6 +370,7 @@ module grd_acq_finish
           verdict_r   <= '0;
           target_r    <= '0;
           floor_r     <= '0;
+          shift_r     <= '0;
         end
       end
       FIN_CELLS: begin
@@ -349,6 +379,17 @@ module grd_acq_finish
         dividend_r <= i_noise_sum;
         quot_r     <= '0;
         step_r     <= 7'(ACQ_SUM_W - 1);
+        entry_r    <= '0;
+      end
+      FIN_EXCLUDE_LO: begin
+        {borrow_r, dividend_r[SUM_LO_W-1:0]} <= {1'b0, dividend_r[SUM_LO_W-1:0]}
+            - (SUM_LO_W + 1)'(band_sum[SUM_LO_W-1:0]);
+        cells_r <= cells_r - ACQ_CELLS_W'(i_peaks[entry_r].band_cells);
+      end
+      FIN_EXCLUDE_HI: begin
+        dividend_r[ACQ_SUM_W-1:SUM_LO_W] <= dividend_r[ACQ_SUM_W-1:SUM_LO_W]
+            - SUM_HI_W'(band_sum >> SUM_LO_W) - SUM_HI_W'(borrow_r);
+        entry_r <= entry_r + 1'b1;
       end
       FIN_DIVIDE: begin
         if (rem_shift >= (DIV_D_W + 1)'(cells_r)) begin
@@ -368,6 +409,7 @@ module grd_acq_finish
       end
       FIN_DETECT_USE: begin
         detect_r <= i_peaks[0].valid && (PROD_W'(i_peaks[0].power) << 4) >= mul_result;
+        shift_r  <= shift_best;
       end
       FIN_SIDE_USE: begin
         side_ok_r <= i_side_tested && (PROD_W'(side_max) << 8) <= mul_result;
@@ -464,9 +506,16 @@ module grd_acq_finish
   assign o_handoff_valid = state_r == FIN_COMMAND;
 
   // Record
-  function automatic logic [63:0] peak_word(logic valid, logic [ACQ_ACC_W-1:0] power,
+  function automatic logic [ACQ_REPORT_W-1:0] report(logic [ACQ_ACC_W-1:0] power,
+                                                     logic [POWER_SHIFT_W-1:0] shift);
+    logic [ACQ_ACC_W-1:0] shifted;
+    shifted = power >> shift;
+    return shifted >> ACQ_REPORT_W != '0 ? '1 : ACQ_REPORT_W'(shifted);
+  endfunction
+
+  function automatic logic [63:0] peak_word(logic valid, logic [ACQ_REPORT_W-1:0] power,
                                             logic [ACQ_DOP_W-1:0] dop, logic [15:0] tau);
-    return valid ? {32'(power >> ACQ_REPORT_SHIFT), dop, tau} : '0;
+    return valid ? {power, dop, tau} : '0;
   endfunction
 
   always_comb begin
@@ -488,11 +537,12 @@ module grd_acq_finish
     o_rec[1][34:28]  = i_req.handoff_ch;
     o_rec[1][38:36]  = handoff_r ? verdict_r : '0;
     if (done) begin
-      o_rec[1][95:64]  = 32'(floor_r >> ACQ_REPORT_SHIFT);
-      o_rec[1][127:96] = i_side_tested ? 32'(side_max >> ACQ_REPORT_SHIFT) : '0;
+      o_rec[1][43:40]  = shift_r;
+      o_rec[1][95:64]  = report(floor_r, shift_r);
+      o_rec[1][127:96] = i_side_tested ? report(side_max, shift_r) : '0;
       for (int q = 0; q < 4; q++) begin
-        o_rec[2+q/2][64*(q%2)+:64] =
-            peak_word(i_peaks[q].valid, i_peaks[q].power, i_peaks[q].dop, 16'(i_peaks[q].tau));
+        o_rec[2+q/2][64*(q%2)+:64] = peak_word(i_peaks[q].valid, report(i_peaks[q].power, shift_r),
+                                               i_peaks[q].dop, 16'(i_peaks[q].tau));
       end
     end
   end

@@ -4,8 +4,9 @@
 // entries in its first cycle and the list is rebuilt in the second: a cell
 // within one chip of an entry replaces it when larger, any other cell is
 // inserted when it beats the last entry, and an inserted cell goes behind
-// every entry of at least its power. The sum of all cell powers for the
-// noise floor is added in two halves over the same two cycles.
+// every entry of at least its power. A placed cell is marked fresh until the
+// end of its row brings its noise-floor band. The sum of all cell powers for
+// the noise floor is added in two halves over the same two cycles.
 module grd_acq_peak
   import grd_pkg::*;
   import grd_acq_pkg::*;
@@ -19,8 +20,12 @@ module grd_acq_peak
     input logic      i_cell_valid,
     input acq_cell_t i_cell,
 
+    input logic                        i_band_valid,
+    input logic [                 1:0] i_band_entry,
+    input logic [      ACQ_BAND_W-1:0] i_band_sum,
+    input logic [ACQ_BAND_CELLS_W-1:0] i_band_cells,
+
     output acq_peak_t [          3:0] o_peaks,
-    output logic                      o_best_new,
     output logic      [ACQ_SUM_W-1:0] o_noise_sum
 );
 
@@ -35,7 +40,6 @@ module grd_acq_peak
   logic      [        3:0] near_r;
   logic      [        3:0] larger_r;
   logic      [        3:0] at_least_r;
-  logic                    best_new_r;
 
   logic      [ HALF_W-1:0] sum_lo_r;
   logic      [ HALF_W-1:0] sum_hi_r;
@@ -65,14 +69,17 @@ module grd_acq_peak
   end
 
   always_ff @(posedge i_clk) begin
-    cell_r.valid <= 1'b1;
-    cell_r.tau   <= i_cell.tau;
-    cell_r.lag   <= i_cell.lag;
-    cell_r.dop   <= i_cell.dop;
-    cell_r.power <= i_cell.power;
-    near_r       <= near;
-    larger_r     <= larger;
-    at_least_r   <= at_least;
+    cell_r.valid      <= 1'b1;
+    cell_r.fresh      <= 1'b1;
+    cell_r.tau        <= i_cell.tau;
+    cell_r.lag        <= i_cell.lag;
+    cell_r.dop        <= i_cell.dop;
+    cell_r.power      <= i_cell.power;
+    cell_r.band_sum   <= '0;
+    cell_r.band_cells <= '0;
+    near_r            <= near;
+    larger_r          <= larger;
+    at_least_r        <= at_least;
   end
 
   // Second cycle: remove the replaced or the dropped entry, insert the cell
@@ -130,14 +137,13 @@ module grd_acq_peak
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      list_r     <= '0;
-      best_new_r <= 1'b0;
-    end else begin
-      best_new_r <= 1'b0;
-      if (cell_valid_r && take) begin
-        list_r     <= rebuilt;
-        best_new_r <= place == '0;
-      end
+      list_r <= '0;
+    end else if (cell_valid_r && take) begin
+      list_r <= rebuilt;
+    end else if (i_band_valid) begin
+      list_r[i_band_entry].fresh      <= 1'b0;
+      list_r[i_band_entry].band_sum   <= i_band_sum;
+      list_r[i_band_entry].band_cells <= i_band_cells;
     end
   end
 
@@ -162,7 +168,6 @@ module grd_acq_peak
   end
 
   assign o_peaks     = list_r;
-  assign o_best_new  = best_new_r;
   assign o_noise_sum = {sum_hi_r, sum_lo_r};
 
   logic unused_req;
@@ -173,6 +178,9 @@ module grd_acq_peak
   a_cells_apart: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cell_valid |=> !i_cell_valid)
     else $error("%m: cells in adjacent cycles");
+  a_band_between_rows: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_band_valid |-> !cell_valid_r && !i_cell_valid && list_r[i_band_entry].fresh)
+    else $error("%m: band of an entry that is not fresh, or while cells arrive");
   a_sorted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       list_r[1].valid |-> list_r[0].valid && list_r[0].power >= list_r[1].power)
     else $error("%m: peak list out of order");

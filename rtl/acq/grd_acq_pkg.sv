@@ -7,12 +7,22 @@ package grd_acq_pkg;
   localparam int ACQ_D_W = 16;
   localparam int ACQ_K_W = 12;
   localparam int ACQ_Y_W = 20;
-  localparam int ACQ_ACC_W = 37;
+  localparam int ACQ_ACC_W = 45;
+  localparam int ACQ_POW_W = 30;
   localparam int ACQ_TW_W = 16;
   localparam int ACQ_TW_FRAC = 14;
   localparam int ACQ_SCALE_W = 13;
   localparam int ACQ_CODE_AMP = 64;
-  localparam int ACQ_REPORT_SHIFT = 5;
+  localparam int ACQ_REPORT_W = 32;
+
+  // Block exponent of the inverse transform: the coherent sum is shifted
+  // until its components fit ACQ_INV_IN_BITS bits
+  localparam int ACQ_EXP_W = 3;
+  localparam int ACQ_INV_IN_BITS = 14;
+
+  // Noise-floor bands of the peak list entries
+  localparam int ACQ_BAND_CELLS_W = 4;
+  localparam int ACQ_BAND_W = ACQ_ACC_W + ACQ_BAND_CELLS_W;
 
   // Capture and request fields
   localparam int ACQ_CAP_W = 17;
@@ -30,7 +40,7 @@ package grd_acq_pkg;
   localparam int ACQ_THR_W = 16;
   localparam int ACQ_SIDE_W = 8;
   localparam int ACQ_CELLS_W = 27;
-  localparam int ACQ_SUM_W = 64;
+  localparam int ACQ_SUM_W = 72;
   localparam int ACQ_REACQ_DEPTH = 4;
   localparam int ACQ_CACHE_SLOTS = 4;
   localparam int ACQ_SLOTS = ACQ_CACHE_SLOTS + 1;
@@ -84,7 +94,6 @@ package grd_acq_pkg;
     logic [ACQ_SIDE_W-1:0]   side_thr;
     logic [ACQ_SCALE_W-1:0]  scale_data;
     logic [ACQ_SCALE_W-1:0]  scale_code;
-    logic [ACQ_SCALE_W-1:0]  scale_inv;
     logic [ACQ_S_W-1:0]      s_len;
     logic [ACQ_CS_W-1:0]     cs_len;
     logic [ACQ_WIN_W-1:0]    windows;
@@ -109,6 +118,8 @@ package grd_acq_pkg;
     acq_pass_e                   kind;
     logic [2:0]                  slot;
     logic                        first;
+    logic                        last;
+    logic [ACQ_EXP_W-1:0]        exponent;
     logic                        negate;
     logic [12:0]                 bin_shift;
     logic                        period_first;
@@ -126,13 +137,17 @@ package grd_acq_pkg;
     logic [ACQ_ACC_W-1:0]        power;
   } acq_cell_t;
 
-  // Peak list entry
+  // Peak list entry, with its noise-floor band; fresh marks an entry whose
+  // cell came from the row being scanned
   typedef struct packed {
     logic                        valid;
+    logic                        fresh;
     logic [ACQ_S_W-1:0]          tau;
     logic [12:0]                 lag;
     logic signed [ACQ_DOP_W-1:0] dop;
     logic [ACQ_ACC_W-1:0]        power;
+    logic [ACQ_BAND_W-1:0]       band_sum;
+    logic [ACQ_BAND_CELLS_W-1:0] band_cells;
   } acq_peak_t;
 
   // Reset scale masks of the three transform types
@@ -142,10 +157,6 @@ package grd_acq_pkg;
 
   function automatic logic [ACQ_SCALE_W-1:0] scale_code_reset(int points);
     return points >= 8192 ? ACQ_SCALE_W'('h02AA) : ACQ_SCALE_W'('h00AA);
-  endfunction
-
-  function automatic logic [ACQ_SCALE_W-1:0] scale_inv_reset(int points);
-    return points >= 8192 ? ACQ_SCALE_W'('h0AAA) : ACQ_SCALE_W'('h02AA);
   endfunction
 
   // Capture size of a build

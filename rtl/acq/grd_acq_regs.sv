@@ -70,7 +70,6 @@ module grd_acq_regs
   localparam logic [WORD_W-1:0] W_SCALE = 6'h0E;
   localparam logic [WORD_W-1:0] W_SCALE_DATA = 6'h0F;
   localparam logic [WORD_W-1:0] W_SCALE_CODE = 6'h10;
-  localparam logic [WORD_W-1:0] W_SCALE_INV = 6'h11;
   localparam logic [WORD_W-1:0] W_REFUSED = 6'h12;
   localparam logic [WORD_W-1:0] W_DROPS = 6'h13;
   localparam logic [WORD_W-1:0] W_CYCLES = 6'h14;
@@ -93,7 +92,6 @@ module grd_acq_regs
   logic        [                     31:0] scale_r;
   logic        [          ACQ_SCALE_W-1:0] scale_data_r;
   logic        [          ACQ_SCALE_W-1:0] scale_code_r;
-  logic        [          ACQ_SCALE_W-1:0] scale_inv_r;
   logic        [                     31:0] refused_r;
   logic        [                     31:0] drops_r;
   logic        [                     31:0] records_r;
@@ -183,7 +181,6 @@ module grd_acq_regs
       scale_r      <= 32'h0080_0905;
       scale_data_r <= scale_data_reset(FFT_POINTS);
       scale_code_r <= scale_code_reset(FFT_POINTS);
-      scale_inv_r  <= scale_inv_reset(FFT_POINTS);
     end else if (write) begin
       case (word)
         W_CTRL: begin
@@ -204,7 +201,6 @@ module grd_acq_regs
         W_SCALE:      scale_r <= i_reg_req.wdata & 32'h00FF_1F0F;
         W_SCALE_DATA: scale_data_r <= i_reg_req.wdata[ACQ_SCALE_W-1:0];
         W_SCALE_CODE: scale_code_r <= i_reg_req.wdata[ACQ_SCALE_W-1:0];
-        W_SCALE_INV:  scale_inv_r <= i_reg_req.wdata[ACQ_SCALE_W-1:0];
         default:      ;
       endcase
     end
@@ -275,7 +271,6 @@ module grd_acq_regs
     req0.side_thr   = scale_r[23:16];
     req0.scale_data = scale_data_r;
     req0.scale_code = scale_code_r;
-    req0.scale_inv  = scale_inv_r;
     if (!take_go) begin
       req0.reacq      = 1'b1;
       req0.port       = queue_head.port;
@@ -467,7 +462,6 @@ module grd_acq_regs
       W_SCALE:      rdata = scale_r;
       W_SCALE_DATA: rdata = 32'(scale_data_r);
       W_SCALE_CODE: rdata = 32'(scale_code_r);
-      W_SCALE_INV:  rdata = 32'(scale_inv_r);
       W_REFUSED:    rdata = refused_r;
       W_DROPS:      rdata = drops_r;
       W_CYCLES:     rdata = i_cycles;

@@ -7,7 +7,8 @@
 // past the cache), then the inverse transform once the coherent sum is
 // complete. Every transform starts on an even cycle, which the coherent sum
 // RAM relies on. The input side builds each point from the rotated capture,
-// the code samples or the coherent sum, three cycles after its issue.
+// the code samples or the coherent sum shifted by its block exponent, three
+// cycles after its issue.
 module grd_acq_search
   import grd_pkg::*;
   import grd_acq_pkg::*;
@@ -32,6 +33,9 @@ module grd_acq_search
     input logic i_data_done,
     input logic i_code_done,
     input logic i_row_done,
+
+    // Block exponent of the finished coherent sum
+    input logic [ACQ_EXP_W-1:0] i_exponent,
 
     // FFT input
     output logic                          o_fft_start,
@@ -65,6 +69,8 @@ module grd_acq_search
   localparam int SEG = FFT_POINTS / 2;
   localparam int ROT_PHASE_W = LOG2 + 3;
   localparam int DESC_DEPTH = 4;
+  localparam int ROUND_W = ACQ_Y_W + 2;
+  localparam logic [ACQ_SCALE_W-1:0] INV_MASK = '1;
 
   typedef enum logic [2:0] {
     SQ_IDLE,
@@ -112,28 +118,33 @@ module grd_acq_search
   logic        [ ROT_PHASE_W-1:0] in_phase_r;
   logic        [             2:0] in_fine_r;
   logic        [ ACQ_SCALE_W-1:0] in_mask_r;
+  logic        [   ACQ_EXP_W-1:0] in_exp_r;
   logic                           s1_start_r;
   logic                           s2_start_r;
   acq_pass_e                      s1_kind_r;
   acq_pass_e                      s2_kind_r;
   logic        [ ACQ_SCALE_W-1:0] s1_mask_r;
   logic        [ ACQ_SCALE_W-1:0] s2_mask_r;
+  logic        [   ACQ_EXP_W-1:0] s1_exp_r;
+  logic        [   ACQ_EXP_W-1:0] s2_exp_r;
+  logic                           s1_point_r;
+  logic                           s2_point_r;
+  logic                           fft_point_r;
   logic        [             1:0] s1_lane_r;
   logic        [             5:0] s1_rot_r;
   logic                           s1_half_r;
   logic signed [     ACQ_D_W-1:0] s2_rot_re_r;
   logic signed [     ACQ_D_W-1:0] s2_rot_im_r;
-  logic signed [     ACQ_D_W-1:0] s2_sum_re_r;
-  logic signed [     ACQ_D_W-1:0] s2_sum_im_r;
+  logic signed [     ROUND_W-1:0] s2_sum_re_r;
+  logic signed [     ROUND_W-1:0] s2_sum_im_r;
   logic                           fft_start_r;
   logic        [ ACQ_SCALE_W-1:0] fft_mask_r;
   logic signed [     ACQ_D_W-1:0] fft_re_r;
   logic signed [     ACQ_D_W-1:0] fft_im_r;
 
-  function automatic logic signed [ACQ_D_W-1:0] sat16(logic signed [ACQ_Y_W:0] v);
-    if (v > (ACQ_Y_W + 1)'(2 ** (ACQ_D_W - 1) - 1)) return ACQ_D_W'(2 ** (ACQ_D_W - 1) - 1);
-    if (v < -(ACQ_Y_W + 1)'(2 ** (ACQ_D_W - 1))) return ACQ_D_W'(-(2 ** (ACQ_D_W - 1)));
-    return ACQ_D_W'(v);
+  // Rounding half of a shift by the block exponent
+  function automatic logic signed [ROUND_W-1:0] half(logic [ACQ_EXP_W-1:0] exponent);
+    return exponent == '0 ? '0 : ROUND_W'(1) << (exponent - 1'b1);
   endfunction
 
   function automatic logic [LOG2-1:0] bitrev(logic [LOG2-1:0] t);
@@ -195,6 +206,8 @@ module grd_acq_search
     issue_desc.kind = issue_kind;
     issue_desc.slot = seg_r >= ACQ_SEG_W'(ACQ_CACHE_SLOTS) ? 3'(ACQ_CACHE_SLOTS) : 3'(seg_r);
     issue_desc.first = seg_r == '0;
+    issue_desc.last = seg_r == i_req.segments - 1'b1;
+    issue_desc.exponent = i_exponent;
     issue_desc.negate = bin_k[0] && seg_r[0];
     issue_desc.bin_shift = 13'(bin_k);
     issue_desc.period_first = period_r == '0;
@@ -409,7 +422,8 @@ module grd_acq_search
       in_kind_r <= issue_kind;
       in_fine_r <= fine_r;
       in_mask_r <= issue_kind == PASS_DATA ? i_req.scale_data
-          : issue_kind == PASS_CODE ? i_req.scale_code : i_req.scale_inv;
+          : issue_kind == PASS_CODE ? i_req.scale_code : INV_MASK;
+      in_exp_r <= i_exponent;
     end
     in_count_r <= count + 1'b1;
     in_cap_r   <= cap_index + 1'b1;
@@ -426,21 +440,25 @@ module grd_acq_search
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_start_r <= 1'b0;
+      s1_point_r <= 1'b0;
     end else begin
       s1_start_r <= issue;
+      s1_point_r <= issue || in_active_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     s1_kind_r <= issue ? issue_kind : in_kind_r;
     s1_mask_r <= issue ? (issue_kind == PASS_DATA ? i_req.scale_data
-        : issue_kind == PASS_CODE ? i_req.scale_code : i_req.scale_inv) : in_mask_r;
+        : issue_kind == PASS_CODE ? i_req.scale_code : INV_MASK) : in_mask_r;
+    s1_exp_r <= issue ? i_exponent : in_exp_r;
     s1_lane_r <= cap_index[1:0];
     s1_rot_r <= 6'(phase >> (LOG2 + int'(i_req.fine_log2) - 6));
     s1_half_r <= sum_pos[0];
   end
 
   // Stage 2: rotated capture sample, or the conjugate of the coherent sum
+  // with the rounding half of its shift added
   logic        [          7:0] cap_smp;
   logic signed [          4:0] level_i;
   logic signed [          4:0] level_q;
@@ -467,8 +485,10 @@ module grd_acq_search
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_start_r <= 1'b0;
+      s2_point_r <= 1'b0;
     end else begin
       s2_start_r <= s1_start_r;
+      s2_point_r <= s1_point_r;
     end
   end
 
@@ -477,16 +497,19 @@ module grd_acq_search
     s2_mask_r   <= s1_mask_r;
     s2_rot_re_r <= ACQ_D_W'(level_i) * ACQ_D_W'(rot_cos) + ACQ_D_W'(level_q) * ACQ_D_W'(rot_sin);
     s2_rot_im_r <= ACQ_D_W'(level_q) * ACQ_D_W'(rot_cos) - ACQ_D_W'(level_i) * ACQ_D_W'(rot_sin);
-    s2_sum_re_r <= sat16((ACQ_Y_W + 1)'(sum_re));
-    s2_sum_im_r <= sat16(-(ACQ_Y_W + 1)'(sum_im));
+    s2_exp_r    <= s1_exp_r;
+    s2_sum_re_r <= ROUND_W'(sum_re) + half(s1_exp_r);
+    s2_sum_im_r <= ~ROUND_W'(sum_im) + half(s1_exp_r) + 1'b1;
   end
 
   // Stage 3: the FFT input
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fft_start_r <= 1'b0;
+      fft_point_r <= 1'b0;
     end else begin
       fft_start_r <= s2_start_r;
+      fft_point_r <= s2_point_r && s2_kind_r == PASS_INV;
     end
   end
 
@@ -502,8 +525,8 @@ module grd_acq_search
         fft_im_r <= '0;
       end
       default: begin
-        fft_re_r <= s2_sum_re_r;
-        fft_im_r <= s2_sum_im_r;
+        fft_re_r <= ACQ_D_W'(s2_sum_re_r >>> s2_exp_r);
+        fft_im_r <= ACQ_D_W'(s2_sum_im_r >>> s2_exp_r);
       end
     endcase
   end
@@ -527,6 +550,11 @@ module grd_acq_search
   a_inverse_after_sum: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue && issue_kind == PASS_INV |-> data_pending_r == '0)
     else $error("%m: inverse transform issued before the coherent sum was complete");
+  a_inverse_input: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      fft_point_r |-> $signed(fft_re_r) >= -(2 ** ACQ_INV_IN_BITS)
+      && $signed(fft_re_r) <= 2 ** ACQ_INV_IN_BITS
+      && $signed(fft_im_r) >= -(2 ** ACQ_INV_IN_BITS) && $signed(fft_im_r) <= 2 ** ACQ_INV_IN_BITS)
+    else $error("%m: inverse transform input outside the block exponent's range");
   a_segment_capture: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue && issue_kind == PASS_DATA |-> 32'(seg_base_r) + FFT_POINTS <= CAP)
     else $error("%m: data transform past the end of the capture");

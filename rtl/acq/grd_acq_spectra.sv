@@ -7,6 +7,8 @@
 // of one parity and written back five cycles later, on the other, so the
 // one-port RAM never sees two accesses in a cycle. The inverse transform reads
 // the sum through its own port, when no data transform is being written.
+// While the last segment is added, the magnitudes of the final sums are
+// gathered into the block exponent of the inverse transform.
 module grd_acq_spectra
   import grd_pkg::*;
   import grd_acq_pkg::*;
@@ -31,6 +33,9 @@ module grd_acq_spectra
     output logic o_data_done,
     output logic o_code_done,
 
+    // Block exponent of the finished coherent sum
+    output logic [ACQ_EXP_W-1:0] o_exponent,
+
     // Coherent sum reads of the inverse transform
     input  logic                        i_sum_rd_en,
     input  logic        [     LOG2-2:0] i_sum_rd_addr,
@@ -44,6 +49,7 @@ module grd_acq_spectra
   localparam int DOT_W = MUL_W + 1;
   localparam int P_W = DOT_W + 1;
   localparam int PAIR_W = 4 * ACQ_Y_W;
+  localparam int MAG_W = ACQ_Y_W - 1;
 
   // Output window of the transform under way
   logic                           win_active_r;
@@ -61,6 +67,7 @@ module grd_acq_spectra
   logic        [        LOG2-1:0] a_shift_r;
   logic                           a_first_r;
   logic                           a_negate_r;
+  logic                           a_final_r;
   logic                           a_last_r;
   logic signed [     ACQ_D_W-1:0] a_re_r;
   logic signed [     ACQ_D_W-1:0] a_im_r;
@@ -78,6 +85,7 @@ module grd_acq_spectra
   logic        [             5:0] first_r;
   logic        [             5:0] last_r;
   logic        [             5:0] negate_r;
+  logic        [             5:0] final_r;
   logic        [        LOG2-1:0] pos_r        [6];
   logic signed [     ACQ_D_W-1:0] b_re_r;
   logic signed [     ACQ_D_W-1:0] b_im_r;
@@ -112,6 +120,11 @@ module grd_acq_spectra
   logic        [      PAIR_W-1:0] sum_rdata;
   logic                           data_done_r;
   logic        [             1:0] code_done_r;
+
+  // Block exponent
+  logic        [       MAG_W-1:0] mag_all_r;
+  logic        [       MAG_W-1:0] mag_point;
+  logic        [   ACQ_EXP_W-1:0] exponent_r;
 
   function automatic logic [LOG2-1:0] bitrev(logic [LOG2-1:0] t);
     for (int b = 0; b < LOG2; b++) begin
@@ -184,6 +197,7 @@ module grd_acq_spectra
     a_shift_r  <= LOG2'(i_fft_start ? i_desc.bin_shift : win_desc_r.bin_shift);
     a_first_r  <= i_fft_start ? i_desc.first : win_desc_r.first;
     a_negate_r <= i_fft_start ? i_desc.negate : win_desc_r.negate;
+    a_final_r  <= i_fft_start ? i_desc.last : win_desc_r.last;
     a_last_r   <= win_pos == LOG2'(FFT_POINTS - 1);
     a_re_r     <= i_fft_re;
     a_im_r     <= i_fft_im;
@@ -223,11 +237,13 @@ module grd_acq_spectra
     first_r[0]  <= a_first_r;
     last_r[0]   <= a_last_r;
     negate_r[0] <= a_negate_r;
+    final_r[0]  <= a_final_r;
     for (int k = 1; k < 6; k++) begin
       pos_r[k]    <= pos_r[k-1];
       first_r[k]  <= first_r[k-1];
       last_r[k]   <= last_r[k-1];
       negate_r[k] <= negate_r[k-1];
+      final_r[k]  <= final_r[k-1];
     end
     b_re_r <= a_re_r;
     b_im_r <= a_im_r;
@@ -315,6 +331,31 @@ module grd_acq_spectra
 
   assign o_sum_rd_lo = sum_rdata[2*ACQ_Y_W-1:0];
   assign o_sum_rd_hi = sum_rdata[PAIR_W-1:2*ACQ_Y_W];
+
+  // Block exponent: the OR of the final sums' magnitudes has the bit length
+  // of the largest one. A negative component counts as its one's complement.
+  function automatic logic [MAG_W-1:0] magnitude(logic signed [ACQ_Y_W-1:0] v);
+    return v[ACQ_Y_W-1] ? ~v[MAG_W-1:0] : v[MAG_W-1:0];
+  endfunction
+
+  assign mag_point = magnitude(y_re) | magnitude(y_im);
+
+  always_ff @(posedge i_clk) begin
+    if (data_r[4] && final_r[4]) begin
+      mag_all_r <= pos_r[4] == '0 ? mag_point : mag_all_r | mag_point;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    exponent_r <= '0;
+    for (int b = ACQ_INV_IN_BITS; b < MAG_W; b++) begin
+      if (mag_all_r[b]) begin
+        exponent_r <= ACQ_EXP_W'(b - ACQ_INV_IN_BITS + 1);
+      end
+    end
+  end
+
+  assign o_exponent = exponent_r;
 
   // Completion of the last write of each transform
   always_ff @(posedge i_clk) begin
