@@ -268,7 +268,7 @@ RAM keeps its contents through a core reset.
      - 96 entries, one per channel (integrators, angles, counters, lock state)
      - 1R1W
    * - Acquisition capture, spectrum cache, accumulators, FFT delay lines
-     - about 2.27 Mbit
+     - about 2.30 Mbit
      - 1RW and 1R1W
 
 The sample buffer word carries an erased flag per sample, which is why a

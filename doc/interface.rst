@@ -1998,7 +1998,7 @@ With ``G = W ND P`` groups the search takes
 with ``0 <= K_G <= 80`` and ``0 <= K_E <= 1,024``, plus the time the command
 checks take to answer a hand-off START. ``K_G`` is the pipeline latency beyond
 ``N`` plus a few cycles, about 61 in the small build and 71 in the large one,
-and ``K_E`` about 600. The block exponent and the noise-floor bands add no
+and ``K_E`` about 680. The block exponent and the noise-floor bands add no
 group time, and the bands of the last row are part of ``K_E``.
 ``ACQ_CYCLES`` reports ``T`` of the last search (without the verdict wait). Cache fills run during the capture,
 which takes ``8 NEED + 7`` port samples (``NEED`` times 8 / 32.736 us). For
@@ -2036,8 +2036,8 @@ Memories
      - 16,384 x 1
      - 16,384 x 1
    * - Total
-     - about 2.27 Mbit
-     - about 0.71 Mbit
+     - about 2.30 Mbit
+     - about 0.72 Mbit
 
 Registers
 ---------
