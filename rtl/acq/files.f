@@ -10,6 +10,7 @@ rtl/acq/grd_acq_capture.sv
 rtl/acq/grd_acq_code.sv
 rtl/acq/grd_acq_search.sv
 rtl/acq/grd_acq_spectra.sv
+rtl/acq/grd_acq_band.sv
 rtl/acq/grd_acq_accum.sv
 rtl/acq/grd_acq_peak.sv
 rtl/acq/grd_acq_finish.sv

@@ -54,11 +54,6 @@ module grd_acq_accum
   localparam int SIDE_WAIT = 10;
   localparam int ACC_LO_W = ACQ_ACC_W / 2;
   localparam int ACC_HI_W = ACQ_ACC_W - ACC_LO_W;
-  localparam int BAND_LO_W = ACQ_BAND_W / 2;
-  localparam int BAND_HI_W = ACQ_BAND_W - BAND_LO_W;
-  localparam int OFFSET_W = LAG_W + 2;
-  localparam int BAND_STEP_W = 4;
-  localparam int BAND_EMIT = 2 ** BAND_STEP_W - 1;
 
   typedef enum logic [2:0] {
     ROW_IDLE,
@@ -71,112 +66,95 @@ module grd_acq_accum
   } row_state_e;
 
   // Output window
-  logic                               win_active_r;
-  logic        [            LOG2-1:0] win_pos_r;
-  acq_pass_t                          win_desc_r;
-  logic                               win_valid;
-  logic        [            LOG2-1:0] win_pos;
-  acq_pass_t                          win_desc;
-  logic                               win_end;
+  logic                        win_active_r;
+  logic        [     LOG2-1:0] win_pos_r;
+  acq_pass_t                   win_desc_r;
+  logic                        win_valid;
+  logic        [     LOG2-1:0] win_pos;
+  acq_pass_t                   win_desc;
+  logic                        win_end;
 
   // Pipeline
-  logic                               a_valid_r;
-  logic        [           LAG_W-1:0] a_lag_r;
-  logic                               a_first_r;
-  logic                               a_last_r;
-  logic        [       ACQ_WIN_W-1:0] a_window_r;
-  logic        [       ACQ_EXP_W-1:0] a_exp_r;
-  logic signed [       ACQ_DOP_W-1:0] a_dop_r;
-  logic signed [         ACQ_D_W-1:0] a_re_r;
-  logic signed [         ACQ_D_W-1:0] a_im_r;
-  logic                               b_valid_r;
-  logic        [           LAG_W-1:0] b_lag_r;
-  logic                               b_first_r;
-  logic                               b_last_r;
-  logic        [       ACQ_WIN_W-1:0] b_window_r;
-  logic        [       ACQ_EXP_W-1:0] b_exp_r;
-  logic signed [       ACQ_DOP_W-1:0] b_dop_r;
-  logic        [            SQ_W-1:0] b_re2_r;
-  logic        [            SQ_W-1:0] b_im2_r;
-  logic                               c_valid_r;
-  logic        [           LAG_W-1:0] c_lag_r;
-  logic                               c_first_r;
-  logic                               c_last_r;
-  logic        [         ACQ_S_W-1:0] c_tau_r;
-  logic signed [       ACQ_DOP_W-1:0] c_dop_r;
-  logic        [       ACQ_EXP_W-1:0] c_exp_r;
-  logic        [       ACQ_POW_W-1:0] c_pow_r;
-  logic                               d_valid_r;
-  logic        [           LAG_W-1:0] d_lag_r;
-  logic                               d_last_r;
-  logic        [         ACQ_S_W-1:0] d_tau_r;
-  logic signed [       ACQ_DOP_W-1:0] d_dop_r;
-  logic        [       ACQ_ACC_W-1:0] d_pow_r;
-  logic                               d_first_r;
-  logic                               e_valid_r;
-  logic                               e_last_r;
-  logic        [         ACQ_S_W-1:0] e_tau_r;
-  logic signed [       ACQ_DOP_W-1:0] e_dop_r;
-  logic        [           LAG_W-1:0] e_lag_r;
-  logic        [        ACC_LO_W-1:0] e_low_r;
-  logic                               e_carry_r;
-  logic        [        ACC_HI_W-1:0] e_old_high_r;
-  logic        [        ACC_HI_W-1:0] e_pow_high_r;
-  logic                               f_valid_r;
-  logic                               f_last_r;
-  logic        [         ACQ_S_W-1:0] f_tau_r;
-  logic signed [       ACQ_DOP_W-1:0] f_dop_r;
-  logic        [           LAG_W-1:0] f_lag_r;
-  logic        [       ACQ_ACC_W-1:0] f_acc_r;
+  logic                        a_valid_r;
+  logic        [    LAG_W-1:0] a_lag_r;
+  logic                        a_first_r;
+  logic                        a_last_r;
+  logic        [ACQ_WIN_W-1:0] a_window_r;
+  logic        [ACQ_EXP_W-1:0] a_exp_r;
+  logic signed [ACQ_DOP_W-1:0] a_dop_r;
+  logic signed [  ACQ_D_W-1:0] a_re_r;
+  logic signed [  ACQ_D_W-1:0] a_im_r;
+  logic                        b_valid_r;
+  logic        [    LAG_W-1:0] b_lag_r;
+  logic                        b_first_r;
+  logic                        b_last_r;
+  logic        [ACQ_WIN_W-1:0] b_window_r;
+  logic        [ACQ_EXP_W-1:0] b_exp_r;
+  logic signed [ACQ_DOP_W-1:0] b_dop_r;
+  logic        [     SQ_W-1:0] b_re2_r;
+  logic        [     SQ_W-1:0] b_im2_r;
+  logic                        c_valid_r;
+  logic        [    LAG_W-1:0] c_lag_r;
+  logic                        c_first_r;
+  logic                        c_last_r;
+  logic        [  ACQ_S_W-1:0] c_tau_r;
+  logic signed [ACQ_DOP_W-1:0] c_dop_r;
+  logic        [ACQ_EXP_W-1:0] c_exp_r;
+  logic        [ACQ_POW_W-1:0] c_pow_r;
+  logic                        d_valid_r;
+  logic        [    LAG_W-1:0] d_lag_r;
+  logic                        d_last_r;
+  logic        [  ACQ_S_W-1:0] d_tau_r;
+  logic signed [ACQ_DOP_W-1:0] d_dop_r;
+  logic        [ACQ_ACC_W-1:0] d_pow_r;
+  logic                        d_first_r;
+  logic                        e_valid_r;
+  logic                        e_last_r;
+  logic        [  ACQ_S_W-1:0] e_tau_r;
+  logic signed [ACQ_DOP_W-1:0] e_dop_r;
+  logic        [    LAG_W-1:0] e_lag_r;
+  logic        [ ACC_LO_W-1:0] e_low_r;
+  logic                        e_carry_r;
+  logic        [ ACC_HI_W-1:0] e_old_high_r;
+  logic        [ ACC_HI_W-1:0] e_pow_high_r;
+  logic                        f_valid_r;
+  logic                        f_last_r;
+  logic        [  ACQ_S_W-1:0] f_tau_r;
+  logic signed [ACQ_DOP_W-1:0] f_dop_r;
+  logic        [    LAG_W-1:0] f_lag_r;
+  logic        [ACQ_ACC_W-1:0] f_acc_r;
 
   // Accumulator RAM
-  logic                               acc_en;
-  logic                               acc_we;
-  logic        [           LAG_W-1:0] acc_addr;
-  logic        [       ACQ_ACC_W-1:0] acc_rdata;
+  logic                        acc_en;
+  logic                        acc_we;
+  logic        [    LAG_W-1:0] acc_addr;
+  logic        [ACQ_ACC_W-1:0] acc_rdata;
 
   // Row end
-  row_state_e                         row_state_r;
-  logic        [                 3:0] row_wait_r;
-  logic                               row_last_r;
-  logic        [       ACQ_WIN_W-1:0] row_window_r;
-  logic                               best_in_row;
-  logic                               side_cfg;
-  logic        [           LAG_W-1:0] side_distance;
-  logic        [           LAG_W-1:0] best_lag;
-  logic                               side_in_range;
-  logic                               tested_r;
-  logic        [       ACQ_ACC_W-1:0] minus_r;
-  logic        [       ACQ_ACC_W-1:0] plus_r;
-  logic        [       ACQ_ACC_W-1:0] side_minus_r;
-  logic        [       ACQ_ACC_W-1:0] side_plus_r;
-  logic                               side_tested_r;
-  logic                               side_valid_r;
-  logic                               row_done_r;
+  row_state_e                  row_state_r;
+  logic        [          3:0] row_wait_r;
+  logic                        row_last_r;
+  logic        [ACQ_WIN_W-1:0] row_window_r;
+  logic                        best_in_row;
+  logic                        side_cfg;
+  logic        [    LAG_W-1:0] side_distance;
+  logic        [    LAG_W-1:0] best_lag;
+  logic                        side_in_range;
+  logic                        tested_r;
+  logic        [ACQ_ACC_W-1:0] minus_r;
+  logic        [ACQ_ACC_W-1:0] plus_r;
+  logic        [ACQ_ACC_W-1:0] side_minus_r;
+  logic        [ACQ_ACC_W-1:0] side_plus_r;
+  logic                        side_tested_r;
+  logic                        side_valid_r;
+  logic                        row_done_r;
 
-  // Noise-floor bands
-  logic        [                 1:0] band_entry_r;
-  logic        [     BAND_STEP_W-1:0] band_step_r;
-  logic        [           LAG_W-1:0] spc;
-  logic        [                 3:0] band_fresh;
-  logic        [                 3:0] band_fresh_r;
-  logic signed [          OFFSET_W:0] spc_signed;
-  logic signed [        OFFSET_W-1:0] band_lag;
-  logic                               band_pick_r;
-  logic signed [        OFFSET_W-1:0] band_lag_r;
-  logic        [                 1:0] band_pick_entry_r;
-  logic                               band_taken;
-  logic                               band_read_r;
-  logic        [       ACQ_ACC_W-1:0] band_value_r;
-  logic                               band_value_valid_r;
-  logic        [       BAND_LO_W-1:0] band_low_r;
-  logic        [       BAND_HI_W-1:0] band_high_r;
-  logic                               band_carry_r;
-  logic        [       BAND_HI_W-1:0] band_high_add_r;
-  logic                               band_high_pending_r;
-  logic        [ACQ_BAND_CELLS_W-1:0] band_cells_r;
-  logic                               band_emit_r;
-  logic        [                 1:0] band_emit_entry_r;
+  // Band pass
+  logic                        band_run;
+  logic                        band_last;
+  logic                        band_read;
+  logic        [    LAG_W-1:0] band_read_lag;
+
 
   function automatic logic [LOG2-1:0] bitrev(logic [LOG2-1:0] t);
     for (int b = 0; b < LOG2; b++) begin
@@ -389,7 +367,7 @@ module grd_acq_accum
           side_valid_r <= 1'b1;
         end
         ROW_BAND: begin
-          if (band_entry_r == 2'd3 && band_step_r == BAND_STEP_W'(BAND_EMIT)) begin
+          if (band_last) begin
             row_state_r <= ROW_DONE;
           end
         end
@@ -432,128 +410,28 @@ module grd_acq_accum
     end
   end
 
-  // Noise-floor bands. Each entry gets a fixed slot of 16 steps: its lags
-  // within one chip are picked in the first 2 SPC + 1 steps, read one step
-  // later, summed in two halves, and the band leaves in the last step.
-  assign spc = LAG_W'(1) << i_req.spc_log2;
+  // Noise-floor bands of the entries from the row
+  assign band_run = row_state_r == ROW_BAND;
 
-  for (genvar q = 0; q < 4; q++) begin : g_fresh
-    assign band_fresh[q] = i_peaks[q].valid && i_peaks[q].fresh;
-  end
-
-  // The entries' fresh marks as the row ended, because each is cleared as its
-  // band is written
-  always_ff @(posedge i_clk) begin
-    if (row_state_r != ROW_BAND) begin
-      band_fresh_r <= band_fresh;
-    end
-  end
-
-  assign spc_signed = $signed((OFFSET_W + 1)'(spc));
-
-  assign band_lag = OFFSET_W'(i_peaks[band_entry_r].lag[LAG_W-1:0]) - OFFSET_W'(spc)
-      + OFFSET_W'(band_step_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      band_entry_r <= '0;
-      band_step_r  <= '0;
-    end else if (row_state_r == ROW_BAND) begin
-      band_step_r <= band_step_r + 1'b1;
-      if (band_step_r == BAND_STEP_W'(BAND_EMIT)) begin
-        band_entry_r <= band_entry_r + 1'b1;
-      end
-    end else begin
-      band_entry_r <= '0;
-      band_step_r  <= '0;
-    end
-  end
-
-  // Pick: a lag of the band of a fresh entry
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      band_pick_r <= 1'b0;
-    end else begin
-      band_pick_r <= row_state_r == ROW_BAND && band_fresh_r[band_entry_r]
-          && LAG_W'(band_step_r) <= (spc << 1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    band_lag_r        <= band_lag;
-    band_pick_entry_r <= band_entry_r;
-  end
-
-  // Take: the lag lies in the window and below one period, and no fresh entry
-  // ahead in the list lies within one chip of it
-  always_comb begin
-    band_taken = band_pick_r && band_lag_r >= 0 && band_lag_r < $signed(OFFSET_W'(LAGS)) &&
-        {row_window_r, LAG_W'(band_lag_r)} < (ACQ_WIN_W + LAG_W)'(i_req.s_len);
-    for (int j = 0; j < 3; j++) begin
-      logic signed [OFFSET_W:0] distance;
-      distance = (OFFSET_W + 1)'(band_lag_r) - (OFFSET_W + 1)'(i_peaks[j].lag[LAG_W-1:0]);
-      if (2'(j) < band_pick_entry_r && band_fresh_r[j] && distance <= spc_signed
-          && distance >= -spc_signed) begin
-        band_taken = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      band_read_r        <= 1'b0;
-      band_value_valid_r <= 1'b0;
-    end else begin
-      band_read_r        <= band_taken;
-      band_value_valid_r <= band_read_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    band_value_r <= band_read_r ? acc_rdata : '0;
-  end
-
-  // Sum in two halves, the high one a cycle behind with the carry
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort || row_state_r != ROW_BAND || band_emit_r) begin
-      band_low_r          <= '0;
-      band_high_r         <= '0;
-      band_carry_r        <= 1'b0;
-      band_high_add_r     <= '0;
-      band_high_pending_r <= 1'b0;
-      band_cells_r        <= '0;
-    end else begin
-      band_high_pending_r <= band_value_valid_r;
-      if (band_value_valid_r) begin
-        {band_carry_r, band_low_r} <= (BAND_LO_W + 1)'(band_low_r)
-            + (BAND_LO_W + 1)'(band_value_r[BAND_LO_W-1:0]);
-        band_high_add_r <= BAND_HI_W'(band_value_r >> BAND_LO_W);
-        band_cells_r <= band_cells_r + 1'b1;
-      end
-      if (band_high_pending_r) begin
-        band_high_r <= band_high_r + band_high_add_r + BAND_HI_W'(band_carry_r);
-      end
-    end
-  end
-
-  // Emit in the last step of the slot
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      band_emit_r <= 1'b0;
-    end else begin
-      band_emit_r <= row_state_r == ROW_BAND && band_step_r == BAND_STEP_W'(BAND_EMIT - 1)
-          && band_fresh_r[band_entry_r];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    band_emit_entry_r <= band_entry_r;
-  end
-
-  assign o_band_valid = band_emit_r;
-  assign o_band_entry = band_emit_entry_r;
-  assign o_band_sum   = {band_high_r, band_low_r};
-  assign o_band_cells = band_cells_r;
+  grd_acq_band #(
+      .FFT_POINTS(FFT_POINTS)
+  ) u_band (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_req       (i_req),
+      .i_abort     (i_abort),
+      .i_run       (band_run),
+      .i_window    (row_window_r),
+      .i_peaks     (i_peaks),
+      .o_last      (band_last),
+      .o_read      (band_read),
+      .o_read_lag  (band_read_lag),
+      .i_rd_data   (acc_rdata),
+      .o_band_valid(o_band_valid),
+      .o_band_entry(o_band_entry),
+      .o_band_sum  (o_band_sum),
+      .o_band_cells(o_band_cells)
+  );
 
   // Accumulator RAM: reads on odd positions, writes on even ones, side and
   // band reads after the row
@@ -574,9 +452,9 @@ module grd_acq_accum
     end else if (row_state_r == ROW_PLUS) begin
       acc_en   = 1'b1;
       acc_addr = best_lag + side_distance;
-    end else if (band_taken) begin
+    end else if (band_read) begin
       acc_en   = 1'b1;
-      acc_addr = LAG_W'(band_lag_r);
+      acc_addr = band_read_lag;
     end
   end
 
@@ -611,9 +489,6 @@ module grd_acq_accum
   a_power_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b_valid_r |-> 33'(b_re2_r) + 33'(b_im2_r) < 33'(2) ** ACQ_POW_W)
     else $error("%m: inverse transform output beyond the block exponent's bound");
-  a_band_one_chip: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_band_valid |-> 32'(o_band_cells) <= 2 * 32'(spc) + 1)
-    else $error("%m: band with more cells than one chip either side");
   // verilog_format: on
 
 endmodule
