@@ -1811,21 +1811,23 @@ last segment, and
 
 ``e = max(0, bitlen(Z) - 14)``,
 
-so ``e`` lies in 0 to 5. The inverse transform then takes, for ``i = 0`` to ``N - 1`` in
-this order, ``(rnd_e(Yr[bitrev(i)]), rnd_e(-Yi[bitrev(i)]))``, the conjugate
-of the coherent sum in natural bin order, and it halves at every stage. Its
-input components lie in ``-2^14`` to ``2^14``, and a stage that halves never
-raises the largest magnitude by more than its rounding, so no inverse output
-comes near the 16-bit limit (a magnitude of at most about 23,200), whatever
-the signal's strength. The coherent sum ``Y`` saturates at 20 bits only when
-``PROD_SHIFT`` is set several steps below its reset value.
+so ``e`` lies in 0 to 5. The inverse transform then takes, for ``i = 0`` to
+``N - 1`` in this order, ``(rnd_e(Yr[bitrev(i)]), rnd_e(-Yi[bitrev(i)]))``,
+the conjugate of the coherent sum in natural bin order, and it halves at every
+stage. Its input components lie in ``-2^14`` to ``2^14``, and a stage that
+halves never raises the largest magnitude by more than its rounding, so no
+inverse output comes near the 16-bit limit (a magnitude of at most about
+23,200), whatever the signal's strength. The coherent sum ``Y`` saturates at
+20 bits only when ``PROD_SHIFT`` is set several steps below its reset value.
+For example a noise-only group with ``Z = 5,000`` has ``e = 0``, and a strong
+signal whose sum reaches ``Z = 38,000`` has ``e = 2``, its inverse input
+being ``Y`` rounded by 2 bits and its powers multiplied by 16.
 
 The inverse transform is the forward transform of the conjugate, whose output
 is the conjugate of ``N`` times the inverse transform, so its magnitude is
 that of the correlation. Output ``t`` with ``u = bitrev(t) < L`` is lag ``u``
-of window ``w``, code phase ``tau = w L + u``. Its power
-``re^2 + im^2`` (below 2^30) is brought back to the common scale of the
-search, ``pw = (re^2 + im^2) 2^(2e)``, and added into the accumulator of lag
+of window ``w``, code phase ``tau = w L + u``. Its power ``re^2 + im^2``
+(below 2^30) is brought back to the common scale of the search, ``pw = (re^2 + im^2) 2^(2e)``, and added into the accumulator of lag
 ``u``: ``A[u] = pw`` for ``p = 0`` and ``A[u] = A[u] + pw`` after (45 bits,
 never saturates). Every cell is therefore on one scale, whatever the
 exponents of its periods, and cells of different hypotheses compare directly.
@@ -2000,8 +2002,8 @@ checks take to answer a hand-off START. ``K_G`` is the pipeline latency beyond
 ``N`` plus a few cycles, about 61 in the small build and 71 in the large one,
 and ``K_E`` about 680. The block exponent and the noise-floor bands add no
 group time, and the bands of the last row are part of ``K_E``.
-``ACQ_CYCLES`` reports ``T`` of the last search (without the verdict wait). Cache fills run during the capture,
-which takes ``8 NEED + 7`` port samples (``NEED`` times 8 / 32.736 us). For
+``ACQ_CYCLES`` reports ``T`` of the last search (without the verdict wait).
+Cache fills run during the capture, which takes ``8 NEED + 7`` port samples (``NEED`` times 8 / 32.736 us). For
 example GPS C/A with ``COH = 1``, ``NONCOH = 8``, 21 bins and ``F = 2`` in the
 large build (``W = M = 1``) is ``G = 336`` groups of 3 ``N``, about 8.3 M
 cycles or 21 ms, after a capture of 9 ms. Galileo E1 in the small build
@@ -2980,8 +2982,8 @@ without peaks has ``x = 0``.
 
 Each peak is 64 bits: [15:0] code phase ``tau`` in decimated samples,
 [31:16] Doppler ``dop`` (signed, 2^-8 bin) and [63:32] power ``>> x``. A
-record with a
-status other than ``DONE`` has no peaks, no noise floor and no hand-off.
+record with a status other than ``DONE`` has no peaks, no noise floor and no
+hand-off.
 
 Rings
 -----
