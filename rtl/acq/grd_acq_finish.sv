@@ -101,66 +101,68 @@ module grd_acq_finish
     FIN_RECORD
   } fin_state_e;
 
-  fin_state_e                        state_r;
-  acq_status_e                       status_r;
-  logic                              cache_hit_r;
-  logic        [                6:0] step_r;
+  fin_state_e                         state_r;
+  acq_status_e                        status_r;
+  logic                               cache_hit_r;
+  logic        [                 6:0] step_r;
 
   // Divider
-  logic        [    ACQ_CELLS_W-1:0] cells_r;
-  logic        [        DIV_D_W-1:0] rem_r;
-  logic        [      ACQ_SUM_W-1:0] quot_r;
-  logic        [      ACQ_SUM_W-1:0] dividend_r;
-  logic        [          DIV_D_W:0] rem_shift;
-  logic        [           NF_W-1:0] floor_r;
-  logic        [                1:0] entry_r;
-  logic                              borrow_r;
-  logic        [     ACQ_BAND_W-1:0] band_sum;
-  logic        [  POWER_SHIFT_W-1:0] shift_r;
-  logic        [  POWER_SHIFT_W-1:0] shift_best;
+  logic        [     ACQ_CELLS_W-1:0] cells_r;
+  logic        [         DIV_D_W-1:0] rem_r;
+  logic        [       ACQ_SUM_W-1:0] quot_r;
+  logic        [       ACQ_SUM_W-1:0] dividend_r;
+  logic        [           DIV_D_W:0] rem_shift;
+  logic        [            NF_W-1:0] floor_r;
+  logic        [                 1:0] entry_r;
+  logic                               borrow_r;
+  logic        [      ACQ_BAND_W-1:0] band_sum;
+  logic        [ACQ_BAND_CELLS_W-1:0] band_cells;
+  logic        [   POWER_SHIFT_W-1:0] shift_r;
+  logic        [   POWER_SHIFT_W-1:0] shift_best;
 
   // Multiplier
-  logic                              mul_start;
-  logic        [        MUL_A_W-1:0] mul_a;
-  logic        [        MUL_B_W-1:0] mul_b;
-  logic        [        MUL_A_W-1:0] mul_a_r;
-  logic        [          MUL_A_W:0] mul_hi_r;
-  logic        [        MUL_B_W-1:0] mul_lo_r;
-  logic        [                5:0] mul_count_r;
-  logic                              mul_busy_r;
-  logic        [          MUL_A_W:0] mul_sum;
-  logic        [         PROD_W-1:0] mul_result;
-  logic                              mul_done;
-  logic                              mul_phase_r;
-  logic        [        MUL_LOW_W:0] mul_low_r;
-  logic        [MUL_A_W-MUL_LOW_W:0] mul_high;
+  logic                               mul_start;
+  logic        [         MUL_A_W-1:0] mul_a;
+  logic        [         MUL_B_W-1:0] mul_b;
+  logic        [         MUL_A_W-1:0] mul_a_r;
+  logic        [           MUL_A_W:0] mul_hi_r;
+  logic        [         MUL_B_W-1:0] mul_lo_r;
+  logic        [                 5:0] mul_count_r;
+  logic                               mul_busy_r;
+  logic        [           MUL_A_W:0] mul_sum;
+  logic        [          PROD_W-1:0] mul_result;
+  logic                               mul_done;
+  logic                               mul_phase_r;
+  logic        [         MUL_LOW_W:0] mul_low_r;
+  logic        [ MUL_A_W-MUL_LOW_W:0] mul_high;
 
   // Results
-  logic                              detect_r;
-  logic                              side_ok_r;
-  logic                              handoff_r;
-  logic        [                2:0] verdict_r;
-  logic        [      SMP_IDX_W-1:0] target_r;
-  logic        [      SMP_IDX_W-1:0] epoch_r;
-  logic        [      SMP_IDX_W-1:0] span_r;
-  logic                              carry_r;
-  logic signed [        PHASE_W-1:0] carr_rate_r;
-  logic        [        PHASE_W-1:0] aid_r;
-  logic                              aid_round_r;
-  logic        [        PHASE_W-1:0] code_rate_r;
-  logic        [        PHASE_W-1:0] phase_frac_r;
-  logic        [               31:0] chips_r;
-  logic        [       CODE_LEN_W:0] chip_rem_r;
-  logic        [               63:0] code_phase_r;
-  logic        [        PHASE_W-1:0] sc_rate_r;
-  logic        [               63:0] sc_phase_r;
-  logic        [      SMP_IDX_W-1:0] index;
-  logic        [      ACQ_ACC_W-1:0] side_max;
-  logic                              rec_valid_r;
+  logic                               detect_r;
+  logic                               side_ok_r;
+  logic                               handoff_r;
+  logic        [                 2:0] verdict_r;
+  logic        [       SMP_IDX_W-1:0] target_r;
+  logic        [       SMP_IDX_W-1:0] epoch_r;
+  logic        [       SMP_IDX_W-1:0] span_r;
+  logic                               carry_r;
+  logic signed [         PHASE_W-1:0] carr_rate_r;
+  logic        [         PHASE_W-1:0] aid_r;
+  logic                               aid_round_r;
+  logic        [         PHASE_W-1:0] code_rate_r;
+  logic        [         PHASE_W-1:0] phase_frac_r;
+  logic        [                31:0] chips_r;
+  logic        [        CODE_LEN_W:0] chip_rem_r;
+  logic        [                63:0] code_phase_r;
+  logic        [         PHASE_W-1:0] sc_rate_r;
+  logic        [                63:0] sc_phase_r;
+  logic        [       SMP_IDX_W-1:0] index;
+  logic        [       ACQ_ACC_W-1:0] side_max;
+  logic                               rec_valid_r;
 
   assign index = i_wr_index[PORT_IDX_W'(32'(i_req.port)<NUM_PORTS?i_req.port : '0)];
   assign side_max = i_side_minus > i_side_plus ? i_side_minus : i_side_plus;
   assign band_sum = i_peaks[entry_r].valid ? i_peaks[entry_r].band_sum : '0;
+  assign band_cells = i_peaks[entry_r].valid ? i_peaks[entry_r].band_cells : '0;
 
   // Power shift of the record: the best peak fills at most 32 bits
   always_comb begin
@@ -384,7 +386,7 @@ module grd_acq_finish
       FIN_EXCLUDE_LO: begin
         {borrow_r, dividend_r[SUM_LO_W-1:0]} <= {1'b0, dividend_r[SUM_LO_W-1:0]}
             - (SUM_LO_W + 1)'(band_sum[SUM_LO_W-1:0]);
-        cells_r <= cells_r - ACQ_CELLS_W'(i_peaks[entry_r].band_cells);
+        cells_r <= cells_r - ACQ_CELLS_W'(band_cells);
       end
       FIN_EXCLUDE_HI: begin
         dividend_r[ACQ_SUM_W-1:SUM_LO_W] <= dividend_r[ACQ_SUM_W-1:SUM_LO_W]
@@ -563,6 +565,11 @@ module grd_acq_finish
   a_command_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_handoff_valid && !i_handoff_ready |=> o_handoff_valid && $stable(o_handoff_cmd))
     else $error("%m: hand-off command withdrawn or changed before it was taken");
+  a_bands_inside_sum: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == FIN_EXCLUDE_HI |-> {1'b0, dividend_r[ACQ_SUM_W-1:SUM_LO_W]}
+      >= (SUM_HI_W + 1)'(band_sum >> SUM_LO_W) + (SUM_HI_W + 1)'(borrow_r)
+      && cells_r != '0)
+    else $error("%m: noise-floor bands larger than the noise sum or its cells");
   a_start_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start |-> state_r == FIN_IDLE)
     else $error("%m: finish started while busy");
