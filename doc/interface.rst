@@ -1604,8 +1604,12 @@ From these the engine derives ``W = ceil(S / L)`` lag windows,
 ``M = ceil(C S / L)`` code segments and the capture length
 ``NEED = (W + M) L + (P - 1) C S``.
 
-A request is checked in this order, and the first check that fails gives the
-status. A refused ``GO`` write is answered with SLVERR, writes no record,
+The engine is busy (``BUSY`` in ``ACQ_STATUS``) from the cycle after it takes
+a request, a ``GO`` write or a queue entry, until the cycle after the
+request's record is handed to the ring writer. A ``GO`` refused by its checks
+keeps it busy for five cycles only. A ``GO`` that arrives while the engine is
+busy is refused at once, and its write is answered in the next cycle. A request is checked in this order, and the first
+check that fails gives the status. A refused ``GO`` write is answered with SLVERR, writes no record,
 leaves ``REFUSE`` in ``ACQ_STATUS`` and is counted in ``ACQ_REFUSED``. A
 refused reacquisition request writes a record with the status and raises
 ``IRQ_ACQ_DONE``.
@@ -1618,7 +1622,8 @@ refused reacquisition request writes a record with the status and raises
      - Condition
    * - ``BUSY``
      - 1
-     - A search is under way (``GO`` only; reacquisition requests wait).
+     - The engine is busy in the cycle the ``GO`` write arrives (``GO``
+       only; reacquisition requests wait).
    * - ``PARAM``
      - 2
      - ``PORT`` not below ``NUM_PORTS``, ``LEN`` outside 256 to 16,384,
@@ -1958,11 +1963,12 @@ queue of four in arrival order, and a request that finds the queue full is
 dropped and counted in ``ACQ_REACQ_DROPS`` (it still sets ``IRQ_REACQ``).
 While ``REACQ_EN`` is clear, requests are not queued, because the host serves
 them itself with a ``GO``. Entries queued before ``REACQ_EN`` was cleared wait
-until it is set again. While ``REACQ_EN`` is set and no search runs, the oldest
-entry is served as a request that takes these fields from the entry and the
-others from the registers, with ``START = W[p] + 16`` at the check and the
-hand-off to the entry's channel under the same ``HANDOFF_EN`` rule. A
-``GO`` in the same cycle goes first. In ``grd_gnss`` the requests come from
+until it is set again. While ``REACQ_EN`` is set, the oldest entry is taken in
+the first cycle in which the engine is not busy, unless a ``GO`` write arrives
+in that cycle, which goes first. It is served as a request that takes these
+fields from the entry and the others from the registers, with
+``START = W[p] + 16`` at the check and the hand-off to the entry's channel
+under the same ``HANDOFF_EN`` rule. In ``grd_gnss`` the requests come from
 the lock supervisor (see Lock supervisor).
 
 Record and interrupt

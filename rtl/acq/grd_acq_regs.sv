@@ -129,9 +129,8 @@ module grd_acq_regs
   logic                                    long2_r;
   logic                                    long3_r;
   logic                                    span_r;
-  logic                                    go_pending_r;
-  logic                                    check_free;
   logic                                    take_go;
+  logic                                    go_refused;
   logic                                    take_reacq;
   logic                                    param_bad;
   logic                                    late;
@@ -158,9 +157,11 @@ module grd_acq_regs
   assign abort_write   = cmd_write && !cmd_multi && i_reg_req.wdata[1];
   assign flush_write   = cmd_write && !cmd_multi && i_reg_req.wdata[2];
 
-  // A search, a request under check or a waiting GO all count as busy
+  // A search or a request under check counts as busy, and a GO or FLUSH that
+  // finds the engine busy is refused at once
   assign busy_now      = i_busy || check_valid_r != '0 || request_r;
   assign flush_refused = flush_write && busy_now;
+  assign go_refused    = go_write && busy_now;
 
   // Register writes
   always_ff @(posedge i_clk) begin
@@ -227,21 +228,9 @@ module grd_acq_regs
 
   // Check pipeline entry: a GO first, a reacquisition request only when
   // nothing else is under way
-  assign check_free = check_valid_r == '0;
-  assign take_go = check_free && (go_pending_r || go_write);
-  assign take_reacq = check_free && !take_go && !go_pending_r && !busy_now && reacq_en_r
-      && queue_valid;
+  assign take_go = go_write && !busy_now;
+  assign take_reacq = !take_go && !busy_now && reacq_en_r && queue_valid;
   assign queue_pop = take_reacq;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      go_pending_r <= 1'b0;
-    end else if (take_go) begin
-      go_pending_r <= 1'b0;
-    end else if (go_write) begin
-      go_pending_r <= 1'b1;
-    end
-  end
 
   // Request as the registers hold it, or with the reacquisition fields
   always_comb begin
@@ -367,9 +356,7 @@ module grd_acq_regs
   assign late       = start < port_index;
 
   always_comb begin
-    if (check_go_r[STAGES-1] && i_busy) begin
-      verdict = ACQ_BUSY;
-    end else if (param_bad_r[4]) begin
+    if (param_bad_r[4]) begin
       verdict = ACQ_PARAM;
     end else if (long3_r) begin
       verdict = ACQ_LONG;
@@ -422,7 +409,7 @@ module grd_acq_regs
       if (verdict_valid && check_go_r[STAGES-1] && verdict != ACQ_DONE) begin
         refused_r <= refused_r + 1'b1;
         refuse_r  <= verdict;
-      end else if (flush_refused) begin
+      end else if (flush_refused || go_refused) begin
         refused_r <= refused_r + 1'b1;
         refuse_r  <= ACQ_BUSY;
       end
@@ -481,11 +468,11 @@ module grd_acq_regs
     end else begin
       rsp_valid_r <= 1'b0;
       rsp_error_r <= 1'b0;
-      if (go_write) begin
+      if (take_go) begin
         go_wait_r <= 1'b1;
-      end else if (read || (write && !go_write)) begin
+      end else if (read || write) begin
         rsp_valid_r <= 1'b1;
-        rsp_error_r <= cmd_multi || flush_refused;
+        rsp_error_r <= cmd_multi || flush_refused || go_refused;
       end
       if (go_wait_r && verdict_valid && check_go_r[STAGES-1]) begin
         go_wait_r   <= 1'b0;
@@ -511,6 +498,9 @@ module grd_acq_regs
   a_go_answered: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       go_write |-> !go_wait_r)
     else $error("%m: GO while an earlier GO waits for its verdict");
+  a_checks_while_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_valid_r != '0 |-> !i_busy)
+    else $error("%m: a request under check while the engine is busy");
   a_no_request_while_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_request |-> !i_busy)
     else $error("%m: request accepted while a search runs");
