@@ -41,7 +41,7 @@ class grd_acq_checks;
   task write_request(grd_acq_req r);
     bit [31:0] value;
     regs.set_request(r);
-    for (bit [11:0] offset = 12'hA00; offset <= 12'hA44; offset += 4) begin
+    for (bit [11:0] offset = 12'hA00; offset <= 12'hA40; offset += 4) begin
       if (offset == ACQ_CMD || offset == ACQ_STATUS) continue;
       void'(regs.read(offset, value));
       reg_write(offset, value);

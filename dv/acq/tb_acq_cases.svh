@@ -708,6 +708,57 @@ class grd_acq_cases extends grd_acq_checks;
     check(res != null && !res.cache_hit, "the cache survived a core reset");
   endtask
 
+  // Amplitude of a signal at a C/N0 (dB-Hz) against the generator's noise of one port
+  function real amplitude_at(int p, real cn0_dbhz);
+    return $sqrt(2.0 * gen.noise_sigma[p] * gen.noise_sigma[p] * $pow(10.0, cn0_dbhz / 10.0) / GRD_FS_NOMINAL);
+  endfunction
+
+  // BPSK and BOC(1,1) memory codes at 45, 55 and 60 dB-Hz with the register defaults: the best
+  // peak on the signal, detection, the side-peak test passing on a BOC main peak, the hand-off
+  // START and the search time, and no clipping in the data transform, the coherent sum or the
+  // inverse transform of the model
+  task case_strong();
+    real levels[3] = '{45.0, 55.0, 60.0};
+    bit large_build;
+    int slot;
+    large_build = POINTS == LARGE_FFT_POINTS;
+    start_ports();
+    slot = 10;
+    for (int boc = 0; boc < 2; boc++) begin
+      foreach (levels[k]) begin
+        grd_sat sat;
+        grd_acq_req r;
+        grd_acq_result res;
+        string what;
+        int len;
+        int noncoh;
+        len = (boc != 0) ? (large_build ? 4092 : 1280) : (large_build ? 2046 : 1023);
+        noncoh = (boc != 0) ? 2 : 4;
+        what = $sformatf("%s at %0.0f dB-Hz", (boc != 0) ? "BOC(1,1)" : "BPSK", levels[k]);
+        sat = add_signal(0, slot, len, amplitude_at(0, levels[k]), 1.5 * BIN_HZ, (boc != 0) ? 2 : 0, 0);
+        slot++;
+        r = base_request(0, sat, 2, 1, noncoh, 0, 2, 1, soon(0));
+        r.handoff_en = 1;
+        search(r, what, sat, res, 1);
+        sat.amp = 0.0;
+        if (res == null) continue;
+        note($sformatf("%s: amplitude %0.3f, largest block exponent %0d, largest inverse power %0d, %0d band cells, clips %0d/%0d/%0d, power shift %0d",
+                       what, amplitude_at(0, levels[k]), model.exponent_max, model.inverse_max, res.band_cells,
+                       model.data_clips, model.sum_clips, model.inverse_clips,
+                       (res.peak_power[0] >> 32) == 0 ? 0 : grd_acq_model::bit_length(res.peak_power[0]) - 32));
+        check(model.data_clips == 0 && model.sum_clips == 0 && model.inverse_clips == 0,
+              $sformatf("%s: the model clips %0d data, %0d coherent-sum and %0d inverse outputs", what,
+                        model.data_clips, model.sum_clips, model.inverse_clips));
+        check(model.inverse_max < (64'd1 << 30), $sformatf("%s: inverse power %0d", what, model.inverse_max));
+        check(res.band_cells > 0, $sformatf("%s: no cells left out of the noise floor", what));
+        if (boc != 0)
+          check(res.side_made && res.side_ok, $sformatf("%s: side-peak test made %0d, passed %0d (side %0.3f of the peak)",
+                                                        what, res.side_made, res.side_ok,
+                                                        real'(res.side_power) / real'(res.peak_power[0])));
+      end
+    end
+  endtask
+
   task run(string case_name);
     case (case_name)
       "bins": case_bins();
@@ -721,6 +772,7 @@ class grd_acq_cases extends grd_acq_checks;
       "port": case_port();
       "cache": case_cache();
       "reset": case_reset();
+      "strong": case_strong();
       default: begin
         $display("TEST FAILED: unknown case '%s'", case_name);
         $fatal(1, "unknown case");

@@ -10,13 +10,13 @@ module tb_acq_fft;
   localparam int POINTS = LARGE_FFT_POINTS;
   localparam bit [12:0] MASK_DATA = 13'h00AA;
   localparam bit [12:0] MASK_CODE = 13'h02AA;
-  localparam bit [12:0] MASK_INV = 13'h0AAA;
 `else
   localparam int POINTS = SMALL_FFT_POINTS;
   localparam bit [12:0] MASK_DATA = 13'h002A;
   localparam bit [12:0] MASK_CODE = 13'h00AA;
-  localparam bit [12:0] MASK_INV = 13'h02AA;
 `endif
+  // The inverse transform halves at every stage
+  localparam bit [12:0] MASK_INV = 13'h1FFF;
   localparam int LOG2 = $clog2(POINTS);
 
   typedef struct {
@@ -221,6 +221,9 @@ module tb_acq_fft;
         jobs.push_back(noise_job(600.0, 4095, MASK_CODE, 0, 0));
         jobs.push_back(noise_job(3000.0, 32767, MASK_INV, 3, 0));
         jobs.push_back(full_scale_job(MASK_INV, 0));
+        // An inverse input of a strong signal: components up to 2^14 after the block exponent
+        jobs.push_back(tone_job(7.0, 16384.0, MASK_INV, 0));
+        jobs.push_back(impulse_job(3, 16384, MASK_INV, 2));
         jobs.push_back(full_scale_job(13'h0000, 1));
         jobs.push_back(full_scale_job(13'h1FFF, 0));
         jobs.push_back(tone_job(3.0, 3000.0, MASK_DATA, 17));

@@ -32,6 +32,8 @@ class grd_acq_fft;
   int          ts[];
   int          re[];
   int          im[];
+  // Outputs that the last run saturated
+  int unsigned clips;
 
   function new(int unsigned points);
     real angle;
@@ -68,6 +70,13 @@ class grd_acq_fft;
     return (x + (longint'(1) << (k - 1))) >>> k;
   endfunction
 
+  function int clip16(longint x);
+    longint y;
+    y = sat(x, 16);
+    if (y != x) clips++;
+    return int'(y);
+  endfunction
+
   static function int unsigned bitrev(int unsigned t, int unsigned bits);
     int unsigned r;
     r = 0;
@@ -84,6 +93,7 @@ class grd_acq_fft;
     int          bi;
     int          v[4];
     bit          shift;
+    clips = 0;
     for (int s = 0; s < int'(log2n); s++) begin
       size = points >> s;
       half = size / 2;
@@ -109,7 +119,7 @@ class grd_acq_fft;
           v[2] = ar - br;
           v[3] = ai - bi;
           // A shifted 65,535 gives 32,768, which does not fit the 16-bit array, so it is saturated
-          foreach (v[k]) v[k] = int'(sat(shift ? ((v[k] + 1) >>> 1) : v[k], 16));
+          foreach (v[k]) v[k] = clip16(shift ? ((v[k] + 1) >>> 1) : v[k]);
           re[base+i] = v[0];
           im[base+i] = v[1];
           re[base+i+half] = v[2];
@@ -138,8 +148,8 @@ class grd_acq_fft;
           e = (r * (b1 + 2 * b2) * (points / block)) % points;
           a = re[p];
           b = im[p];
-          re[p] = int'(sat(rnd(a * tc[e] + b * ts[e], 14), 16));
-          im[p] = int'(sat(rnd(b * tc[e] - a * ts[e], 14), 16));
+          re[p] = clip16(rnd(a * tc[e] + b * ts[e], 14));
+          im[p] = clip16(rnd(b * tc[e] - a * ts[e], 14));
         end
       end
     end
@@ -173,7 +183,6 @@ class grd_acq_req;
   int unsigned     side_thr;
   bit [12:0]       scale_data;
   bit [12:0]       scale_code;
-  bit [12:0]       scale_inv;
   bit              reacq;
 
   function grd_acq_req copy();
@@ -204,7 +213,6 @@ class grd_acq_req;
     c.side_thr = side_thr;
     c.scale_data = scale_data;
     c.scale_code = scale_code;
-    c.scale_inv = scale_inv;
     c.reacq = reacq;
     return c;
   endfunction
@@ -250,7 +258,6 @@ class grd_acq_regs;
   bit [31:0]   scale;
   bit [31:0]   scale_data;
   bit [31:0]   scale_code;
-  bit [31:0]   scale_inv;
 
   function new(int unsigned points);
     this.points = points;
@@ -273,7 +280,6 @@ class grd_acq_regs;
     scale = 32'h0080_0905;
     scale_data = (points == 8192) ? 32'h00AA : 32'h002A;
     scale_code = (points == 8192) ? 32'h02AA : 32'h00AA;
-    scale_inv = (points == 8192) ? 32'h0AAA : 32'h02AA;
   endfunction
 
   // Field masks of the read-write registers
@@ -294,7 +300,6 @@ class grd_acq_regs;
       12'hA38: scale = value & 32'hFF_1F0F;
       12'hA3C: scale_data = value & 32'h1FFF;
       12'hA40: scale_code = value & 32'h1FFF;
-      12'hA44: scale_inv = value & 32'h1FFF;
       default: return 0;
     endcase
     return 1;
@@ -318,7 +323,6 @@ class grd_acq_regs;
       12'hA38: value = scale;
       12'hA3C: value = scale_data;
       12'hA40: value = scale_code;
-      12'hA44: value = scale_inv;
       default: begin
         value = 0;
         return 0;
@@ -355,7 +359,6 @@ class grd_acq_regs;
     r.side_thr = scale[23:16];
     r.scale_data = scale_data[12:0];
     r.scale_code = scale_code[12:0];
-    r.scale_inv = scale_inv[12:0];
     r.reacq = 0;
     return r;
   endfunction
@@ -376,7 +379,6 @@ class grd_acq_regs;
     scale = 32'(r.qshift) | (32'(r.prod_shift) << 8) | (32'(r.side_thr) << 16);
     scale_data = 32'(r.scale_data);
     scale_code = 32'(r.scale_code);
-    scale_inv = 32'(r.scale_inv);
   endfunction
 endclass
 
@@ -388,6 +390,7 @@ class grd_acq_result;
   int              peak_dop[ACQ_PEAKS];
   longint unsigned peak_power[ACQ_PEAKS];
   longint unsigned noise_floor;
+  int unsigned     band_cells;
   bit              side_made;
   bit              side_ok;
   longint unsigned side_power;
@@ -407,6 +410,7 @@ class grd_acq_result;
       peak_power[k] = 0;
     end
     noise_floor = 0;
+    band_cells = 0;
     side_made = 0;
     side_ok = 0;
     side_power = 0;
@@ -429,6 +433,7 @@ class grd_acq_rec;
   bit [5:0]  flags;
   bit [6:0]  handoff_ch;
   bit [2:0]  verdict;
+  bit [3:0]  power_shift;
   bit [31:0] noise_floor;
   bit [31:0] side_power;
   bit [15:0] tau[ACQ_PEAKS];
@@ -447,6 +452,7 @@ class grd_acq_rec;
     beats[1][25:20] = flags;
     beats[1][34:28] = handoff_ch;
     beats[1][38:36] = verdict;
+    beats[1][43:40] = power_shift;
     beats[1][95:64] = noise_floor;
     beats[1][127:96] = side_power;
     for (int k = 0; k < ACQ_PEAKS; k++) begin
@@ -467,6 +473,7 @@ class grd_acq_rec;
     flags = beats[1][25:20];
     handoff_ch = beats[1][34:28];
     verdict = beats[1][38:36];
+    power_shift = beats[1][43:40];
     noise_floor = beats[1][95:64];
     side_power = beats[1][127:96];
     for (int k = 0; k < ACQ_PEAKS; k++) begin
@@ -492,6 +499,7 @@ class grd_acq_rec;
     if (flags != other.flags) s = {s, $sformatf(" flags %b/%b", flags, other.flags)};
     if (handoff_ch != other.handoff_ch) s = {s, $sformatf(" channel %0d/%0d", handoff_ch, other.handoff_ch)};
     if (verdict != other.verdict) s = {s, $sformatf(" verdict %0d/%0d", verdict, other.verdict)};
+    if (power_shift != other.power_shift) s = {s, $sformatf(" shift %0d/%0d", power_shift, other.power_shift)};
     if (noise_floor != other.noise_floor) s = {s, $sformatf(" floor %0d/%0d", noise_floor, other.noise_floor)};
     if (side_power != other.side_power) s = {s, $sformatf(" side %0d/%0d", side_power, other.side_power)};
     for (int k = 0; k < ACQ_PEAKS; k++)
@@ -528,6 +536,11 @@ class grd_acq_model;
   int          capture_q[];
   longint unsigned scanned_cells;
   longint unsigned power_sum;
+  int unsigned     exponent_max;
+  longint unsigned inverse_max;
+  longint unsigned inverse_clips;
+  longint unsigned sum_clips;
+  longint unsigned data_clips;
 
   function new(int unsigned points, int unsigned num_ports);
     this.points = points;
@@ -677,6 +690,21 @@ class grd_acq_model;
     return x;
   endfunction
 
+  // Magnitude for the block exponent (-v - 1 below zero) and bit length
+  static function int magnitude(int v);
+    return (v < 0) ? -v - 1 : v;
+  endfunction
+
+  static function int unsigned bit_length(longint unsigned z);
+    int unsigned bits;
+    bits = 0;
+    while (z != 0) begin
+      bits++;
+      z = z >> 1;
+    end
+    return bits;
+  endfunction
+
   static function int unsigned circular_distance(int unsigned a, int unsigned b, int unsigned period);
     int unsigned d;
     d = (a > b) ? a - b : b - a;
@@ -709,7 +737,13 @@ class grd_acq_model;
     longint unsigned list_minus[$];
     longint unsigned list_plus[$];
     bit              list_side[$];
+    longint unsigned list_band[$];
+    int unsigned     list_cells[$];
     int unsigned     side_d;
+    longint unsigned band_sum;
+    int unsigned     band_cells;
+    int              largest;
+    int unsigned     exponent;
     bit              side_possible;
     // Data spectra by capture offset and fine step, shared by windows and bins
     int              data_re[string][];
@@ -756,6 +790,11 @@ class grd_acq_model;
     acc = new[lag_window];
     scanned_cells = 0;
     power_sum = 0;
+    exponent_max = 0;
+    inverse_max = 0;
+    inverse_clips = 0;
+    sum_clips = 0;
+    data_clips = 0;
 
     for (int unsigned w = 0; w < w_count; w++) begin
       for (int unsigned d = 0; d < nd; d++) begin
@@ -784,6 +823,7 @@ class grd_acq_model;
                 fft.im[i] = capture_q[c] * cr[q] - capture_i[c] * sr[q];
               end
               fft.run(r.scale_data);
+              data_clips += fft.clips;
               data_re[key] = fft.re;
               data_im[key] = fft.im;
             end
@@ -808,30 +848,43 @@ class grd_acq_model;
                 pr = -pr;
                 pi = -pi;
               end
-              if (m == 0) begin
-                y_re[t] = int'(grd_acq_fft::sat(pr, 20));
-                y_im[t] = int'(grd_acq_fft::sat(pi, 20));
-              end else begin
-                y_re[t] = int'(grd_acq_fft::sat(y_re[t] + pr, 20));
-                y_im[t] = int'(grd_acq_fft::sat(y_im[t] + pi, 20));
+              if (m != 0) begin
+                pr += y_re[t];
+                pi += y_im[t];
               end
+              y_re[t] = int'(grd_acq_fft::sat(pr, 20));
+              y_im[t] = int'(grd_acq_fft::sat(pi, 20));
+              if (y_re[t] != pr || y_im[t] != pi) sum_clips++;
             end
           end
 
-          // Inverse through the forward transform of the conjugate, powers into the lags
+          // Block exponent of the coherent sum
+          largest = 0;
+          for (int unsigned t = 0; t < points; t++) begin
+            if (magnitude(y_re[t]) > largest) largest = magnitude(y_re[t]);
+            if (magnitude(y_im[t]) > largest) largest = magnitude(y_im[t]);
+          end
+          exponent = (bit_length(largest) > 14) ? bit_length(largest) - 14 : 0;
+          exponent_max = (exponent > exponent_max) ? exponent : exponent_max;
+
+          // Inverse through the forward transform of the conjugate, halving at every stage,
+          // powers back on the common scale into the lags
           for (int unsigned i = 0; i < points; i++) begin
             int unsigned t;
             t = grd_acq_fft::bitrev(i, log2n);
-            fft.re[i] = int'(grd_acq_fft::sat(y_re[t], 16));
-            fft.im[i] = int'(grd_acq_fft::sat(-longint'(y_im[t]), 16));
+            fft.re[i] = int'(grd_acq_fft::rnd(longint'(y_re[t]), exponent));
+            fft.im[i] = int'(grd_acq_fft::rnd(-longint'(y_im[t]), exponent));
           end
-          fft.run(r.scale_inv);
+          fft.run(13'((1 << log2n) - 1));
+          inverse_clips += fft.clips;
           for (int unsigned t = 0; t < points; t++) begin
             int unsigned u;
             longint unsigned power;
             u = grd_acq_fft::bitrev(t, log2n);
             if (u >= lag_window) continue;
             power = longint'(longint'(fft.re[t]) * fft.re[t] + longint'(fft.im[t]) * fft.im[t]);
+            inverse_max = (power > inverse_max) ? power : inverse_max;
+            power = power << (2 * exponent);
             acc[u] = (p == 0) ? power : acc[u] + power;
           end
         end
@@ -868,6 +921,8 @@ class grd_acq_model;
             list_minus.delete(found);
             list_plus.delete(found);
             list_side.delete(found);
+            list_band.delete(found);
+            list_cells.delete(found);
           end else begin
             if (list_tau.size() == ACQ_PEAKS && power <= list_pow[ACQ_PEAKS-1]) continue;
             if (list_tau.size() == ACQ_PEAKS) begin
@@ -880,6 +935,8 @@ class grd_acq_model;
               void'(list_minus.pop_back());
               void'(list_plus.pop_back());
               void'(list_side.pop_back());
+              void'(list_band.pop_back());
+              void'(list_cells.pop_back());
             end
           end
           place = 0;
@@ -893,15 +950,32 @@ class grd_acq_model;
           list_minus.insert(place, 0);
           list_plus.insert(place, 0);
           list_side.insert(place, 0);
+          list_band.insert(place, 0);
+          list_cells.insert(place, 0);
         end
 
-        // Side cells of the entries this window and hypothesis placed
+        // Side cells and noise-floor bands of the entries this window and hypothesis placed. A
+        // lag within a chip of an entry of the row ahead in the list stays in that entry's band.
         foreach (list_tau[e])
           if (list_w[e] == w && list_d[e] == d) begin
             list_side[e] = side_possible && list_u[e] >= side_d && list_u[e] + side_d < lag_window;
             if (list_side[e]) begin
               list_minus[e] = acc[list_u[e]-side_d];
               list_plus[e] = acc[list_u[e]+side_d];
+            end
+            list_band[e] = 0;
+            list_cells[e] = 0;
+            for (int u = int'(list_u[e]) - int'(spc); u <= int'(list_u[e]) + int'(spc); u++) begin
+              bit taken;
+              if (u < 0 || u >= int'(lag_window) || longint'(w) * lag_window + u >= period) continue;
+              taken = 0;
+              for (int ahead = 0; ahead < e; ahead++)
+                if (list_w[ahead] == w && list_d[ahead] == d &&
+                    (u > int'(list_u[ahead]) ? u - int'(list_u[ahead]) : int'(list_u[ahead]) - u) <= int'(spc))
+                  taken = 1;
+              if (taken) continue;
+              list_band[e] += acc[u];
+              list_cells[e]++;
             end
           end
       end
@@ -914,7 +988,14 @@ class grd_acq_model;
       res.peak_dop[e] = list_dop[e];
       res.peak_power[e] = list_pow[e];
     end
-    res.noise_floor = (scanned_cells == 0) ? 0 : power_sum / scanned_cells;
+    band_sum = 0;
+    band_cells = 0;
+    foreach (list_tau[e]) begin
+      band_sum += list_band[e];
+      band_cells += list_cells[e];
+    end
+    res.band_cells = band_cells;
+    res.noise_floor = (scanned_cells == band_cells) ? 0 : (power_sum - band_sum) / (scanned_cells - band_cells);
     if (res.peak_count > 0 && list_side[0]) begin
       res.side_made = 1;
       res.side_power = (list_minus[0] > list_plus[0]) ? list_minus[0] : list_plus[0];
@@ -963,6 +1044,7 @@ class grd_acq_model;
   function grd_acq_rec record(grd_acq_req r, grd_acq_result res, bit issued, longint unsigned target,
                               cmd_reject_e verdict);
     grd_acq_rec rec;
+    int unsigned shift;
     rec = new();
     rec.start = r.start;
     rec.target = issued ? target : 0;
@@ -977,6 +1059,7 @@ class grd_acq_model;
     rec.verdict = 0;
     rec.noise_floor = 0;
     rec.side_power = 0;
+    rec.power_shift = 0;
     foreach (rec.tau[k]) begin
       rec.tau[k] = 0;
       rec.dop[k] = 0;
@@ -989,12 +1072,14 @@ class grd_acq_model;
     rec.flags[ACQ_FLAG_SIDE_MADE] = res.side_made;
     rec.flags[ACQ_FLAG_SIDE_OK] = res.side_ok;
     rec.verdict = issued ? verdict : 0;
-    rec.noise_floor = 32'(res.noise_floor >> 5);
-    rec.side_power = 32'(res.side_power >> 5);
+    shift = (res.peak_count > 0 && bit_length(res.peak_power[0]) > 32) ? bit_length(res.peak_power[0]) - 32 : 0;
+    rec.power_shift = 4'(shift);
+    rec.noise_floor = 32'(res.noise_floor >> shift);
+    rec.side_power = ((res.side_power >> shift) > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(res.side_power >> shift);
     for (int k = 0; k < int'(res.peak_count); k++) begin
       rec.tau[k] = 16'(res.peak_tau[k]);
       rec.dop[k] = 16'(res.peak_dop[k]);
-      rec.power[k] = 32'(res.peak_power[k] >> 5);
+      rec.power[k] = 32'(res.peak_power[k] >> shift);
     end
     return rec;
   endfunction

@@ -135,7 +135,7 @@ class grd_top_acq_checks;
   task acq_write_request(grd_acq_req r);
     bit [31:0] value;
     acq_regs.set_request(r);
-    for (bit [11:0] offset = 12'hA00; offset <= 12'hA44; offset += 4) begin
+    for (bit [11:0] offset = 12'hA00; offset <= 12'hA40; offset += 4) begin
       if (offset == 12'hA04 || offset == 12'hA08) continue;
       void'(acq_regs.read(offset, value));
       wr({4'h0, offset}, value);
