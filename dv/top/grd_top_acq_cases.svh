@@ -730,6 +730,99 @@ class grd_top_acq_cases extends grd_top_acq_checks;
     check(value == 1, $sformatf("ACQ_RECORDS %0d, expected 1", value));
   endtask
 
+  // BPSK or BOC(1,1) satellites at 45, 55 and 60 dB-Hz on port 0, each searched with the register
+  // defaults and handed off to its own channel. The hand-off START lies on the signal in code and
+  // carrier, every channel's records match the model, and the 55 and 60 dB-Hz channels, whose
+  // 256-chip codes give an update every 4,096 samples, pull in and track. The 45 dB-Hz satellite
+  // has a 1,023-chip code, so that one search finds it, and its loops are not checked for lock.
+  task case_strong(bit boc);
+    real levels[3] = '{45.0, 55.0, 60.0};
+    int lens[3] = '{1023, 256, 256};
+    real dopplers[3] = '{0.62, 1.37, -1.12};
+    int channels[3] = '{1, 2, 3};
+    loop_design_t d;
+    grd_acq_req r;
+    grd_acq_result res;
+    grd_cmd_words_t words;
+    bit started;
+    bit hit;
+    longint unsigned done_cycle;
+
+    for (int s = 0; s < 3; s++) begin
+      real amp;
+      real samples;
+      amp = $sqrt(2.0 * gen.noise_sigma[0] * gen.noise_sigma[0] * $pow(10.0, levels[s] / 10.0) / sample_rate());
+      add_loop_sat(s, '{port: 0, slot: s, len: lens[s], boc_ratio: boc ? 2 : 0, boc_cos: 0, rho: 0.0625,
+                        doppler: dopplers[s] * BIN_HZ, doppler_dot: 0.0, data_epochs: 0}, amp);
+      samples = real'(lens[s]) / 0.0625;
+      d = boc ? boc_design(samples, sample_rate()) : default_design(samples, sample_rate());
+      d.pll_bw = 0.1 * sample_rate() / samples;
+      // The frequency discriminator is noisy over an eighth of a millisecond at these levels, so
+      // the hand-over waits for fewer quiet updates against a wider threshold
+      d.fll_thr = 5000;
+      d.fll_count = 6;
+      setup_loop_channel(channels[s], s, loop_cfg(channels[s], s, TRACK_CONV, CTRL_SCALAR, 64, 0,
+                                                  loop_word0(s, 1, 0, 0, 0, 0, 0, 0)), d);
+    end
+    anchor_loop_ports();
+    consume_loop();
+
+    for (int s = 0; s < 3; s++) begin
+      string what;
+      real code_err;
+      real carr_err;
+      longint unsigned target;
+      what = $sformatf("%s at %0.0f dB-Hz", boc ? "BOC(1,1)" : "BPSK", levels[s]);
+      r = acq_request(0, s, lens[s], 1, 3, -2, 5, 2, port_index(0) + 1000);
+      r.boc_ratio = boc ? 2 : 0;
+      r.handoff_en = 1;
+      r.handoff_ch = channels[s];
+      acq_write_request(r);
+      acq_go(r, what, hit);
+      acq_wait_done(4_000_000, what, done_cycle);
+      acq_expect(r, lgen[s].code, hit, what, res);
+      if (res == null) return;
+      note($sformatf("%s: largest block exponent %0d, clips %0d/%0d/%0d, %0d band cells", what,
+                     acq_model.exponent_max, acq_model.data_clips, acq_model.sum_clips, acq_model.inverse_clips,
+                     res.band_cells));
+      check(acq_model.data_clips == 0 && acq_model.sum_clips == 0 && acq_model.inverse_clips == 0,
+            $sformatf("%s: the model clips", what));
+      check(res.detect, $sformatf("%s: not detected", what));
+      if (boc) check(res.side_made && res.side_ok, $sformatf("%s: side-peak test made %0d, passed %0d", what,
+                                                             res.side_made, res.side_ok));
+      acq_check_record(r, res, what, started, words);
+      acq_check_time(r, done_cycle, what, 200);
+      if (!started) begin
+        fail($sformatf("%s: no START accepted", what));
+        continue;
+      end
+
+      // The START against the signal: code within one decimated sample, carrier within a fine step
+      target = {words[3], words[2]};
+      code_err = wrap(real'(words[13][31:16]) + real'({words[13][15:0], words[12]}) / TWO_48 - true_code(s, target),
+                      real'(lens[s]));
+      carr_err = signed48(words[4] | (64'(words[5]) << 32)) / TWO_48 - true_carr_rate(s, target);
+      note($sformatf("%s: START code %0.3f chip and carrier %0.1f Hz off the signal", what, code_err,
+                     carr_err * sample_rate()));
+      check(real_abs(code_err) <= 0.5, $sformatf("%s: START code phase %0.3f chip off", what, code_err));
+      check(real_abs(carr_err * sample_rate()) <= BIN_HZ / 4.0, $sformatf("%s: START carrier %0.1f Hz off", what,
+                                                                          carr_err * sample_rate()));
+      runners[channels[s]].add_cmd(words, to_chan_cfg(cfgs[channels[s]]));
+      cmds.running[channels[s]] = 1;
+    end
+
+    wait_samples(0, 200_000);
+    check_all_records();
+    for (int s = 1; s < 3; s++) begin
+      int k;
+      k = handover_record(channels[s]);
+      note($sformatf("channel %0d: FLL handed over after record %0d", channels[s], k));
+      check(k > 0 && k <= 30, $sformatf("channel %0d: FLL handed over after record %0d", channels[s], k));
+      // A BOC(1,1) main peak is a third of a chip wide, a side peak half a chip away
+      check_lock(channels[s], 15, 0.05, boc ? 0.15 : 0.05, $sformatf("hand-off at %0.0f dB-Hz", levels[s]));
+    end
+  endtask
+
   task run(string case_name);
     case (case_name)
       "handoff": case_handoff(0);
@@ -740,6 +833,8 @@ class grd_top_acq_cases extends grd_top_acq_checks;
       "ring_wrap": case_ring_wrap();
       "reacq_queue": case_reacq_queue();
       "reacq_rejump": case_reacq_rejump();
+      "strong_bpsk": case_strong(0);
+      "strong_boc": case_strong(1);
       default: fail($sformatf("unknown case '%s'", case_name));
     endcase
   endtask
