@@ -759,6 +759,27 @@ class grd_acq_cases extends grd_acq_checks;
     end
   endtask
 
+  // Two copies of one code on one port at one Doppler, 1.5 chips apart: both peaks come from one
+  // row and their noise-floor bands overlap, so the lags of the earlier entry's band stay out of
+  // the later one's
+  task case_band();
+    grd_sat sat0;
+    grd_sat sat1;
+    grd_acq_req r;
+    grd_acq_result res;
+    sat0 = add_signal(0, 10, 1023, 0.5, 1.0 * BIN_HZ);
+    sat1 = add_signal(0, 11, 1023, 0.35, 1.0 * BIN_HZ);
+    sat1.code = sat0.code;
+    sat1.code_phase0 = sat0.code_phase0 + 1.5;
+    start_ports();
+    r = base_request(0, sat0, 2, 1, 1, 0, 3, 1, soon(0));
+    search(r, "two copies 1.5 chips apart", sat0, res, 1);
+    if (res == null) return;
+    note($sformatf("two copies: %0d band cells, %0d lags left to an earlier entry's band", res.band_cells,
+                   model.band_overlaps));
+    check(model.band_overlaps > 0, "testbench: the bands of the two peaks do not overlap");
+  endtask
+
   task run(string case_name);
     case (case_name)
       "bins": case_bins();
@@ -773,6 +794,7 @@ class grd_acq_cases extends grd_acq_checks;
       "cache": case_cache();
       "reset": case_reset();
       "strong": case_strong();
+      "band": case_band();
       default: begin
         $display("TEST FAILED: unknown case '%s'", case_name);
         $fatal(1, "unknown case");

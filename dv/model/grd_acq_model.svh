@@ -541,6 +541,7 @@ class grd_acq_model;
   longint unsigned inverse_clips;
   longint unsigned sum_clips;
   longint unsigned data_clips;
+  longint unsigned band_overlaps;
 
   function new(int unsigned points, int unsigned num_ports);
     this.points = points;
@@ -795,6 +796,7 @@ class grd_acq_model;
     inverse_clips = 0;
     sum_clips = 0;
     data_clips = 0;
+    band_overlaps = 0;
 
     for (int unsigned w = 0; w < w_count; w++) begin
       for (int unsigned d = 0; d < nd; d++) begin
@@ -973,7 +975,10 @@ class grd_acq_model;
                 if (list_w[ahead] == w && list_d[ahead] == d &&
                     (u > int'(list_u[ahead]) ? u - int'(list_u[ahead]) : int'(list_u[ahead]) - u) <= int'(spc))
                   taken = 1;
-              if (taken) continue;
+              if (taken) begin
+                band_overlaps++;
+                continue;
+              end
               list_band[e] += acc[u];
               list_cells[e]++;
             end
