@@ -823,6 +823,118 @@ class grd_top_acq_cases extends grd_top_acq_checks;
     end
   endtask
 
+  // A core reset while a host search waits for its START and three reacquisition entries wait
+  // behind it: no record, an empty queue, the registers at their reset values and the cache
+  // invalid. Setting REACQ_EN again serves nothing, and a host search after the reset runs.
+  task case_reacq_reset();
+    localparam int FIRST = 3;
+    localparam int COUNT = 3;
+    loop_design_t d;
+    grd_tb_cfg_t lost;
+    grd_acq_req regs_req;
+    grd_acq_req go_req;
+    grd_acq_req r;
+    grd_acq_result res;
+    grd_cmd_words_t words;
+    bit started;
+    bit hit;
+    bit [31:0] value;
+    longint unsigned base;
+    longint unsigned done_cycle;
+    real samples;
+
+    add_loop_sat(0, '{port: 0, slot: 0, len: 256, boc_ratio: 0, boc_cos: 0, rho: 0.125, doppler: 1.37 * BIN_HZ,
+                       doppler_dot: 0.0, data_epochs: 0}, 0.5);
+    samples = 256.0 / 0.125;
+    d = default_design(samples, sample_rate());
+    begin
+      bit [31:0] profile[LOOP_PROFILE_WORDS];
+      design_profile(d, samples, sample_rate(), profile);
+      profile[14] = lock0_word(2, 2, 60, 90, 4);
+      profile[15] = lock1_word(65, 60);
+      write_profile(0, profile);
+    end
+    lost = loop_cfg(0, 0, TRACK_CONV, CTRL_SCALAR, 64, 0, loop_word0(0, 1, 0, 0, 0, 0, 0, 0));
+    lost.code_ofs[7] = -512;
+    lost.loop[2] = loop2_word(int'(100.0 * $log10(sample_rate() / samples)), 1);
+    for (int k = 0; k < COUNT; k++) use_channel(FIRST + k, lost);
+
+    reacq_queue = new();
+    regs_req = acq_request(0, 0, 256, 0, 1, 1, 2, 1, 0);
+    acq_write_request(regs_req);
+    wr(REG_ACQ_CTRL, 32'h2);
+    void'(acq_regs.write(12'hA00, 32'h2));
+    reacq_queue.set_enable(1);
+    wr(REG_IRQ_STATUS, 32'h3FFF);
+    wr(REG_IRQ_ENABLE, (32'(1) << IRQ_REACQ) | (32'(1) << IRQ_ACQ_DONE));
+    anchor_loop_ports();
+    consume_loop();
+
+    // The host search waits far ahead while the channels lose lock and queue their requests
+    go_req = regs_req.copy();
+    go_req.start = port_index(0) + 200_000;
+    acq_write_request(go_req);
+    acq_go(go_req, "host search", hit);
+    base = (port_index(0) + 1000) & ~64'd3;
+    for (int k = 0; k < COUNT; k++) start_lost(FIRST + k, base + 64'(k * 2048));
+    for (int k = 0; k < COUNT; k++)
+      expect_request(FIRST + k, REACQ_QUEUED, 1, $sformatf("loss of channel %0d", FIRST + k));
+    rd(REG_ACQ_STATUS, value);
+    check(value[0] && int'(value[18:16]) == COUNT, $sformatf("ACQ_STATUS 0x%h before the reset, expected busy with %0d queued",
+                                                            value, COUNT));
+
+    // Core reset, with an access in its first cycle
+    stop_consuming = 1;
+    first_cycle_access(32'h5EED_ACC0);
+    reacq_queue.reset();
+    acq_model.flush();
+    acq_regs.reset();
+    models_after_core_reset();
+    acq_got.delete();
+    acq_seen = 0;
+    for (int p = 0; p < NP; p++) wait_port_up(p);
+    rd(REG_ACQ_STATUS, value);
+    check(value == 0, $sformatf("ACQ_STATUS 0x%h after the core reset", value));
+    rd(REG_ACQ_CTRL, value);
+    check(value == 0, $sformatf("ACQ_CTRL 0x%h after the core reset", value));
+    rd(REG_ACQ_RECORDS, value);
+    check(value == 0, $sformatf("ACQ_RECORDS %0d after the core reset", value));
+    rd(REG_ACQ_REACQ_DROPS, value);
+    check(value == 0, $sformatf("ACQ_REACQ_DROPS %0d after the core reset", value));
+    for (int k = 0; k < COUNT; k++) begin
+      rd(ch_reg(FIRST + k, REG_CH_STATE), value);
+      check(!value[0], $sformatf("channel %0d CH_STATE 0x%h after the core reset", FIRST + k, value));
+    end
+
+    // REACQ_EN again: the emptied queue serves nothing
+    acq_ring_setup(1);
+    wr(REG_IRQ_STATUS, 32'h3FFF);
+    wr(REG_IRQ_ENABLE, (32'(1) << IRQ_REACQ) | (32'(1) << IRQ_ACQ_DONE));
+    wr(REG_ACQ_CTRL, 32'h2);
+    void'(acq_regs.write(12'hA00, 32'h2));
+    reacq_queue.set_enable(1);
+    repeat (20_000) @(posedge clk);
+    rd(REG_ACQ_STATUS, value);
+    check(value == 0, $sformatf("ACQ_STATUS 0x%h with REACQ_EN set after the reset", value));
+    rd(REG_IRQ_STATUS, value);
+    check(value == 0, $sformatf("IRQ_STATUS 0x%h with REACQ_EN set after the reset", value));
+    acq_ring_read();
+    check(acq_got.size() == 0, $sformatf("%0d acquisition records after the reset", acq_got.size()));
+
+    // A host search after the reset misses the cache and runs to its record
+    anchor_loop_ports();
+    r = acq_request(0, 0, 256, 0, 1, 1, 2, 1, port_index(0) + 500);
+    acq_write_request(r);
+    acq_go(r, "search after the core reset", hit);
+    check(!hit, "testbench: the cache model survived the core reset");
+    acq_wait_done(2_000_000, "search after the core reset", done_cycle);
+    acq_expect(r, lgen[0].code, hit, "search after the core reset", res);
+    if (res == null) return;
+    acq_check_record(r, res, "search after the core reset", started, words);
+    rd(REG_ACQ_RECORDS, value);
+    check(value == 1, $sformatf("ACQ_RECORDS %0d after the search, expected 1", value));
+  endtask
+
   task run(string case_name);
     case (case_name)
       "handoff": case_handoff(0);
@@ -833,6 +945,7 @@ class grd_top_acq_cases extends grd_top_acq_checks;
       "ring_wrap": case_ring_wrap();
       "reacq_queue": case_reacq_queue();
       "reacq_rejump": case_reacq_rejump();
+      "reacq_reset": case_reacq_reset();
       "strong_bpsk": case_strong(0);
       "strong_boc": case_strong(1);
       default: fail($sformatf("unknown case '%s'", case_name));
