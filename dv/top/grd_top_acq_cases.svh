@@ -935,6 +935,205 @@ class grd_top_acq_cases extends grd_top_acq_checks;
     check(value == 1, $sformatf("ACQ_RECORDS %0d after the search, expected 1", value));
   endtask
 
+  // A GO that reaches the engine in the cycle in which it would take a reacquisition entry goes
+  // first, and the entry waits. The take follows the record of an ABORT by the pipeline's fixed
+  // drain, so the host writes ABORT and then GO a set number of cycles later. The first trial
+  // measures the ABORT's record time and the next 15 move the GO one cycle a trial across it,
+  // with the AXI4-Lite host's random skews off. Before the take the GO is refused as BUSY, after
+  // it the entry's search is under way and the GO is refused again, so exactly one trial, the GO
+  // in the cycle of the take, is accepted. Four channels that lose lock refill the queue for each
+  // round.
+  task case_reacq_go();
+    localparam int FIRST = 1;
+    localparam int COUNT = 4;
+    localparam int ROUNDS = 8;
+    localparam int TRIALS = 16;
+    loop_design_t d;
+    grd_tb_cfg_t lost;
+    grd_acq_req regs_req;
+    grd_acq_req running;
+    acq_reacq_t e;
+    bit [1:0] resp;
+    bit [31:0] value;
+    bit hit;
+    int accepted;
+    longint unsigned accepted_x;
+    int trial;
+    int refused;
+    longint unsigned x_first;
+    real samples;
+
+    add_loop_sat(0, '{port: 0, slot: 0, len: 256, boc_ratio: 0, boc_cos: 0, rho: 0.125, doppler: 1.37 * BIN_HZ,
+                       doppler_dot: 0.0, data_epochs: 0}, 0.5);
+    samples = 256.0 / 0.125;
+    d = default_design(samples, sample_rate());
+    begin
+      bit [31:0] profile[LOOP_PROFILE_WORDS];
+      design_profile(d, samples, sample_rate(), profile);
+      profile[14] = lock0_word(2, 2, 60, 90, 4);
+      profile[15] = lock1_word(65, 60);
+      write_profile(0, profile);
+    end
+    lost = loop_cfg(0, 0, TRACK_CONV, CTRL_SCALAR, 64, 0, loop_word0(0, 1, 0, 0, 0, 0, 0, 0));
+    lost.code_ofs[7] = -512;
+    lost.loop[2] = loop2_word(int'(100.0 * $log10(sample_rate() / samples)), 1);
+    for (int k = 0; k < COUNT; k++) use_channel(FIRST + k, lost);
+
+    // Dump records are not checked here, and reading them would move the host's writes
+    wr(ring_reg(RING_DUMP, REG_RING_CTRL), 32'h0);
+    reacq_queue = new();
+    regs_req = acq_request(0, 0, 256, 0, 1, 1, 2, 1, 0);
+    acq_write_request(regs_req);
+    wr(REG_ACQ_CTRL, 32'h2);
+    void'(acq_regs.write(12'hA00, 32'h2));
+    reacq_queue.set_enable(1);
+    wr(REG_IRQ_STATUS, 32'h3FFF);
+    wr(REG_IRQ_ENABLE, 32'(1) << IRQ_ACQ_DONE);
+    anchor_loop_ports();
+    host_max_skew = 0;
+    host_max_resp_wait = 0;
+
+    accepted = 0;
+    accepted_x = 0;
+    trial = 0;
+    refused = 0;
+    x_first = 0;
+    for (int round = 0; round < ROUNDS && trial < TRIALS; round++) begin
+      longint unsigned base;
+      longint unsigned limit;
+
+      // A host search that waits, and four entries behind it
+      running = regs_req.copy();
+      running.start = port_index(0) + 150_000;
+      acq_write_request(running);
+      acq_go(running, $sformatf("host search of round %0d", round), hit);
+      // The channels' dumps end on the satellite's code epochs, so their STARTs lie two epochs
+      // apart to keep their stops in order
+      base = (port_index(0) + 500) & ~64'd3;
+      for (int k = 0; k < COUNT; k++) start_lost(FIRST + k, base + 64'(k * 4096));
+      limit = cycle + 3_000_000;
+      do begin
+        repeat (4000) @(posedge clk);
+        rd(REG_ACQ_STATUS, value);
+      end while (int'(value[18:16]) < COUNT && cycle < limit);
+      check(value[0] && int'(value[18:16]) == COUNT, $sformatf("round %0d: ACQ_STATUS 0x%h, expected %0d queued", round,
+                                                              value, COUNT));
+      for (int k = 0; k < COUNT; k++) begin
+        e = '0;
+        e.ch = CH_W'(FIRST + k);
+        e.port = lost.port;
+        e.code_slot = lost.code_slot;
+        e.code_len = lost.len;
+        e.boc_ratio = lost.boc_ratio;
+        e.boc_cos = lost.boc_cos;
+        void'(reacq_queue.request(e));
+        cmds.running[FIRST+k] = 0;
+        cmds.queue[FIRST+k].delete();
+        cmds.newest_valid[FIRST+k] = 0;
+      end
+
+      while (reacq_queue.queued() != 0 && trial < TRIALS) begin
+        longint unsigned a0;
+        longint unsigned x;
+        longint unsigned go_cycle;
+        int unsigned seen;
+        string what;
+        x = (trial == 0) ? 64'(2 * FFT_N + 64 + 40) : x_first + 64'(trial - 1);
+        what = $sformatf("trial %0d (GO %0d cycles after ABORT)", trial, x);
+        seen = irq_rise.size();
+        @(posedge clk);
+        a0 = cycle;
+        axil_write(REG_ACQ_CMD, 32'h2, resp);
+        check(resp == AXI_RESP_OKAY, $sformatf("%s: ABORT answered %0d", what, resp));
+        while (cycle < a0 + x) @(posedge clk);
+        go_cycle = cycle;
+        axil_write(REG_ACQ_CMD, 32'h1, resp);
+        while (irq_rise.size() == seen && cycle < a0 + 64'(8 * FFT_N)) @(posedge clk);
+        if (irq_rise.size() == seen) begin
+          fail($sformatf("%s: no ACQ_DONE after the ABORT", what));
+          return;
+        end
+        note($sformatf("%s: record interrupt %0d cycles after the ABORT write, GO written at %0d, answered %0d", what,
+                       irq_rise[seen] - a0, go_cycle - a0, resp));
+        if (trial == 0) x_first = irq_rise[seen] - a0 - 12;
+        wr(REG_IRQ_STATUS, 32'(1) << IRQ_ACQ_DONE);
+        check_abort_record(running, what);
+
+        if (resp == AXI_RESP_OKAY) begin
+          // The GO went first: its search runs and the entry still waits
+          accepted++;
+          accepted_x = x;
+          running = regs_req.copy();
+          running.start = acq_regs.request().start;
+          hit = acq_model.lookup(running);
+          rd(REG_ACQ_STATUS, value);
+          check(value[0] && int'(value[18:16]) == reacq_queue.queued(),
+                $sformatf("%s: ACQ_STATUS 0x%h after the GO, expected busy with %0d queued", what, value,
+                          reacq_queue.queued()));
+        end else begin
+          refused++;
+          if (!reacq_queue.take(0, e)) begin
+            fail("testbench: the queue model has no entry");
+            return;
+          end
+          running = grd_acq_reacq_queue::serve(acq_regs, e, 0);
+          rd(REG_ACQ_STATUS, value);
+          check(value[0] && int'(value[18:16]) == reacq_queue.queued(),
+                $sformatf("%s: ACQ_STATUS 0x%h after the take, expected busy with %0d queued", what, value,
+                          reacq_queue.queued()));
+        end
+        trial++;
+      end
+
+      // End the round idle: the search under way is aborted, and so are the entries left
+      while (1) begin
+        int unsigned seen;
+        seen = irq_rise.size();
+        axil_write(REG_ACQ_CMD, 32'h2, resp);
+        check(resp == AXI_RESP_OKAY, $sformatf("ABORT at the end of round %0d answered %0d", round, resp));
+        while (irq_rise.size() == seen) @(posedge clk);
+        wr(REG_IRQ_STATUS, 32'(1) << IRQ_ACQ_DONE);
+        check_abort_record(running, $sformatf("end of round %0d", round));
+        repeat (20) @(posedge clk);
+        if (!reacq_queue.take(0, e)) break;
+        running = grd_acq_reacq_queue::serve(acq_regs, e, 0);
+      end
+      acq_wait_idle($sformatf("end of round %0d", round));
+    end
+
+    note($sformatf("%0d of %0d GO writes accepted, the last %0d cycles after its ABORT", accepted, trial - 1, accepted_x));
+    check(accepted == 1, $sformatf("%0d GO writes accepted in %0d trials across the take, expected exactly one", accepted,
+                                   trial - 1));
+    rd(REG_ACQ_STATUS, value);
+    check(!value[0] && value[18:16] == 0, $sformatf("ACQ_STATUS 0x%h at the end", value));
+    rd(12'hA48, value);
+    check(value == 32'(refused), $sformatf("ACQ_REFUSED %0d, expected %0d refused GO writes", value, refused));
+    host_max_skew = 2;
+    host_max_resp_wait = 3;
+  endtask
+
+  // The record of an aborted search. The cache state after a cut search is not specified, so the
+  // record's cache-hit flag is not compared; an entry's START is the write index when it was taken.
+  task check_abort_record(grd_acq_req r, string what);
+    grd_acq_rec got_rec;
+    grd_acq_rec expected;
+    grd_acq_result res;
+    string difference;
+    acq_wait_record();
+    if (acq_got.size() == 0) begin
+      fail($sformatf("%s: no record", what));
+      return;
+    end
+    got_rec = acq_got.pop_front();
+    if (r.reacq) r.start = got_rec.start;
+    res = new();
+    res.status = ACQ_ABORT;
+    res.cache_hit = got_rec.flags[ACQ_FLAG_CACHE_HIT];
+    expected = acq_model.record(r, res, 0, 0, REJ_NONE);
+    difference = got_rec.diff(expected);
+    if (difference != "") fail($sformatf("%s: record (got/expected):%s", what, difference));
+  endtask
+
   task run(string case_name);
     case (case_name)
       "handoff": case_handoff(0);
@@ -946,6 +1145,7 @@ class grd_top_acq_cases extends grd_top_acq_checks;
       "reacq_queue": case_reacq_queue();
       "reacq_rejump": case_reacq_rejump();
       "reacq_reset": case_reacq_reset();
+      "reacq_go": case_reacq_go();
       "strong_bpsk": case_strong(0);
       "strong_boc": case_strong(1);
       default: fail($sformatf("unknown case '%s'", case_name));
