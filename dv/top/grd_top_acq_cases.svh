@@ -771,6 +771,7 @@ class grd_top_acq_cases extends grd_top_acq_checks;
       string what;
       real code_err;
       real carr_err;
+      real carr_limit;
       longint unsigned target;
       what = $sformatf("%s at %0.0f dB-Hz", boc ? "BOC(1,1)" : "BPSK", levels[s]);
       r = acq_request(0, s, lens[s], 1, 3, -2, 5, 2, port_index(0) + 1000);
@@ -797,16 +798,20 @@ class grd_top_acq_cases extends grd_top_acq_checks;
         continue;
       end
 
-      // The START against the signal: code within one decimated sample, carrier within a fine step
+      // The START against the signal: code within one and a half decimated samples, as the unit
+      // tests check the best peak, and carrier within a quarter of a bin or of the inverse coherent
+      // time, whichever is wider, because noise moves the best cell between close hypotheses
       target = {words[3], words[2]};
       code_err = wrap(real'(words[13][31:16]) + real'({words[13][15:0], words[12]}) / TWO_48 - true_code(s, target),
                       real'(lens[s]));
       carr_err = signed48(words[4] | (64'(words[5]) << 32)) / TWO_48 - true_carr_rate(s, target);
       note($sformatf("%s: START code %0.3f chip and carrier %0.1f Hz off the signal", what, code_err,
                      carr_err * sample_rate()));
-      check(real_abs(code_err) <= 0.5, $sformatf("%s: START code phase %0.3f chip off", what, code_err));
-      check(real_abs(carr_err * sample_rate()) <= BIN_HZ / 4.0, $sformatf("%s: START carrier %0.1f Hz off", what,
-                                                                          carr_err * sample_rate()));
+      carr_limit = BIN_HZ / 4.0;
+      if (0.0625 * sample_rate() / real'(4 * lens[s]) > carr_limit) carr_limit = 0.0625 * sample_rate() / real'(4 * lens[s]);
+      check(real_abs(code_err) <= 0.75, $sformatf("%s: START code phase %0.3f chip off", what, code_err));
+      check(real_abs(carr_err * sample_rate()) <= carr_limit, $sformatf("%s: START carrier %0.1f Hz off, limit %0.1f Hz",
+                                                                         what, carr_err * sample_rate(), carr_limit));
       runners[channels[s]].add_cmd(words, to_chan_cfg(cfgs[channels[s]]));
       cmds.running[channels[s]] = 1;
     end
