@@ -104,6 +104,13 @@ throughput, ``grd_gnss_large``.
        and fractional bins in both builds, a best peak on the last lag of its
        window that leaves room for the side lag, noise only, requests and
        their checks, reacquisition, abort, port down, the cache and reset.
+       ``acq_strong`` and ``acq_strong_large`` search BPSK and BOC(1,1)
+       memory codes at 45, 55 and 60 dB-Hz with the reset scaling: the best
+       peak on the signal, the side-peak test passing on the BOC main peak,
+       the hand-off START and the search time, with no clipping in the
+       model's data transforms, coherent sums or inverse transforms.
+       ``acq_band`` puts two peaks in one row, so that their noise-floor
+       bands overlap.
 
 .. list-table::
    :header-rows: 1
@@ -192,7 +199,13 @@ throughput, ``grd_gnss_large``.
        ``REACQ_EN`` clear left to the host, a fifth request dropped, the
        entries served in order with decoys in the registers), a port reset
        during capture, and the search time of both builds against the
-       formula.
+       formula. BPSK and BOC(1,1) satellites at 45, 55 and 60 dB-Hz are
+       searched and handed off to channels in both builds
+       (``top_acq_strong_*``), and the 55 and 60 dB-Hz channels pull in and
+       track. ``top_acq_reacq_rejump`` serves a stop after failed re-jumps
+       from the queue, ``top_acq_reacq_reset`` cuts three queued entries with
+       a core reset, and ``top_acq_reacq_go`` moves a ``GO`` one cycle at a
+       time across the cycle in which an entry is taken.
    * - ``top_meas_*``
      - Tic snapshots sharing one index around starts, stops, commits and
        RATE steps at the tic and four samples either side, code-rate stops
