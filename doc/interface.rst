@@ -1608,8 +1608,10 @@ The engine is busy (``BUSY`` in ``ACQ_STATUS``) from the cycle after it takes
 a request, a ``GO`` write or a queue entry, until the cycle after the
 request's record is handed to the ring writer. A ``GO`` refused by its checks
 keeps it busy for five cycles only. A ``GO`` that arrives while the engine is
-busy is refused at once, and its write is answered in the next cycle. A request is checked in this order, and the first
-check that fails gives the status. A refused ``GO`` write is answered with SLVERR, writes no record,
+busy is refused at once, and its write is answered in the next cycle.
+
+A request is checked in this order, and the first check that fails gives the
+status. A refused ``GO`` write is answered with SLVERR, writes no record,
 leaves ``REFUSE`` in ``ACQ_STATUS`` and is counted in ``ACQ_REFUSED``. A
 refused reacquisition request writes a record with the status and raises
 ``IRQ_ACQ_DONE``.
