@@ -1839,8 +1839,11 @@ of window ``w``, code phase ``tau = w L + u``. Its power ``re^2 + im^2``
 never saturates). Every cell is therefore on one scale, whatever the
 exponents of its periods, and cells of different hypotheses compare directly.
 Outputs with ``u >= L`` hold wrapped lags and are dropped. A peak at code
-phase ``tau`` means that a code period starts at decimated sample ``tau`` of
-the capture.
+phase ``tau`` means that a code period starts within half a sample of the
+start of decimated sample ``tau``'s interval, which begins half a sample
+(4 port samples) before its centre. Each code sample stands for a whole
+interval of the chip, so the correlation peaks when the sample centres fall
+in mid-interval.
 
 After the last period of a window and hypothesis, its cells
 ``(tau, dop, A[u])`` are final. They are scanned in the order in which the last
@@ -1930,8 +1933,9 @@ sources). The command is:
    * - carrier phase
      - 0
    * - code phase
-     - ``Phi = ((T - E) R) mod (LEN 2^48)`` with ``E = START + 8 tau + 7``
-       the port index of the code period found (``tau`` of the best peak)
+     - ``Phi = ((T - E) R) mod (LEN 2^48)`` with ``E = START + 8 tau + 3``
+       the port index of the code period found (``tau`` of the best peak),
+       half a decimated sample before the centre of sample ``tau``
    * - subcarrier phase
      - ``(BOC_RATIO Phi) mod 2^64``
    * - step and rate enables

@@ -424,7 +424,7 @@ module grd_acq_finish
         target_r[1:0]   <= 2'b00;
       end
       FIN_EPOCH: begin
-        {carry_r, epoch_r[31:0]} <= 33'(i_req.start[31:0]) + 33'({i_peaks[0].tau, 3'b111});
+        {carry_r, epoch_r[31:0]} <= 33'(i_req.start[31:0]) + 33'({i_peaks[0].tau, 3'b011});
       end
       FIN_EPOCH_HI: begin
         epoch_r[63:32] <= i_req.start[63:32] + 32'(carry_r);
