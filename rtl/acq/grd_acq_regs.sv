@@ -70,7 +70,6 @@ module grd_acq_regs
   localparam logic [WORD_W-1:0] W_SCALE = 6'h0E;
   localparam logic [WORD_W-1:0] W_SCALE_DATA = 6'h0F;
   localparam logic [WORD_W-1:0] W_SCALE_CODE = 6'h10;
-  localparam logic [WORD_W-1:0] W_SCALE_INV = 6'h11;
   localparam logic [WORD_W-1:0] W_REFUSED = 6'h12;
   localparam logic [WORD_W-1:0] W_DROPS = 6'h13;
   localparam logic [WORD_W-1:0] W_CYCLES = 6'h14;
@@ -93,7 +92,6 @@ module grd_acq_regs
   logic        [                     31:0] scale_r;
   logic        [          ACQ_SCALE_W-1:0] scale_data_r;
   logic        [          ACQ_SCALE_W-1:0] scale_code_r;
-  logic        [          ACQ_SCALE_W-1:0] scale_inv_r;
   logic        [                     31:0] refused_r;
   logic        [                     31:0] drops_r;
   logic        [                     31:0] records_r;
@@ -131,9 +129,8 @@ module grd_acq_regs
   logic                                    long2_r;
   logic                                    long3_r;
   logic                                    span_r;
-  logic                                    go_pending_r;
-  logic                                    check_free;
   logic                                    take_go;
+  logic                                    go_refused;
   logic                                    take_reacq;
   logic                                    param_bad;
   logic                                    late;
@@ -160,9 +157,11 @@ module grd_acq_regs
   assign abort_write   = cmd_write && !cmd_multi && i_reg_req.wdata[1];
   assign flush_write   = cmd_write && !cmd_multi && i_reg_req.wdata[2];
 
-  // A search, a request under check or a waiting GO all count as busy
+  // A search or a request under check counts as busy, and a GO or FLUSH that
+  // finds the engine busy is refused at once
   assign busy_now      = i_busy || check_valid_r != '0 || request_r;
   assign flush_refused = flush_write && busy_now;
+  assign go_refused    = go_write && busy_now;
 
   // Register writes
   always_ff @(posedge i_clk) begin
@@ -183,7 +182,6 @@ module grd_acq_regs
       scale_r      <= 32'h0080_0905;
       scale_data_r <= scale_data_reset(FFT_POINTS);
       scale_code_r <= scale_code_reset(FFT_POINTS);
-      scale_inv_r  <= scale_inv_reset(FFT_POINTS);
     end else if (write) begin
       case (word)
         W_CTRL: begin
@@ -204,7 +202,6 @@ module grd_acq_regs
         W_SCALE:      scale_r <= i_reg_req.wdata & 32'h00FF_1F0F;
         W_SCALE_DATA: scale_data_r <= i_reg_req.wdata[ACQ_SCALE_W-1:0];
         W_SCALE_CODE: scale_code_r <= i_reg_req.wdata[ACQ_SCALE_W-1:0];
-        W_SCALE_INV:  scale_inv_r <= i_reg_req.wdata[ACQ_SCALE_W-1:0];
         default:      ;
       endcase
     end
@@ -231,21 +228,9 @@ module grd_acq_regs
 
   // Check pipeline entry: a GO first, a reacquisition request only when
   // nothing else is under way
-  assign check_free = check_valid_r == '0;
-  assign take_go = check_free && (go_pending_r || go_write);
-  assign take_reacq = check_free && !take_go && !go_pending_r && !busy_now && reacq_en_r
-      && queue_valid;
+  assign take_go = go_write && !busy_now;
+  assign take_reacq = !take_go && !busy_now && reacq_en_r && queue_valid;
   assign queue_pop = take_reacq;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      go_pending_r <= 1'b0;
-    end else if (take_go) begin
-      go_pending_r <= 1'b0;
-    end else if (go_write) begin
-      go_pending_r <= 1'b1;
-    end
-  end
 
   // Request as the registers hold it, or with the reacquisition fields
   always_comb begin
@@ -275,7 +260,6 @@ module grd_acq_regs
     req0.side_thr   = scale_r[23:16];
     req0.scale_data = scale_data_r;
     req0.scale_code = scale_code_r;
-    req0.scale_inv  = scale_inv_r;
     if (!take_go) begin
       req0.reacq      = 1'b1;
       req0.port       = queue_head.port;
@@ -372,9 +356,7 @@ module grd_acq_regs
   assign late       = start < port_index;
 
   always_comb begin
-    if (check_go_r[STAGES-1] && i_busy) begin
-      verdict = ACQ_BUSY;
-    end else if (param_bad_r[4]) begin
+    if (param_bad_r[4]) begin
       verdict = ACQ_PARAM;
     end else if (long3_r) begin
       verdict = ACQ_LONG;
@@ -427,7 +409,7 @@ module grd_acq_regs
       if (verdict_valid && check_go_r[STAGES-1] && verdict != ACQ_DONE) begin
         refused_r <= refused_r + 1'b1;
         refuse_r  <= verdict;
-      end else if (flush_refused) begin
+      end else if (flush_refused || go_refused) begin
         refused_r <= refused_r + 1'b1;
         refuse_r  <= ACQ_BUSY;
       end
@@ -467,7 +449,6 @@ module grd_acq_regs
       W_SCALE:      rdata = scale_r;
       W_SCALE_DATA: rdata = 32'(scale_data_r);
       W_SCALE_CODE: rdata = 32'(scale_code_r);
-      W_SCALE_INV:  rdata = 32'(scale_inv_r);
       W_REFUSED:    rdata = refused_r;
       W_DROPS:      rdata = drops_r;
       W_CYCLES:     rdata = i_cycles;
@@ -487,11 +468,11 @@ module grd_acq_regs
     end else begin
       rsp_valid_r <= 1'b0;
       rsp_error_r <= 1'b0;
-      if (go_write) begin
+      if (take_go) begin
         go_wait_r <= 1'b1;
-      end else if (read || (write && !go_write)) begin
+      end else if (read || write) begin
         rsp_valid_r <= 1'b1;
-        rsp_error_r <= cmd_multi || flush_refused;
+        rsp_error_r <= cmd_multi || flush_refused || go_refused;
       end
       if (go_wait_r && verdict_valid && check_go_r[STAGES-1]) begin
         go_wait_r   <= 1'b0;
@@ -517,6 +498,9 @@ module grd_acq_regs
   a_go_answered: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       go_write |-> !go_wait_r)
     else $error("%m: GO while an earlier GO waits for its verdict");
+  a_checks_while_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_valid_r != '0 |-> !i_busy)
+    else $error("%m: a request under check while the engine is busy");
   a_no_request_while_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_request |-> !i_busy)
     else $error("%m: request accepted while a search runs");
