@@ -265,7 +265,6 @@
 #define GRD_ACQ_SCALE 0x0A38u
 #define GRD_ACQ_SCALE_DATA 0x0A3Cu
 #define GRD_ACQ_SCALE_CODE 0x0A40u
-#define GRD_ACQ_SCALE_INV 0x0A44u
 #define GRD_ACQ_REFUSED 0x0A48u
 #define GRD_ACQ_REACQ_DROPS 0x0A4Cu
 #define GRD_ACQ_CYCLES 0x0A50u
@@ -614,7 +613,6 @@ typedef struct {
 #define GRD_ACQ_W_SIDE 7u
 #define GRD_ACQ_W_PEAK_PHASE_DOP(q) (8u + 2u * (q))
 #define GRD_ACQ_W_PEAK_POWER(q) (9u + 2u * (q))
-#define GRD_ACQ_POWER_SHIFT 5
 
 #define GRD_ACQ_HDR_TAG_MASK 0x000000FFu
 #define GRD_ACQ_HDR_PORT_SHIFT 8
@@ -634,6 +632,9 @@ typedef struct {
 #define GRD_ACQ_VERDICT_CH_HI_MASK 0x00000007u
 #define GRD_ACQ_VERDICT_SHIFT 4
 #define GRD_ACQ_VERDICT_MASK 0x00000070u
+/* Peak, noise-floor and side powers are shifted right by this power shift */
+#define GRD_ACQ_VERDICT_POWER_SHIFT_SHIFT 8
+#define GRD_ACQ_VERDICT_POWER_SHIFT_MASK 0x00000F00u
 
 static inline unsigned grd_acq_handoff_ch(const uint32_t *w) {
   return (w[GRD_ACQ_W_HEADER] >> GRD_ACQ_HDR_CH_SHIFT) |
