@@ -1,64 +1,38 @@
-# Layout configuration for the stock OpenROAD flow on ASAP7
+# Layout of one unit or top on ASAP7 with the stock OpenROAD flow
 #
-# BUILD picks the small or large build and UNIT one module of it. A unit is
-# sized for its build: the build parameters it declares get that build's values.
-#   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk BUILD=small UNIT=grd_engine
+#   make pnr UNIT=grd_engine SIZE=small
+#
+# The flow starts from the synthesized netlist of the unit (NETLIST), so this
+# file holds settings only. The sources and each unit's build parameters are in
+# the build's file list and in syn/units.list.
 
-GRD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
-BUILD ?= small
-UNIT ?= grd_gnss_$(BUILD)
-
-ifeq ($(filter small large,$(BUILD)),)
-$(error BUILD must be small or large, not '$(BUILD)')
-endif
+UNIT ?= grd_gnss_small
+SIZE ?= small
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
-export DESIGN_NICKNAME = $(UNIT)_$(BUILD)
-
-# Sources from the build's file list
-# A nested list that does not exist yet is left out with a warning, so a unit
-# can be built while other areas are still missing.
-grd_list_words = $(if $(strip $(1)),$(if $(wildcard $(GRD_ROOT)/$(1)),$(file <$(GRD_ROOT)/$(1)),$(warning file list $(1) is missing, left out)))
-grd_expand = $(if $(1),$(if $(filter -f,$(firstword $(1))),$(call grd_flatten,$(word 2,$(1))) $(call grd_expand,$(wordlist 3,$(words $(1)),$(1))),$(filter-out +incdir+%,$(firstword $(1))) $(call grd_expand,$(wordlist 2,$(words $(1)),$(1)))))
-grd_flatten = $(call grd_expand,$(call grd_list_words,$(1)))
-
-GRD_FILE_LIST = rtl/grd_gnss_$(BUILD).f
-export VERILOG_FILES := $(addprefix $(GRD_ROOT)/,$(strip $(call grd_flatten,$(GRD_FILE_LIST))))
-export VERILOG_INCLUDE_DIRS = $(GRD_ROOT)/rtl
-export SYNTH_HDL_FRONTEND = slang
-export SDC_FILE = $(GRD_ROOT)/syn/constraints.sdc
-
-# Build parameters of a unit, with the values that grd_pkg gives the build
-GRD_SIZE = $(if $(filter small,$(BUILD)),SMALL,LARGE)
-grd_pkg_value = $(shell sed -n 's/^ *localparam int $(1) = \([0-9][0-9]*\);.*/\1/p' $(GRD_ROOT)/rtl/grd_pkg.sv)
-GRD_BUILD_PARAMS := NUM_PORTS $(call grd_pkg_value,$(GRD_SIZE)_PORTS) \
-	NUM_CHANNELS $(call grd_pkg_value,$(GRD_SIZE)_CHANNELS) \
-	NUM_ENGINES $(call grd_pkg_value,$(GRD_SIZE)_ENGINES) \
-	FFT_POINTS $(call grd_pkg_value,$(GRD_SIZE)_FFT_POINTS)
-GRD_HEADER_END = /^ *[)] *;/
-GRD_UNIT_PARAMS := $(shell sed -n '/^module $(UNIT)\b/,$(GRD_HEADER_END)p' $(VERILOG_FILES) | grep -oE '\bparameter +int +[A-Z_]+' | awk '{print $$3}')
-grd_pairs = $(if $(2),$(if $(filter $(firstword $(2)),$(1)),$(wordlist 1,2,$(2)) )$(call grd_pairs,$(1),$(wordlist 3,$(words $(2)),$(2))))
-export VERILOG_TOP_PARAMS := $(strip $(call grd_pairs,$(GRD_UNIT_PARAMS),$(GRD_BUILD_PARAMS)))
+export DESIGN_NICKNAME = $(UNIT)_$(SIZE)
+export SYNTH_NETLIST_FILES = $(NETLIST)
+export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
 # Corners
-# The slow corner sets timing and the fast corner hold. The macros have one
-# Liberty file each, read at both corners, and come last.
+# The slow corner sets the clock and the fast corner hold. The macros have one
+# Liberty file each, read at both corners.
 export CORNER = WC
 export CORNERS = WC BC
-GRD_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
+MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
 	fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 \
 	fakeram_256x128 fakeram_256x64 fakeram_32x46 fakeram_512x8 fakeram_64x20 \
 	fakeram_64x22 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
-export ADDITIONAL_LEFS = $(foreach m,$(GRD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(GRD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Arrays over 4,096 bits are macros behind the RAM wrappers, so none reaches
-# the limit of flop-built memories.
+# Arrays over 4,096 bits are macros behind the RAM wrappers
 export SYNTH_MEMORY_MAX_BITS = 4096
 
 # Floorplan and placement

@@ -42,7 +42,6 @@ set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clk]
 set sample_clock_ports [get_ports -quiet i_smp_clk]
 set num_sample_ports [llength $sample_clock_ports]
 set sample_inputs {}
-set clock_groups [list -group [get_clocks core_clk]]
 
 if {$num_sample_ports > 0} {
   set raw_width [expr {[llength [get_ports -quiet i_smp_i]] / $num_sample_ports}]
@@ -60,27 +59,51 @@ for {set port 0} {$port < $num_sample_ports} {incr port} {
   set_input_delay -max [expr {$input_max_share * $sample_period}] -clock $clock_name $data
   set_input_delay -min [expr {$input_min_share * $sample_period}] -clock $clock_name $data
   set sample_inputs [concat $sample_inputs [port_names $data]]
-  lappend clock_groups -group [get_clocks $clock_name]
 }
 
 # Time-mark input
 # The mark comes from outside the receiver on no clock of ours, and each sample
-# port takes it through a two-flop grd_sync. It is given a virtual clock of its
-# own in a group apart, so no path from it is timed.
+# port takes it through a two-flop grd_sync. Its port delays are given on a
+# virtual clock at the core period, so that they read as those of the core
+# ports, and the path from the pin to the synchronizer is bounded below.
 set time_mark [get_ports -quiet i_time_mark]
 if {[llength $time_mark] > 0} {
-  create_clock -name time_mark_clk -period $sample_period
-  set_input_delay -max [expr {$input_max_share * $sample_period}] -clock time_mark_clk $time_mark
-  set_input_delay -min [expr {$input_min_share * $sample_period}] -clock time_mark_clk $time_mark
-  lappend clock_groups -group [get_clocks time_mark_clk]
+  create_clock -name time_mark_clk -period $core_period
+  set_input_delay -max [expr {$input_max_share * $core_period}] -clock time_mark_clk $time_mark
+  set_input_delay -min [expr {$input_min_share * $core_period}] -clock time_mark_clk $time_mark
 }
 
 # Clock domain crossings
 # Every crossing between the core and a sample port goes through the async FIFO,
-# whose gray-coded pointers pass through grd_sync and whose data are read only
-# after the pointer that covers them has arrived. The clocks share no timed path.
-if {[llength $clock_groups] > 2} {
-  set_clock_groups -asynchronous -name domains {*}$clock_groups
+# whose gray-coded pointers and flush requests pass through grd_sync and whose
+# data are read only after the pointer that covers them has arrived. The clocks
+# have no fixed phase, so no hold check between them means anything.
+#
+# Asynchronous clock groups would leave these wires untimed, and layout could
+# then skew the bits of one gray pointer apart by more than a sample period, so
+# that the far side sees a code that was never sent. The groups also outrank a
+# path delay, so instead every path from one domain to another is held to one
+# core period with the clock latency left out. This keeps the bits of each
+# pointer within a period of the faster clock, and the FIFO's data within the
+# time that the pointer takes through its three flops.
+set crossing_bound $core_period
+set sample_clocks [get_clocks -quiet smp_clk_*]
+set async_clocks [concat $sample_clocks [get_clocks -quiet time_mark_clk]]
+foreach from_clock [concat [get_clocks core_clk] $async_clocks] {
+  foreach to_clock [concat [get_clocks core_clk] $sample_clocks] {
+    if {$from_clock ne $to_clock} {
+      set_max_delay -ignore_clock_latency -from $from_clock -to $to_clock $crossing_bound
+      set_false_path -hold -from $from_clock -to $to_clock
+    }
+  }
+}
+
+# A port's reset is a level that the core takes through a two-flop grd_sync.
+# It arrives at the sender's delay on the sample clock, which the bound above
+# would count against a core period, so its bound adds that delay.
+foreach port [get_ports -quiet i_smp_rst_n*] {
+  set_max_delay -ignore_clock_latency -from $port -to [get_clocks core_clk] \
+    [expr {$input_max_share * $sample_period + $crossing_bound}]
 }
 
 # Core-clock ports: AXI, reset, PPS and the interfaces of the units
