@@ -1,0 +1,75 @@
+# Layout of one unit with the stock OpenROAD flow run by laypnr, its checks and
+# the equivalence of the routed netlist with eqcheck
+#
+#   make pnr UNIT=grd_engine SIZE=small    one unit
+#   make pnr                               every unit of PNR_UNITS, in turn
+#
+# The unit is synthesized with gatesyn first (make synth), and the flow starts
+# from that netlist. Results go to build/pnr/UNIT_SIZE: flow.log, the flow's
+# logs/, reports/ and results/ folders, check.txt (the report checker) and
+# eq/ (the equivalence job and its report). The run fails on a flow error, on a
+# report that the checker refuses, or on any equivalence result but a pass.
+
+PNR_CORES ?= 3
+PNR_UNIT = $(if $(UNIT),$(UNIT),grd_gnss_$(SIZE))
+PNR_NAME = $(PNR_UNIT)_$(SIZE)
+PNR_DIR = $(CURDIR)/build/pnr/$(PNR_NAME)
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_NAME)/base
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(PNR_NAME)/base
+PNR_LOGS = $(PNR_DIR)/logs/asap7/$(PNR_NAME)/base
+PNR_NETLIST = $(CURDIR)/build/synth/$(PNR_UNIT)/$(SIZE)/netlist.v
+
+# The tops, at about 518,000 and 1.1 million cells, are laid out unit by unit
+PNR_UNITS ?= $(shell awk '!/^ *(\#|$$)/ && $$1 !~ /^grd_gnss_/ { print $$1 ":" $$2 }' syn/units.list)
+
+# The flow is given the netlist as its synthesis result, and -o keeps make from
+# running synthesis again over it.
+PNR_FLOW = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(PNR_UNIT) SIZE=$(SIZE) \
+	NETLIST=$(PNR_NETLIST) WORK_HOME=$(PNR_DIR) FLOW_VARIANT=base \
+	OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) \
+	POST_FINAL_REPORT_TCL=$(CURDIR)/syn/signoff.tcl \
+	-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+.PHONY: pnr pnr-unit pnr-layout pnr-check pnr-eq
+
+pnr:
+ifeq ($(UNIT),)
+	@status=0; for entry in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$${entry%%:*} SIZE=$${entry##*:} || status=1; \
+	done; \
+	for entry in $(PNR_UNITS); do \
+	  cat build/pnr/$${entry%%:*}_$${entry##*:}/summary.txt 2> /dev/null || \
+	    echo "pnr $${entry%%:*} ($${entry##*:}): no result"; \
+	done; exit $$status
+else
+	@$(MAKE) --no-print-directory pnr-unit
+endif
+
+pnr-unit:
+	@rm -f $(PNR_DIR)/summary.txt
+	@$(MAKE) --no-print-directory synth UNIT=$(PNR_UNIT) SIZE=$(SIZE)
+	@$(MAKE) --no-print-directory pnr-layout
+	@status=0; $(MAKE) --no-print-directory pnr-check || status=1; \
+	  $(MAKE) --no-print-directory pnr-eq || status=1; \
+	  cat $(PNR_DIR)/check.txt $(PNR_DIR)/eq/result.txt > $(PNR_DIR)/summary.txt 2> /dev/null; \
+	  exit $$status
+
+pnr-layout:
+	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/results $(PNR_DIR)/objects $(PNR_DIR)/eq
+	@mkdir -p $(PNR_RESULTS)
+	@cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	@cp syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "pnr $(PNR_UNIT) ($(SIZE)): laypnr with the stock flow on $(PNR_CORES) cores, log in $(PNR_DIR)/flow.log"
+	@start=$$(date +%s); $(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || \
+	  { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr $(PNR_UNIT): FAILED (flow)"; exit 1; }; \
+	  echo "pnr $(PNR_UNIT): layout took $$(( $$(date +%s) - start )) s"
+
+pnr-check:
+	@tools/pnr_check.py --unit $(PNR_UNIT) --size $(SIZE) --netlist $(PNR_NETLIST) \
+	  --reports $(PNR_REPORTS) --logs $(PNR_LOGS) --results $(PNR_RESULTS) > $(PNR_DIR)/check.txt; \
+	  status=$$?; cat $(PNR_DIR)/check.txt; exit $$status
+
+pnr-eq:
+	@tools/pnr_eq.sh $(PNR_UNIT) $(SIZE) $(PNR_DIR)
