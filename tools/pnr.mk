@@ -73,3 +73,39 @@ pnr-check:
 
 pnr-eq:
 	@tools/pnr_eq.sh $(PNR_UNIT) $(SIZE) $(PNR_DIR)
+
+# Gate-level simulation of the synthesized small top with Poppy
+#
+#   make gate-xstart    reset from unknown values, control outputs known after it
+#   make gate-e2e       the top_e2e test on the netlist (GATE_SEED, default 1)
+#
+# The netlist is that of make synth UNIT=grd_gnss_small SIZE=small, which must
+# have run. The platform's cell models are read as libraries, with their timing
+# checks off, so the flops start unknown and every value is zero-delay.
+GATE_DIR = build/gate
+GATE_NETLIST = build/synth/grd_gnss_small/small/netlist.v
+GATE_CELLS = $(addprefix -v ,$(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v)
+GATE_SEED ?= 1
+GATE_RUN = poppy sim --threads 2 --build-threads 2 --timescale 1ns/1ps -nospecify \
+	--cache $(GATE_DIR)/$(1)/cache -f $(2) $(GATE_NETLIST) $(GATE_CELLS) --top $(3) \
+	--seed $(GATE_SEED) +seed=$(GATE_SEED)
+
+.PHONY: gate-xstart gate-e2e
+
+gate-xstart gate-e2e:
+	@test -s $(GATE_NETLIST) || { echo "$@: no netlist, run make synth UNIT=grd_gnss_small SIZE=small"; exit 1; }
+	@mkdir -p $(GATE_DIR)/$@
+	@echo "$@: Poppy on $(GATE_NETLIST), log in $(GATE_DIR)/$@/seed_$(GATE_SEED).log"
+	@start=$$(date +%s); status=0; \
+	  $(call GATE_RUN,$@,$(GATE_LIST_$@),$(GATE_TOP_$@)) > $(GATE_DIR)/$@/seed_$(GATE_SEED).log 2>&1 || status=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); log=$(GATE_DIR)/$@/seed_$(GATE_SEED).log; \
+	  if [ $$status -eq 0 ] && { grep -q 'TEST FAILED' $$log || ! grep -q 'TEST PASSED' $$log; }; then status=1; fi; \
+	  if [ $$status -eq 0 ]; then echo "$@: PASS in $$seconds s"; \
+	  else tail -n 20 $$log; echo "$@: FAIL (exit $$status) after $$seconds s"; fi; \
+	  exit $$status
+
+GATE_LIST_gate-xstart = dv/gate/tb_gate_xstart.f
+GATE_TOP_gate-xstart = tb_gate_xstart
+GATE_LIST_gate-e2e = dv/gate/tb_top_e2e.f
+GATE_TOP_gate-e2e = tb_top_e2e
