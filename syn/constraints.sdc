@@ -36,6 +36,13 @@ proc port_bit {name index} {
 create_clock -name core_clk -period $core_period [get_ports i_clk]
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clk]
 
+# Core ports are timed against a virtual clock of the same period, which layout
+# gives the latency of the core clock tree. The logic on the far side of a port
+# sits behind the same tree, so its launch and capture move with ours. Against
+# the ideal core clock, every input of a unit missed hold by the tree's latency.
+create_clock -name core_port_clk -period $core_period
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_port_clk]
+
 # Sample clocks, one per port
 # Buses are looked up by name, because OpenROAD stops on a pattern such as
 # i_smp_clk[*] where a unit has no such port.
@@ -87,13 +94,19 @@ if {[llength $time_mark] > 0} {
 # pointer within a period of the faster clock, and the FIFO's data within the
 # time that the pointer takes through its three flops.
 set crossing_bound $core_period
-set sample_clocks [get_clocks -quiet smp_clk_*]
-set async_clocks [concat $sample_clocks [get_clocks -quiet time_mark_clk]]
-foreach from_clock [concat [get_clocks core_clk] $async_clocks] {
-  foreach to_clock [concat [get_clocks core_clk] $sample_clocks] {
-    if {$from_clock ne $to_clock} {
-      set_max_delay -ignore_clock_latency -from $from_clock -to $to_clock $crossing_bound
-      set_false_path -hold -from $from_clock -to $to_clock
+set domains [list [get_clocks {core_clk core_port_clk}]]
+foreach clock [get_clocks -quiet smp_clk_*] {
+  lappend domains [list $clock]
+}
+set sources $domains
+if {[llength [get_clocks -quiet time_mark_clk]] > 0} {
+  lappend sources [get_clocks time_mark_clk]
+}
+foreach from_domain $sources {
+  foreach to_domain $domains {
+    if {$from_domain ne $to_domain} {
+      set_max_delay -ignore_clock_latency -from $from_domain -to $to_domain $crossing_bound
+      set_false_path -hold -from $from_domain -to $to_domain
     }
   }
 }
@@ -102,7 +115,7 @@ foreach from_clock [concat [get_clocks core_clk] $async_clocks] {
 # It arrives at the sender's delay on the sample clock, which the bound above
 # would count against a core period, so its bound adds that delay.
 foreach port [get_ports -quiet i_smp_rst_n*] {
-  set_max_delay -ignore_clock_latency -from $port -to [get_clocks core_clk] \
+  set_max_delay -ignore_clock_latency -from $port -to [get_clocks {core_clk core_port_clk}] \
     [expr {$input_max_share * $sample_period + $crossing_bound}]
 }
 
@@ -115,11 +128,11 @@ foreach port [all_inputs] {
   }
 }
 if {[llength $core_inputs] > 0} {
-  set_input_delay -max [expr {$input_max_share * $core_period}] -clock core_clk $core_inputs
-  set_input_delay -min [expr {$input_min_share * $core_period}] -clock core_clk $core_inputs
+  set_input_delay -max [expr {$input_max_share * $core_period}] -clock core_port_clk $core_inputs
+  set_input_delay -min [expr {$input_min_share * $core_period}] -clock core_port_clk $core_inputs
 }
-set_output_delay -max [expr {$output_max_share * $core_period}] -clock core_clk [all_outputs]
-set_output_delay -min [expr {$output_min_share * $core_period}] -clock core_clk [all_outputs]
+set_output_delay -max [expr {$output_max_share * $core_period}] -clock core_port_clk [all_outputs]
+set_output_delay -min [expr {$output_min_share * $core_period}] -clock core_port_clk [all_outputs]
 
 set_driving_cell -lib_cell $driving_cell -pin $driving_pin [all_inputs -no_clocks]
 set_load $output_load [all_outputs]
