@@ -23,12 +23,13 @@ PNR_NETLIST = $(CURDIR)/build/synth/$(PNR_UNIT)/$(SIZE)/netlist.v
 PNR_UNITS ?= $(shell awk '!/^ *(\#|$$)/ && $$1 !~ /^grd_gnss_/ { print $$1 ":" $$2 }' syn/units.list)
 
 # The flow is given the netlist as its synthesis result, and -o keeps make from
-# running synthesis again over it.
+# running synthesis again over it. PNR_ALIGN_VIRTUAL_CLOCKS gives the virtual
+# clock of the core ports the latency of the core clock tree at every step.
 PNR_FLOW = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(PNR_UNIT) SIZE=$(SIZE) \
 	NETLIST=$(PNR_NETLIST) WORK_HOME=$(PNR_DIR) FLOW_VARIANT=base \
 	OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) \
-	POST_FINAL_REPORT_TCL=$(CURDIR)/syn/signoff.tcl \
+	POST_FINAL_REPORT_TCL=$(CURDIR)/syn/signoff.tcl PNR_ALIGN_VIRTUAL_CLOCKS=1 \
 	-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 .PHONY: pnr pnr-unit pnr-layout pnr-check pnr-eq
