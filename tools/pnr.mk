@@ -23,13 +23,17 @@ PNR_NETLIST = $(CURDIR)/build/synth/$(PNR_UNIT)/$(SIZE)/netlist.v
 PNR_UNITS ?= $(shell awk '!/^ *(\#|$$)/ && $$1 !~ /^grd_gnss_/ { print $$1 ":" $$2 }' syn/units.list)
 
 # The flow is given the netlist as its synthesis result, and -o keeps make from
-# running synthesis again over it. PNR_ALIGN_VIRTUAL_CLOCKS gives the virtual
-# clock of the core ports the latency of the core clock tree at every step.
+# running synthesis again over it. The hook pnr_align.tcl gives the virtual
+# clock of the core ports the latency of the core clock tree in every step
+# that times the design.
+PNR_ALIGN_STEPS = GLOBAL_PLACE RESIZE REPAIR_TIMING_POST_PLACE DETAIL_PLACE CTS GLOBAL_ROUTE \
+	DETAIL_ROUTE FINAL_REPORT
 PNR_FLOW = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(PNR_UNIT) SIZE=$(SIZE) \
 	NETLIST=$(PNR_NETLIST) WORK_HOME=$(PNR_DIR) FLOW_VARIANT=base \
 	OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) \
-	POST_FINAL_REPORT_TCL=$(CURDIR)/syn/signoff.tcl PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+	POST_FINAL_REPORT_TCL=$(CURDIR)/syn/signoff.tcl \
+	$(foreach step,$(PNR_ALIGN_STEPS),PRE_$(step)_TCL=$(CURDIR)/tools/pnr_align.tcl) \
 	-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 .PHONY: pnr pnr-unit pnr-layout pnr-check pnr-eq
