@@ -503,3 +503,42 @@ snapshot per pass, so a tic that fires in the block of a tic still open is
 skipped. ``grd_meas_merge`` queues the tokens of each engine, adds the loop
 fields of the channel's last dump before the tic's block, and feeds the
 assembler one token a cycle.
+
+Layout and timing
+-----------------
+
+The tops are too large to lay out in one piece (``make synth`` gives about
+520,000 cells for the small build and 1.1 million for the large one), so each
+unit that ``grd_gnss`` instantiates is laid out on its own, at the parameters
+that the build gives it (``syn/units.list``). ``make pnr UNIT=... SIZE=...``
+synthesizes the unit and places and routes that netlist at the slow (WC) and
+fast (BC) ASAP7 corners. A unit passes when every net is routed, the router
+leaves no DRC violation, setup and hold slack are zero or more at both corners,
+and the routed netlist is proved equal to the unit's RTL. The README lists the
+units laid out, with their figures.
+
+A unit's ports face other units rather than the pins of the chip. Input and
+output delays are shares of the core period (up to 20% and at least 2%), given
+on a virtual clock that layout moves with the latency of the core clock tree,
+because the flops on the far side of a port hang off the same tree. Timed
+against the ideal clock instead, every input of ``grd_dma`` missed hold by the
+tree's latency of about 140 ps.
+
+Crossings
+~~~~~~~~~
+
+The only paths between clock domains are those of each port's asynchronous
+FIFO (gray-coded pointers, flush requests and the entries), the port's reset,
+and the time mark into its synchronizer. The clocks have no fixed phase, but
+the wires still matter: if layout spread the bits of one gray pointer over
+more than a sample period, the far side could take a code that was never sent.
+Every path from one domain to another is therefore held to one core period
+(2.5 ns), with the clock latency left out, and hold is not checked between
+domains. Asynchronous clock groups are not used, because the timer lets them
+outrank a path delay and the bound would then never be checked. The
+synchronizer inputs are listed with their delay in each layout's report, and
+``make pnr`` fails if one misses the bound.
+
+A port's reset enters the core through a two-flop synchronizer, and its bound
+adds the sender's delay on the sample clock, which the port's input delay
+already counts.
