@@ -22,25 +22,31 @@ foreach corner $::env(CORNERS) {
 }
 
 # Crossing bounds
-# The same registers as in the constraints: the gray pointers and flush
-# requests of each async FIFO and the time-mark input, into the first flop of
-# their synchronizers.
+# The first flop of each synchronizer of a pointer, flush request or time
+# mark, with the worst path into it from another clock domain. The write side
+# of each port's FIFO runs on the sample clock and the read side on the core
+# clock. Paths are picked by the clocks they come from rather than by their
+# start, because synthesis may merge a pointer's register with another (the
+# top gray bit is the top binary bit).
 puts $signoff "section crossings"
-set sources [get_ports -quiet i_time_mark]
-set flops {}
+set core_side {}
+set sample_side {}
 foreach flop [all_registers -cells] {
   set name [get_full_name $flop]
-  if {[regexp {u_fifo[./](wr|rd)_gray_r|u_(wr|rd)_link[./](request|ack)_r} $name]} {
-    lappend sources $flop
-  }
-  if {[regexp {(u_(wr|rd)_ptr_sync|u_(wr|rd)_link[./]u_sync|u_mark_sync)[./]stage_r\\?\[0\\?\]} $name]} {
-    lappend flops $flop
+  if {[regexp {(u_wr_ptr_sync|u_rd_link[./]u_sync)[./]stage_r\\?\[0\\?\]} $name]} {
+    lappend core_side $flop
+  } elseif {[regexp {(u_rd_ptr_sync|u_wr_link[./]u_sync|u_mark_sync)[./]stage_r\\?\[0\\?\]} $name]} {
+    lappend sample_side $flop
   }
 }
-puts $signoff "flops [llength $flops]"
-if {[llength $flops] > 0} {
-  puts $signoff [report_text [list report_checks -path_delay max -from $sources -to $flops \
-    -format end -group_path_count 100000 -endpoint_path_count 1 -digits 1]]
+puts $signoff "flops [expr {[llength $core_side] + [llength $sample_side]}]"
+set sample_clocks [get_clocks -quiet {smp_clk_* time_mark_clk}]
+set core_clocks [get_clocks -quiet {core_clk core_port_clk time_mark_clk}]
+foreach {flops from_clocks} [list $core_side $sample_clocks $sample_side $core_clocks] {
+  if {[llength $flops] > 0} {
+    puts $signoff [report_text [list report_checks -path_delay max -from $from_clocks -to $flops \
+      -format end -group_path_count 100000 -endpoint_path_count 1 -digits 1]]
+  }
 }
 
 # Routing
