@@ -63,7 +63,7 @@ def parse_slack(lines):
                 raise CheckError(f"corner {key} twice in the slack section")
             worst[key] = None
             continue
-        match = re.fullmatch(r"(\S+)\s+(-?\d+(\.\d+)?)", line.strip())
+        match = re.fullmatch(r"(\S.*?)\s+(-?\d+(\.\d+)?)", line.strip())
         if match and key is not None:
             value = float(match.group(2))
             worst[key] = value if worst[key] is None else min(worst[key], value)
@@ -82,9 +82,9 @@ def parse_crossings(lines):
     endpoints = []
     for line in lines:
         text = line.strip()
-        if not text or re.fullmatch(r"-+", text) or text == "Required  Actual" \
+        if not text or re.fullmatch(r"-+", text) or re.fullmatch(r"Required\s+Actual", text) \
                 or re.fullmatch(r"Endpoint\s+Delay\s+Delay\s+Slack", text) \
-                or re.fullmatch(r"max_delay/setup group \S+", text):
+                or re.fullmatch(r"max_delay/setup group \S.*", text):
             continue
         match = re.fullmatch(r"flops (\d+)", text)
         if match:
