@@ -44,3 +44,8 @@ export MACRO_PLACE_HALO = 2 2
 
 # Units have thousands of ports on a small die, so pins take every track
 export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
+
+# Hold is repaired to 20 ps, because the routed wires differ from the
+# estimates that repair works on, and grd_chan's ports then missed hold by up
+# to 6 ps.
+export HOLD_SLACK_MARGIN = 20
