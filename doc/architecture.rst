@@ -515,7 +515,9 @@ synthesizes the unit and places and routes that netlist at the slow (WC) and
 fast (BC) ASAP7 corners. A unit passes when every net is routed, the router
 leaves no DRC violation, setup and hold slack are zero or more at both corners,
 and the routed netlist is proved equal to the unit's RTL. The README lists the
-units laid out, with their figures.
+units laid out, with their figures. Hold is repaired to a margin of 20 ps,
+because the routed wires take back a few picoseconds of what repair sees on
+its estimates.
 
 A unit's ports face other units rather than the pins of the chip. Input and
 output delays are shares of the core period (up to 20% and at least 2%), given
@@ -542,3 +544,12 @@ synchronizer inputs are listed with their delay in each layout's report, and
 A port's reset enters the core through a two-flop synchronizer, and its bound
 adds the sender's delay on the sample clock, which the port's input delay
 already counts.
+
+Gate level
+~~~~~~~~~~
+
+The synthesized small top runs ``top_e2e`` with the platform's cell models
+(``make gate-e2e``), and a testbench starts it from unknown values, resets it,
+and checks in every cycle after the reset that ``o_irq``, ``o_pps`` and every
+AXI valid and ready are known (``make gate-xstart``). These runs take the
+netlist before layout, in which every register starts unknown.
