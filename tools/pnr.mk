@@ -19,8 +19,14 @@ PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(PNR_NAME)/base
 PNR_LOGS = $(PNR_DIR)/logs/asap7/$(PNR_NAME)/base
 PNR_NETLIST = $(CURDIR)/build/synth/$(PNR_UNIT)/$(SIZE)/netlist.v
 
-# The tops, at about 518,000 and 1.1 million cells, are laid out unit by unit
-PNR_UNITS ?= $(shell awk '!/^ *(\#|$$)/ && $$1 !~ /^grd_gnss_/ { print $$1 ":" $$2 }' syn/units.list)
+# The tops, at about 520,000 and 1.1 million cells, are laid out unit by unit:
+# every unit at its small-build size, and at its large-build size those of
+# PNR_LARGE. grd_chan (255,000 cells), grd_loop (169,000), grd_acq and
+# grd_engine are left out there for their run time, and grd_host because its
+# 4,968 pins do not fit the die that the utilization gives.
+PNR_LARGE ?= grd_meas_merge grd_code_ram grd_frontend
+PNR_UNITS ?= $(shell awk '!/^ *(\#|$$)/ && $$1 !~ /^grd_gnss_/ && $$2 == "small" { print $$1 ":" $$2 }' syn/units.list) \
+	$(addsuffix :large,$(PNR_LARGE))
 
 # The flow is given the netlist as its synthesis result, and -o keeps make from
 # running synthesis again over it. The hook pnr_align.tcl gives the virtual
