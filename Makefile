@@ -115,3 +115,4 @@ clean:
 	rm -rf $(BUILD)
 
 include tools/synth.mk
+include tools/pnr.mk
