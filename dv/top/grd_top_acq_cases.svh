@@ -733,8 +733,10 @@ class grd_top_acq_cases extends grd_top_acq_checks;
   // BPSK or BOC(1,1) satellites at 45, 55 and 60 dB-Hz on port 0, each searched with the register
   // defaults and handed off to its own channel. The hand-off START lies on the signal in code and
   // carrier, every channel's records match the model, and the 55 and 60 dB-Hz channels, whose
-  // 256-chip codes give an update every 4,096 samples, pull in and track. The 45 dB-Hz satellite
-  // has a 1,023-chip code, so that one search finds it, and its loops are not checked for lock.
+  // 256-chip codes give short updates, pull in and track. The 45 dB-Hz satellite has a 1,023-chip
+  // code, so that one search finds it, and its loops are not checked for lock. BPSK runs at
+  // 2.046 Mchip/s (two decimated samples a chip). BOC(1,1) runs at 1.023 Mchip/s, because with two
+  // samples a chip a main peak between two samples looks like its side lobes.
   task case_strong(bit boc);
     real levels[3] = '{45.0, 55.0, 60.0};
     int lens[3] = '{1023, 256, 256};
@@ -747,14 +749,18 @@ class grd_top_acq_cases extends grd_top_acq_checks;
     bit started;
     bit hit;
     longint unsigned done_cycle;
+    real rho;
+    int spc_log2;
 
+    rho = boc ? 0.03125 : 0.0625;
+    spc_log2 = boc ? 2 : 1;
     for (int s = 0; s < 3; s++) begin
       real amp;
       real samples;
       amp = $sqrt(2.0 * gen.noise_sigma[0] * gen.noise_sigma[0] * $pow(10.0, levels[s] / 10.0) / sample_rate());
-      add_loop_sat(s, '{port: 0, slot: s, len: lens[s], boc_ratio: boc ? 2 : 0, boc_cos: 0, rho: 0.0625,
+      add_loop_sat(s, '{port: 0, slot: s, len: lens[s], boc_ratio: boc ? 2 : 0, boc_cos: 0, rho: rho,
                         doppler: dopplers[s] * BIN_HZ, doppler_dot: 0.0, data_epochs: 0}, amp);
-      samples = real'(lens[s]) / 0.0625;
+      samples = real'(lens[s]) / rho;
       d = boc ? boc_design(samples, sample_rate()) : default_design(samples, sample_rate());
       d.pll_bw = 0.1 * sample_rate() / samples;
       // The frequency discriminator is noisy over an eighth of a millisecond at these levels, so
@@ -774,7 +780,7 @@ class grd_top_acq_cases extends grd_top_acq_checks;
       real carr_limit;
       longint unsigned target;
       what = $sformatf("%s at %0.0f dB-Hz", boc ? "BOC(1,1)" : "BPSK", levels[s]);
-      r = acq_request(0, s, lens[s], 1, 3, -2, 5, 2, port_index(0) + 1000);
+      r = acq_request(0, s, lens[s], spc_log2, 3, -2, 4, 1, port_index(0) + 1000);
       r.boc_ratio = boc ? 2 : 0;
       r.handoff_en = 1;
       r.handoff_ch = channels[s];
@@ -799,16 +805,17 @@ class grd_top_acq_cases extends grd_top_acq_checks;
       end
 
       // The START against the signal: code within one and a half decimated samples, as the unit
-      // tests check the best peak, and carrier within a quarter of a bin or of the inverse coherent
-      // time, whichever is wider, because noise moves the best cell between close hypotheses
+      // tests check the best peak, and carrier within one fine step (half a bin) or a quarter of
+      // the inverse coherent time, whichever is wider, because noise moves the best cell between
+      // close hypotheses
       target = {words[3], words[2]};
       code_err = wrap(real'(words[13][31:16]) + real'({words[13][15:0], words[12]}) / TWO_48 - true_code(s, target),
                       real'(lens[s]));
       carr_err = signed48(words[4] | (64'(words[5]) << 32)) / TWO_48 - true_carr_rate(s, target);
       note($sformatf("%s: START code %0.3f chip and carrier %0.1f Hz off the signal", what, code_err,
                      carr_err * sample_rate()));
-      carr_limit = BIN_HZ / 4.0;
-      if (0.0625 * sample_rate() / real'(4 * lens[s]) > carr_limit) carr_limit = 0.0625 * sample_rate() / real'(4 * lens[s]);
+      carr_limit = BIN_HZ / 2.0;
+      if (rho * sample_rate() / real'(4 * lens[s]) > carr_limit) carr_limit = rho * sample_rate() / real'(4 * lens[s]);
       check(real_abs(code_err) <= 0.75, $sformatf("%s: START code phase %0.3f chip off", what, code_err));
       check(real_abs(carr_err * sample_rate()) <= carr_limit, $sformatf("%s: START carrier %0.1f Hz off, limit %0.1f Hz",
                                                                          what, carr_err * sample_rate(), carr_limit));
@@ -816,7 +823,7 @@ class grd_top_acq_cases extends grd_top_acq_checks;
       cmds.running[channels[s]] = 1;
     end
 
-    wait_samples(0, 200_000);
+    wait_samples(0, boc ? 320_000 : 200_000);
     check_all_records();
     for (int s = 1; s < 3; s++) begin
       int k;
