@@ -36,9 +36,8 @@ ci:
 # top-level runs, whose logic the other tests reach too: each takes 5 to 15
 # minutes under Verilator with coverage.
 VERILATOR_SKIP = perf_large perf_large_10ms perf_loop perf_loop_10ms top_commit_race_large \
-	top_large_range top_acq_time_large top_meas_large \
-	$(shell awk '$$3 == "dv/acq/tb_acq_large.f" { print $$1 }' dv/acq/tests.list) \
-	props_top_acq_handoff top_vector_filter top_vector_blended top_lock_reacq top_acq_reacq
+	top_large_range top_acq_time_large top_acq_strong_bpsk_large top_acq_strong_boc_large top_meas_large \
+	top_vector_filter top_vector_blended top_lock_reacq top_acq_strong_bpsk top_acq_strong_boc
 
 test-verilator:
 	@$(MAKE) --no-print-directory test SIM=verilator FIRST_SEED=1 X=$$(echo $(VERILATOR_SKIP) | tr ' ' ,)
