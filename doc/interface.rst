@@ -1608,8 +1608,10 @@ The engine is busy (``BUSY`` in ``ACQ_STATUS``) from the cycle after it takes
 a request, a ``GO`` write or a queue entry, until the cycle after the
 request's record is handed to the ring writer. A ``GO`` refused by its checks
 keeps it busy for five cycles only. A ``GO`` that arrives while the engine is
-busy is refused at once, and its write is answered in the next cycle. A request is checked in this order, and the first
-check that fails gives the status. A refused ``GO`` write is answered with SLVERR, writes no record,
+busy is refused at once, and its write is answered in the next cycle.
+
+A request is checked in this order, and the first check that fails gives the
+status. A refused ``GO`` write is answered with SLVERR, writes no record,
 leaves ``REFUSE`` in ``ACQ_STATUS`` and is counted in ``ACQ_REFUSED``. A
 refused reacquisition request writes a record with the status and raises
 ``IRQ_ACQ_DONE``.
@@ -1837,8 +1839,11 @@ of window ``w``, code phase ``tau = w L + u``. Its power ``re^2 + im^2``
 never saturates). Every cell is therefore on one scale, whatever the
 exponents of its periods, and cells of different hypotheses compare directly.
 Outputs with ``u >= L`` hold wrapped lags and are dropped. A peak at code
-phase ``tau`` means that a code period starts at decimated sample ``tau`` of
-the capture.
+phase ``tau`` means that a code period starts within half a sample of the
+start of decimated sample ``tau``'s interval, which begins half a sample
+(4 port samples) before its centre. Each code sample stands for a whole
+interval of the chip, so the correlation peaks when the sample centres fall
+in mid-interval.
 
 After the last period of a window and hypothesis, its cells
 ``(tau, dop, A[u])`` are final. They are scanned in the order in which the last
@@ -1928,8 +1933,9 @@ sources). The command is:
    * - carrier phase
      - 0
    * - code phase
-     - ``Phi = ((T - E) R) mod (LEN 2^48)`` with ``E = START + 8 tau + 7``
-       the port index of the code period found (``tau`` of the best peak)
+     - ``Phi = ((T - E) R) mod (LEN 2^48)`` with ``E = START + 8 tau + 3``
+       the port index of the code period found (``tau`` of the best peak),
+       half a decimated sample before the centre of sample ``tau``
    * - subcarrier phase
      - ``(BOC_RATIO Phi) mod 2^64``
    * - step and rate enables
