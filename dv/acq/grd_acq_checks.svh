@@ -260,7 +260,7 @@ class grd_acq_checks;
     real c0;
     grd_sat sat;
     sat = s.sat;
-    t0 = real'(r.start + 7) / GRD_FS_NOMINAL;
+    t0 = real'(r.start + 3) / GRD_FS_NOMINAL;
     chips = sat.code_phase0 + sat.chip_rate * t0;
     // Decimated samples from the capture's first sample to the next code period start
     c0 = (real'(sat.len) * $ceil(chips / real'(sat.len)) - chips) / sat.chip_rate * GRD_FS_NOMINAL / 8.0;

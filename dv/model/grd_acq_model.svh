@@ -1019,7 +1019,7 @@ class grd_acq_model;
     bit [47:0]        rate;
     bit [127:0]       phase;
     cmd = '0;
-    index_e = r.start + 8 * longint'(res.peak_tau[0]) + 7;
+    index_e = r.start + 8 * longint'(res.peak_tau[0]) + 3;
     diff = target - index_e;
     if (target < index_e || diff >= (64'd1 << 32)) return 0;
     carr = longint'(res.peak_dop[0]) <<< (37 - log2n);
