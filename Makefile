@@ -31,15 +31,14 @@ ci:
 
 # The same tests on Verilator, first seeds only, from a random start state.
 # Tests of the large top are left to the simulator, because Verilator takes
-# about ten minutes to build it. So are the acquisition engine's large-build
-# unit tests, whose testbench takes half an hour to build, and the longest
-# top-level runs, whose logic the other tests reach too: each takes 5 to 15
-# minutes under Verilator with coverage.
+# about ten minutes to build it. So are the strong-signal acquisition runs at
+# the top and three other long top-level runs, whose logic the other tests
+# reach too: each takes 10 to 17 minutes under Verilator with coverage.
 VERILATOR_SKIP = perf_large perf_large_10ms perf_loop perf_loop_10ms top_commit_race_large \
-	top_large_range top_acq_time_large top_meas_large top_dump_burst_large top_meas_write_hold_large \
-	top_port_reset_large top_core_reset_large top_e2e_reset_large top_meas_hold_period_large \
-	$(shell awk '$$3 == "dv/acq/tb_acq_large.f" { print $$1 }' dv/acq/tests.list) \
-	props_top_acq_handoff top_vector_filter top_vector_blended top_lock_reacq top_acq_reacq
+	top_large_range top_acq_time_large top_acq_strong_bpsk_large top_acq_strong_boc_large top_meas_large \
+	top_dump_burst_large top_meas_write_hold_large top_port_reset_large top_core_reset_large \
+	top_e2e_reset_large top_meas_hold_period_large \
+	top_vector_filter top_vector_blended top_lock_reacq top_acq_strong_bpsk top_acq_strong_boc
 
 test-verilator:
 	@$(MAKE) --no-print-directory test SIM=verilator FIRST_SEED=1 X=$$(echo $(VERILATOR_SKIP) | tr ' ' ,)
