@@ -16,14 +16,22 @@ TEST_OUT = $(BUILD)/test/$(SIM)
 all: ci
 
 # Every step runs even after an earlier one fails, and the run fails if any did.
-# The Verilator runs are those of the coverage target. The closing line adds up
+# The Verilator runs are those of the coverage target. Each step's wall-clock
+# time is printed after it, and the closing lines list them again and add up
 # the test runs of both simulators.
 ci:
-	@status=0; \
+	@status=0; times=""; ci_start=$$(date +%s); \
 	rm -f $(BUILD)/test/*/summary.txt; \
 	for step in lint test coverage elab formal mutants; do \
-	  $(MAKE) --no-print-directory $$step SLIM=1 || status=1; \
+	  start=$$(date +%s); step_status=ok; \
+	  $(MAKE) --no-print-directory $$step SLIM=1 || { status=1; step_status=failed; }; \
+	  took=$$(($$(date +%s) - start)); \
+	  line=$$(printf 'ci: %-9s %6d s  %3d:%02d  %s' $$step $$took $$((took / 60)) $$((took % 60)) $$step_status); \
+	  echo "$$line"; times="$$times$$line\n"; \
 	done; \
+	took=$$(($$(date +%s) - ci_start)); \
+	printf "$$times"; \
+	printf 'ci: %-9s %6d s  %3d:%02d\n' total $$took $$((took / 60)) $$((took % 60)); \
 	cat $(BUILD)/test/*/summary.txt 2> /dev/null | \
 	  awk '{ p += $$1; f += $$3; n++ } END { if (n < 2) exit 1; print p " passed, " f " failed" }' || \
 	  { echo "ci: a test summary is missing"; status=1; }; \
