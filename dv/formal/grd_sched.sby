@@ -12,8 +12,8 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions grd_pkg.sv grd_chan_pkg.sv grd_sched_pick.sv grd_sched_build.sv grd_sched_tokens.sv grd_sched.sv --top grd_sched -G NUM_PORTS=1 -G NUM_CHANNELS=2 -G NUM_ENGINES=1
-read_slang grd_pkg.sv grd_sched_props.sv top.sv --top top
+read_slang --ignore-assertions grd_pkg.sv grd_chan_pkg.sv grd_sched_pick.sv grd_sched_build.sv grd_sched_tokens.sv grd_sched.sv --top grd_sched -G NUM_PORTS=2 -G NUM_CHANNELS=2 -G NUM_ENGINES=1
+read_slang grd_pkg.sv grd_sched_props.sv top.sv --top top -G NUM_PORTS=2
 prep -top top
 
 [files]
@@ -30,7 +30,7 @@ dv/formal/grd_sched_props.sv
 module top
   import grd_pkg::*;
 #(
-    parameter int NUM_PORTS = 1,
+    parameter int NUM_PORTS = 2,
     parameter int CPE = 2,
     parameter int LOCAL_W = 1
 ) (
@@ -121,6 +121,12 @@ module top
 
   am_reset_first :
   assume property (@(posedge i_clk) !first_r || !i_rst_n);
+
+  // Both channels running, each on its own port, when a pass is taken
+  c_two_ports :
+  cover property (@(posedge i_clk) i_rst_n && o_pass_valid && i_pass_ready && &o_run &&
+                  o_run_port[0] != o_run_port[1] && 32'(o_run_port[0]) < NUM_PORTS &&
+                  32'(o_run_port[1]) < NUM_PORTS);
 
   grd_sched u_dut (
       .i_clk             (i_clk),
