@@ -106,9 +106,10 @@ false-lock:
 formal:
 	@dv/formal/run.sh -o $(BUILD)/formal -j $(J)
 
+# TABLE=file runs the rows of another table, such as newly drawn rows
 mutants:
 	@SIM_BUILD='$(SIM_BUILD)' SIM_ELAB='$(SIM_ELAB)' SIM_RUN='$(SIM_RUN)' TEST_TIMEOUT=$(TIMEOUT) \
-	  dv/mutants/run.sh -o $(BUILD)/mutants -j $(J)
+	  dv/mutants/run.sh -o $(BUILD)/mutants -j $(J) $(if $(TABLE),-t $(TABLE))
 
 clean:
 	rm -rf $(BUILD)
