@@ -1,23 +1,31 @@
 [tasks]
 prove
+bmc
 cover
 
-# Bounded: PDR did not close the proof in minutes, and each step of the
-# global formal clock is one edge of either clock
+# Each step of the global formal clock is one edge of either clock. PDR
+# closes the proof at two entries of one bit in about four minutes. At four
+# entries it did not finish, so that size is checked to a bound.
 [options]
 multiclock on
-prove: mode bmc
-prove: depth 44
+prove: mode prove
+bmc: mode bmc
+bmc: depth 44
 cover: mode cover
 cover: depth 40
 
 [engines]
-prove: smtbmc boolector
+prove: abc pdr
+bmc: smtbmc boolector
 cover: smtbmc boolector
 
 [script]
-read_slang --ignore-assertions grd_ram_pkg.sv grd_sync.sv grd_async_fifo_link.sv grd_async_fifo.sv --top grd_async_fifo -G WIDTH=2 -G DEPTH_LOG2=2
-read_slang grd_async_fifo_props.sv top.sv --top top -G WIDTH=2 -G DEPTH_LOG2=2
+prove: read_slang --ignore-assertions grd_ram_pkg.sv grd_sync.sv grd_async_fifo_link.sv grd_async_fifo.sv --top grd_async_fifo -G WIDTH=1 -G DEPTH_LOG2=1
+prove: read_slang grd_async_fifo_props.sv top.sv --top top -G WIDTH=1 -G DEPTH_LOG2=1
+bmc: read_slang --ignore-assertions grd_ram_pkg.sv grd_sync.sv grd_async_fifo_link.sv grd_async_fifo.sv --top grd_async_fifo -G WIDTH=2 -G DEPTH_LOG2=2
+cover: read_slang --ignore-assertions grd_ram_pkg.sv grd_sync.sv grd_async_fifo_link.sv grd_async_fifo.sv --top grd_async_fifo -G WIDTH=2 -G DEPTH_LOG2=2
+bmc: read_slang grd_async_fifo_props.sv top.sv --top top -G WIDTH=2 -G DEPTH_LOG2=2
+cover: read_slang grd_async_fifo_props.sv top.sv --top top -G WIDTH=2 -G DEPTH_LOG2=2
 prep -top top
 
 [files]
