@@ -4,7 +4,8 @@
 // (one each time it goes down). The scoreboard takes reads in order without
 // duplicates and lets entries go missing only across a flush. Once the read side
 // is back up it must return no entry from before a flush that it could have
-// noticed, that is one that began NOTICE read clocks earlier.
+// noticed, that is one that began NOTICE read clocks earlier. No entry is read
+// before its write pointer has crossed the three synchronizer flops.
 module tb_async_fifo;
 
   localparam int WIDTH = 32;
@@ -15,6 +16,7 @@ module tb_async_fifo;
   localparam int PHASE_NS = 40_000;
   localparam int RECOVERY_CYCLES = 64;
   localparam int NOTICE = 3;
+  localparam int CROSS_EDGES = 4;
   localparam int WATCHDOG_NS = PHASES * PHASE_NS + 200_000;
 
   // Clocks and resets
@@ -67,6 +69,8 @@ module tb_async_fifo;
   // Scoreboard state
   logic [WIDTH-1:0] written_data[MAX_WRITES];
   int written_epoch[MAX_WRITES];
+  int written_rd_edge[MAX_WRITES];
+  int rd_edges = 0;
   int writes = 0;
   int reads = 0;
   int wr_epoch = 0;
@@ -109,6 +113,7 @@ module tb_async_fifo;
       if (!wr_was_up) first_cycle_writes++;
       written_data[writes]  = wr_data;
       written_epoch[writes] = wr_epoch;
+      written_rd_edge[writes] = rd_edges;
       writes++;
       wr_valid <= 1'b0;
     end
@@ -126,6 +131,7 @@ module tb_async_fifo;
   always @(posedge rd_clk) begin
     bit up;
     int seq;
+    rd_edges++;
     up = rd_rst_n && !rd_peer_down;
     if (up && !rd_was_up) min_epoch = epoch_seen[NOTICE-1];
     for (int i = NOTICE - 1; i > 0; i--) epoch_seen[i] = epoch_seen[i-1];
@@ -144,6 +150,10 @@ module tb_async_fifo;
         fail($sformatf("entry %0d read as %h, written as %h", seq, rd_data, written_data[seq]));
       end else if (seq <= last_seq) begin
         fail($sformatf("entry %0d read after entry %0d", seq, last_seq));
+      end else if (rd_edges - written_rd_edge[seq] < CROSS_EDGES) begin
+        // Three pointer flops, so the entry is seen at the fourth read edge
+        fail($sformatf("entry %0d read %0d read clocks after its write", seq,
+                       rd_edges - written_rd_edge[seq]));
       end else if (written_epoch[seq] < min_epoch) begin
         fail($sformatf("entry %0d from before a flush read after it", seq));
       end else begin
