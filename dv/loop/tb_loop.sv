@@ -15,7 +15,8 @@ module tb_loop;
   localparam int NC = `LOOP_CHANNELS;
   localparam int UPDATE_LIMIT = 200;
   localparam int REG_LIMIT = 8;
-  localparam int RECORD_FIFO = 4;
+  // The channel count plus eight, rounded up to a power of two
+  localparam int RECORD_FIFO = 1 << $clog2(NC + 8);
   // A record is made within this many cycles of its dump being taken
   localparam longint unsigned HOLD_MARGIN = 400;
 
@@ -777,18 +778,24 @@ module tb_loop;
     check_lock_status();
   endtask
 
-  // LOCK_STATUS (0x0C00 + 4 c) holds the lock supervisor's results of each channel's last dump
+  // LOCK_STATUS (0x0C00 + 4 c) and LOCK_SYNC (0x0E00 + 4 c) hold the lock supervisor's results of
+  // each channel's last dump; channels past NUM_CHANNELS read 0
   task automatic check_lock_status();
-    for (int c = 0; c < NC; c++) begin
+    for (int c = 0; c < 128; c++) begin
       bit [31:0] data;
       reg_access(1'b0, 12'h300 + 12'(c), 0, data);
-      check(data == model.lock_status[c], $sformatf(
-            "LOCK_STATUS of channel %0d reads 0x%h, expected 0x%h", c, data, model.lock_status[c]));
+      check(data == ((c < NC) ? model.lock_status[c] : 32'h0), $sformatf(
+            "LOCK_STATUS of channel %0d reads 0x%h, expected 0x%h", c, data,
+            (c < NC) ? model.lock_status[c] : 32'h0));
+      reg_access(1'b0, 12'h380 + 12'(c), 0, data);
+      check(data == ((c < NC) ? model.lock_sync[c] : 32'h0), $sformatf(
+            "LOCK_SYNC of channel %0d reads 0x%h, expected 0x%h", c, data,
+            (c < NC) ? model.lock_sync[c] : 32'h0));
     end
   endtask
 
   // Every profile word written with random bits inside and outside its fields and read back, and
-  // LOCK_STATUS read as zero after reset and left alone by writes
+  // LOCK_STATUS and LOCK_SYNC read as zero after reset and left alone by writes
   task automatic case_regs();
     for (int pass = 0; pass < 4; pass++) begin
       for (int a = 0; a < LOOP_REG_WORDS; a++) reg_write(LOOP_REG_BASE + 12'(a), 32'(rng.next()));
@@ -798,6 +805,7 @@ module tb_loop;
     for (int c = 0; c < NC; c++) begin
       bit [31:0] unused;
       reg_access(1'b1, 12'h300 + 12'(c), 32'(rng.next()), unused);
+      reg_access(1'b1, 12'h380 + 12'(c), 32'(rng.next()), unused);
     end
     check_lock_status();
   endtask
@@ -822,7 +830,7 @@ module tb_loop;
   endtask
 
   // Long stretches with the record path blocked: dumps are still taken one every 16 cycles and
-  // updated, the record FIFO keeps four records, and every later record is dropped and signalled
+  // updated, the record FIFO fills, and every later record is dropped and signalled
   task automatic case_backpressure();
     random_profiles(30);
     for (int k = 0; k < 6; k++) begin
@@ -839,7 +847,8 @@ module tb_loop;
       hold_not_ready = 1;
       @(bench_done);
       hold_start = cycle;
-      repeat (int'(rng.range(1500, 4000))) @(bench_done);
+      // Long enough to fill the FIFO with dumps one every 16 cycles, and then some
+      repeat (int'(rng.range(16 * RECORD_FIFO + 600, 16 * RECORD_FIFO + 3000))) @(bench_done);
       hold_release = cycle;
       hold_not_ready = 0;
       taken_in_hold = dumps_taken - taken_in_hold;

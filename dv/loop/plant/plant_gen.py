@@ -186,11 +186,12 @@ TAPS = {
     ("boc_cos", TRACK_DE): [(0, 0), (32, 0), (-32, 0), (0, 64), (0, -64), (128, 256), (-128, -256), (64, 128)],
 }
 
-# False-lock trials. In double-estimator mode taps 5 and 6 are the side taps,
-# moved 0.8 chip in code and 1.6 sub-chips in subcarrier together, where the
-# peak lies when the channel holds a false lock. In bump-jumping mode every
-# tap moves code and subcarrier together, with the very early and very late
-# taps one sub-chip out. Tap 7 is the noise tap.
+# False-lock trials. Taps 5 and 6 are the side taps of the false-lock monitor,
+# moved in code and subcarrier together to where the peak lies when the
+# channel holds a false lock: 0.8 chip and 1.6 sub-chips in double-estimator
+# mode, one chip and two sub-chips in bump-jumping mode. In bump-jumping mode
+# every tap moves code and subcarrier together, with the very early and very
+# late taps one sub-chip out. Tap 7 is the noise tap.
 FALSE_LOCK_TAPS = {
     TRACK_DE: [(0, 0), (64, 0), (-64, 0), (0, 64), (0, -64), (208, 416), (-208, -416), (768, 0)],
     TRACK_BJ: [(0, 0), (32, 64), (-32, -64), (128, 256), (-128, -256), (256, 512), (-256, -512), (768, 0)],
@@ -390,7 +391,7 @@ def build_false_lock(out_dir, seed, trials):
         words = [gain_word(gains[f]) for f in PROFILE_FIELDS]
         fields = [((e & 0x1F) << 16) | (m & 0xFFFF) for m, e in words]
         lock0 = FL_CONFIRM << 24
-        lock1 = (FL_RJ_LIMIT << 24) | ((FL_THR if track == TRACK_DE else 0) << 16)
+        lock1 = (FL_RJ_LIMIT << 24) | (FL_THR << 16)
         fields += [(FLL_COUNT << 16) | FLL_THR, FL_ALPHA, 0, BJ_THR if track == TRACK_BJ else 0, lock0, lock1]
         lines.append(f"profile {number} " + " ".join(f"{w:08x}" for w in fields))
         loop0[track] = number | (1 << 7) | ((1 << 9) if track == TRACK_DE else 0)
