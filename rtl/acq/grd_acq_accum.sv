@@ -1,12 +1,13 @@
 // Power and non-coherent accumulation of the acquisition engine
 //
 // Each inverse transform leaves the lags of its window in bit-reversed order,
-// valid lags on even positions only. The power of a valid lag is added into
-// its accumulator, read on an odd cycle and written three cycles later on an
-// even one, so the one-port RAM is never asked twice. The last
-// period's sums are the final cells of the row and go to the peak search.
-// When the best peak has moved into the row, its two side lags are read back
-// once the row is written.
+// valid lags on even positions only. The power of a valid lag, shifted back
+// by twice the block exponent, is added into its accumulator, read on an odd
+// cycle and written three cycles later on an even one, so the one-port RAM is
+// never asked twice. The last period's sums are the final cells of the row
+// and go to the peak search. Once the row is written, the side lags of a best
+// peak from this row are read back, and then the noise-floor band of every
+// peak list entry from this row.
 module grd_acq_accum
   import grd_pkg::*;
   import grd_acq_pkg::*;
@@ -31,9 +32,14 @@ module grd_acq_accum
     output logic      o_cell_valid,
     output acq_cell_t o_cell,
 
-    // Best peak, from the peak search
-    input logic            i_best_new,
-    input logic [LOG2-2:0] i_best_lag,
+    // Peak list
+    input acq_peak_t [3:0] i_peaks,
+
+    // Band of an entry from the row
+    output logic                        o_band_valid,
+    output logic [                 1:0] o_band_entry,
+    output logic [      ACQ_BAND_W-1:0] o_band_sum,
+    output logic [ACQ_BAND_CELLS_W-1:0] o_band_cells,
 
     // Row end and the side lags of the best peak
     output logic                 o_row_done,
@@ -45,7 +51,9 @@ module grd_acq_accum
   localparam int LAGS = FFT_POINTS / 2;
   localparam int LAG_W = LOG2 - 1;
   localparam int SQ_W = 2 * ACQ_D_W;
-  localparam int SIDE_WAIT = 9;
+  localparam int SIDE_WAIT = 10;
+  localparam int ACC_LO_W = ACQ_ACC_W / 2;
+  localparam int ACC_HI_W = ACQ_ACC_W - ACC_LO_W;
 
   typedef enum logic [2:0] {
     ROW_IDLE,
@@ -53,6 +61,7 @@ module grd_acq_accum
     ROW_MINUS,
     ROW_PLUS,
     ROW_TAKE,
+    ROW_BAND,
     ROW_DONE
   } row_state_e;
 
@@ -71,6 +80,7 @@ module grd_acq_accum
   logic                        a_first_r;
   logic                        a_last_r;
   logic        [ACQ_WIN_W-1:0] a_window_r;
+  logic        [ACQ_EXP_W-1:0] a_exp_r;
   logic signed [ACQ_DOP_W-1:0] a_dop_r;
   logic signed [  ACQ_D_W-1:0] a_re_r;
   logic signed [  ACQ_D_W-1:0] a_im_r;
@@ -79,6 +89,7 @@ module grd_acq_accum
   logic                        b_first_r;
   logic                        b_last_r;
   logic        [ACQ_WIN_W-1:0] b_window_r;
+  logic        [ACQ_EXP_W-1:0] b_exp_r;
   logic signed [ACQ_DOP_W-1:0] b_dop_r;
   logic        [     SQ_W-1:0] b_re2_r;
   logic        [     SQ_W-1:0] b_im2_r;
@@ -88,21 +99,28 @@ module grd_acq_accum
   logic                        c_last_r;
   logic        [  ACQ_S_W-1:0] c_tau_r;
   logic signed [ACQ_DOP_W-1:0] c_dop_r;
-  logic        [       SQ_W:0] c_pow_r;
+  logic        [ACQ_EXP_W-1:0] c_exp_r;
+  logic        [ACQ_POW_W-1:0] c_pow_r;
   logic                        d_valid_r;
   logic        [    LAG_W-1:0] d_lag_r;
   logic                        d_last_r;
   logic        [  ACQ_S_W-1:0] d_tau_r;
   logic signed [ACQ_DOP_W-1:0] d_dop_r;
-  logic        [       SQ_W:0] d_pow_r;
+  logic        [ACQ_ACC_W-1:0] d_pow_r;
   logic                        d_first_r;
   logic                        e_valid_r;
   logic                        e_last_r;
   logic        [  ACQ_S_W-1:0] e_tau_r;
   logic signed [ACQ_DOP_W-1:0] e_dop_r;
   logic        [    LAG_W-1:0] e_lag_r;
-  logic        [ACQ_ACC_W-1:0] e_acc_r;
+  logic        [ ACC_LO_W-1:0] e_low_r;
+  logic                        e_carry_r;
+  logic        [ ACC_HI_W-1:0] e_old_high_r;
+  logic        [ ACC_HI_W-1:0] e_pow_high_r;
   logic                        f_valid_r;
+  logic                        f_last_r;
+  logic        [  ACQ_S_W-1:0] f_tau_r;
+  logic signed [ACQ_DOP_W-1:0] f_dop_r;
   logic        [    LAG_W-1:0] f_lag_r;
   logic        [ACQ_ACC_W-1:0] f_acc_r;
 
@@ -116,9 +134,11 @@ module grd_acq_accum
   row_state_e                  row_state_r;
   logic        [          3:0] row_wait_r;
   logic                        row_last_r;
-  logic                        best_in_row_r;
+  logic        [ACQ_WIN_W-1:0] row_window_r;
+  logic                        best_in_row;
   logic                        side_cfg;
   logic        [    LAG_W-1:0] side_distance;
+  logic        [    LAG_W-1:0] best_lag;
   logic                        side_in_range;
   logic                        tested_r;
   logic        [ACQ_ACC_W-1:0] minus_r;
@@ -128,6 +148,13 @@ module grd_acq_accum
   logic                        side_tested_r;
   logic                        side_valid_r;
   logic                        row_done_r;
+
+  // Band pass
+  logic                        band_run;
+  logic                        band_last;
+  logic                        band_read;
+  logic        [    LAG_W-1:0] band_read_lag;
+
 
   function automatic logic [LOG2-1:0] bitrev(logic [LOG2-1:0] t);
     for (int b = 0; b < LOG2; b++) begin
@@ -178,6 +205,7 @@ module grd_acq_accum
     a_first_r  <= win_desc.period_first;
     a_last_r   <= win_desc.period_last;
     a_window_r <= win_desc.window;
+    a_exp_r    <= win_desc.exponent;
     a_dop_r    <= win_desc.dop;
     a_re_r     <= i_fft_re;
     a_im_r     <= i_fft_im;
@@ -197,6 +225,7 @@ module grd_acq_accum
     b_first_r  <= a_first_r;
     b_last_r   <= a_last_r;
     b_window_r <= a_window_r;
+    b_exp_r    <= a_exp_r;
     b_dop_r    <= a_dop_r;
     b_re2_r    <= SQ_W'(a_re_r * a_re_r);
     b_im2_r    <= SQ_W'(a_im_r * a_im_r);
@@ -216,11 +245,13 @@ module grd_acq_accum
     c_first_r <= b_first_r;
     c_last_r  <= b_last_r;
     c_dop_r   <= b_dop_r;
+    c_exp_r   <= b_exp_r;
     c_tau_r   <= ACQ_S_W'((ACQ_S_W'(b_window_r) << LAG_W) + ACQ_S_W'(b_lag_r));
-    c_pow_r   <= (SQ_W + 1)'(b_re2_r) + (SQ_W + 1)'(b_im2_r);
+    c_pow_r   <= ACQ_POW_W'(b_re2_r + b_im2_r);
   end
 
-  // Stage D: the read data arrives
+  // Stage D: the read data arrives, and the power goes back to the common
+  // scale
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       d_valid_r <= 1'b0;
@@ -235,10 +266,12 @@ module grd_acq_accum
     d_last_r  <= c_last_r;
     d_dop_r   <= c_dop_r;
     d_tau_r   <= c_tau_r;
-    d_pow_r   <= c_pow_r;
+    d_pow_r   <= ACQ_ACC_W'(c_pow_r) << {c_exp_r, 1'b0};
   end
 
-  // Stage E: new sum. Stage F: write back on the even cycle.
+  // Stage E: low half of the new sum. Stage F: high half, written back on the
+  // even cycle. The 45-bit add is split because the read data arrives late in
+  // its cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       e_valid_r <= 1'b0;
@@ -250,21 +283,29 @@ module grd_acq_accum
   end
 
   always_ff @(posedge i_clk) begin
-    e_lag_r  <= d_lag_r;
+    logic [ACQ_ACC_W-1:0] old;
+    old = d_first_r ? '0 : acc_rdata;
+    e_lag_r <= d_lag_r;
     e_last_r <= d_last_r;
-    e_dop_r  <= d_dop_r;
-    e_tau_r  <= d_tau_r;
-    e_acc_r  <= (d_first_r ? '0 : acc_rdata) + ACQ_ACC_W'(d_pow_r);
-    f_lag_r  <= e_lag_r;
-    f_acc_r  <= e_acc_r;
+    e_dop_r <= d_dop_r;
+    e_tau_r <= d_tau_r;
+    {e_carry_r, e_low_r} <= (ACC_LO_W + 1)'(old[ACC_LO_W-1:0])
+        + (ACC_LO_W + 1)'(d_pow_r[ACC_LO_W-1:0]);
+    e_old_high_r <= old[ACQ_ACC_W-1:ACC_LO_W];
+    e_pow_high_r <= d_pow_r[ACQ_ACC_W-1:ACC_LO_W];
+    f_lag_r <= e_lag_r;
+    f_last_r <= e_last_r;
+    f_dop_r <= e_dop_r;
+    f_tau_r <= e_tau_r;
+    f_acc_r <= {e_old_high_r + e_pow_high_r + ACC_HI_W'(e_carry_r), e_low_r};
   end
 
   // Final cells of the row, code phases below one period only
-  assign o_cell_valid = e_valid_r && e_last_r && e_tau_r < i_req.s_len;
-  assign o_cell.tau   = e_tau_r;
-  assign o_cell.lag   = 13'(e_lag_r);
-  assign o_cell.dop   = e_dop_r;
-  assign o_cell.power = e_acc_r;
+  assign o_cell_valid = f_valid_r && f_last_r && f_tau_r < i_req.s_len;
+  assign o_cell.tau   = f_tau_r;
+  assign o_cell.lag   = 13'(f_lag_r);
+  assign o_cell.dop   = f_dop_r;
+  assign o_cell.power = f_acc_r;
 
   // Side lags of the best peak: one sub-chip either side, for BOC ratios 1, 2
   // and 4 that divide the samples per chip
@@ -288,24 +329,20 @@ module grd_acq_accum
     endcase
   end
 
-  assign side_in_range = i_best_lag >= side_distance
-      && LAG_W'(i_best_lag) <= LAG_W'(LAGS - 1) - side_distance;
+  assign best_lag = i_peaks[0].lag[LAG_W-1:0];
+  assign best_in_row = i_peaks[0].valid && i_peaks[0].fresh;
+  assign side_in_range = best_lag >= side_distance
+      && LAG_W'(best_lag) <= LAG_W'(LAGS - 1) - side_distance;
 
   // Row end sequence
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      row_state_r   <= ROW_IDLE;
-      best_in_row_r <= 1'b0;
-      row_done_r    <= 1'b0;
-      side_valid_r  <= 1'b0;
+      row_state_r  <= ROW_IDLE;
+      row_done_r   <= 1'b0;
+      side_valid_r <= 1'b0;
     end else begin
       row_done_r   <= 1'b0;
       side_valid_r <= 1'b0;
-      if (i_fft_start && i_desc_valid && i_desc.kind == PASS_INV && i_desc.period_last) begin
-        best_in_row_r <= 1'b0;
-      end else if (i_best_new) begin
-        best_in_row_r <= 1'b1;
-      end
       case (row_state_r)
         ROW_IDLE: begin
           if (win_end) begin
@@ -316,18 +353,23 @@ module grd_acq_accum
           if (row_wait_r == '0) begin
             if (!row_last_r) begin
               row_state_r <= ROW_IDLE;
-            end else if (best_in_row_r) begin
+            end else if (best_in_row) begin
               row_state_r <= ROW_MINUS;
             end else begin
-              row_state_r <= ROW_DONE;
+              row_state_r <= ROW_BAND;
             end
           end
         end
         ROW_MINUS: row_state_r <= ROW_PLUS;
         ROW_PLUS:  row_state_r <= ROW_TAKE;
         ROW_TAKE: begin
-          row_state_r  <= ROW_DONE;
+          row_state_r  <= ROW_BAND;
           side_valid_r <= 1'b1;
+        end
+        ROW_BAND: begin
+          if (band_last) begin
+            row_state_r <= ROW_DONE;
+          end
         end
         default: begin
           row_state_r <= ROW_IDLE;
@@ -339,8 +381,9 @@ module grd_acq_accum
 
   always_ff @(posedge i_clk) begin
     if (win_end) begin
-      row_wait_r <= 4'(SIDE_WAIT);
-      row_last_r <= win_desc.period_last;
+      row_wait_r   <= 4'(SIDE_WAIT);
+      row_last_r   <= win_desc.period_last;
+      row_window_r <= win_desc.window;
     end else if (row_wait_r != '0) begin
       row_wait_r <= row_wait_r - 1'b1;
     end
@@ -367,8 +410,31 @@ module grd_acq_accum
     end
   end
 
-  // Accumulator RAM: reads on odd positions, writes on even ones, side reads
-  // after the row
+  // Noise-floor bands of the entries from the row
+  assign band_run = row_state_r == ROW_BAND;
+
+  grd_acq_band #(
+      .FFT_POINTS(FFT_POINTS)
+  ) u_band (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_req       (i_req),
+      .i_abort     (i_abort),
+      .i_run       (band_run),
+      .i_window    (row_window_r),
+      .i_peaks     (i_peaks),
+      .o_last      (band_last),
+      .o_read      (band_read),
+      .o_read_lag  (band_read_lag),
+      .i_rd_data   (acc_rdata),
+      .o_band_valid(o_band_valid),
+      .o_band_entry(o_band_entry),
+      .o_band_sum  (o_band_sum),
+      .o_band_cells(o_band_cells)
+  );
+
+  // Accumulator RAM: reads on odd positions, writes on even ones, side and
+  // band reads after the row
   always_comb begin
     acc_en   = 1'b0;
     acc_we   = 1'b0;
@@ -382,10 +448,13 @@ module grd_acq_accum
       acc_addr = c_lag_r;
     end else if (row_state_r == ROW_MINUS) begin
       acc_en   = 1'b1;
-      acc_addr = i_best_lag - side_distance;
+      acc_addr = best_lag - side_distance;
     end else if (row_state_r == ROW_PLUS) begin
       acc_en   = 1'b1;
-      acc_addr = i_best_lag + side_distance;
+      acc_addr = best_lag + side_distance;
+    end else if (band_read) begin
+      acc_en   = 1'b1;
+      acc_addr = band_read_lag;
     end
   end
 
@@ -407,7 +476,7 @@ module grd_acq_accum
   assign o_side_plus   = side_plus_r;
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_req, win_desc, lag_full[LOG2-1]};
+  assign unused_inputs = ^{i_req, win_desc, lag_full[LOG2-1], i_peaks};
 
   // Checks
   // verilog_format: off
@@ -415,8 +484,11 @@ module grd_acq_accum
       !(f_valid_r && c_valid_r && !c_first_r))
     else $error("%m: accumulator read and write in one cycle");
   a_side_after_row: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      row_state_r == ROW_MINUS || row_state_r == ROW_PLUS |-> !c_valid_r && !f_valid_r)
-    else $error("%m: side lag read while a row is accumulated");
+      row_state_r inside {ROW_MINUS, ROW_PLUS, ROW_TAKE, ROW_BAND} |-> !c_valid_r && !f_valid_r)
+    else $error("%m: side lag or band read while a row is accumulated");
+  a_power_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_valid_r |-> 33'(b_re2_r) + 33'(b_im2_r) < 33'(2) ** ACQ_POW_W)
+    else $error("%m: inverse transform output beyond the block exponent's bound");
   // verilog_format: on
 
 endmodule
