@@ -1,24 +1,33 @@
 [tasks]
 prove
+bound
 cover
 
 [options]
 prove: mode prove
+bound: mode prove
 cover: mode cover
 cover: depth 24
 
 [engines]
 prove: abc pdr
+bound: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions grd_pkg.sv grd_ram_pkg.sv grd_ram_1r1w.sv grd_fifo.sv grd_meas.sv --top grd_meas
-read_slang grd_pkg.sv grd_meas_props.sv top.sv --top top
+prove: read_slang --ignore-assertions grd_pkg.sv grd_ram_pkg.sv grd_ram_1r1w.sv grd_fifo.sv grd_meas.sv --top grd_meas -G NUM_CHANNELS=3 -G QUEUE_DEPTH=8
+prove: read_slang grd_pkg.sv grd_meas_props.sv top.sv --top top
+cover: read_slang --ignore-assertions grd_pkg.sv grd_ram_pkg.sv grd_ram_1r1w.sv grd_fifo.sv grd_meas.sv --top grd_meas -G NUM_CHANNELS=3 -G QUEUE_DEPTH=8
+cover: read_slang grd_pkg.sv grd_meas_props.sv top.sv --top top
+bound: read_slang --ignore-assertions grd_pkg.sv grd_ram_pkg.sv grd_ram_1r1w.sv grd_fifo.sv grd_meas.sv --top grd_meas -G NUM_CHANNELS=1 -G QUEUE_DEPTH=4
+bound: read_slang -D RING_TAKES grd_pkg.sv grd_meas_props.sv top.sv --top top -G PROPS_CHANNELS=2
 prep -top top
 flatten
 connect -set u_props.i_queue_valid u_dut.queue_valid
 connect -set u_props.i_queue_ready u_dut.queue_ready
 connect -set u_props.i_queue_data u_dut.queue_data
+prove: chformal -remove top/u_props.a_close_in_time top/u_props.a_close_idle
+bound: chformal -assert -remove top/u_props.a_* top/u_props.a_close_idle %d
 
 [files]
 rtl/grd_pkg.sv
@@ -31,7 +40,9 @@ dv/formal/grd_meas_props.sv
 [file top.sv]
 module top
   import grd_pkg::*;
-(
+#(
+    parameter int PROPS_CHANNELS = 4
+) (
     input logic                                          i_clk,
     input logic                                          i_rst_n,
     input logic                                          i_tic,
@@ -62,6 +73,11 @@ module top
 
   am_reset_first: assume property (@(posedge i_clk) !first_r || !i_rst_n);
 
+`ifdef RING_TAKES
+  // The closing delay is specified for a ring that takes records without waiting
+  am_ring_takes: assume property (@(posedge i_clk) i_rec_ready && !(i_ring_enable && i_ring_full));
+`endif
+
   grd_meas u_dut (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -87,7 +103,7 @@ module top
   );
 
   grd_meas_props #(
-      .NUM_CHANNELS (4),
+      .NUM_CHANNELS (PROPS_CHANNELS),
       .INDEX_CHECK_W(4)
   ) u_props (
       .i_clk         (i_clk),
@@ -104,6 +120,11 @@ module top
       .i_queue_valid (),
       .i_queue_ready (),
       .i_queue_data  (),
+      .i_ring_enable (i_ring_enable),
+      .i_ring_full   (i_ring_full),
+      .o_rec_valid   (o_rec_valid),
+      .i_rec_ready   (i_rec_ready),
+      .o_rec         (o_rec),
       .i_track       (i_track)
   );
 

@@ -16,5 +16,10 @@ bind grd_meas grd_meas_props #(
     .i_queue_valid (queue_valid),
     .i_queue_ready (queue_ready),
     .i_queue_data  (queue_data),
+    .i_ring_enable (i_ring_enable),
+    .i_ring_full   (i_ring_full),
+    .o_rec_valid   (o_rec_valid),
+    .i_rec_ready   (i_rec_ready),
+    .o_rec         (o_rec),
     .i_track       (1'b0)
 );

@@ -12,8 +12,8 @@ prove: abc pdr
 cover: smtbmc yices
 
 # The passage of every token (a_passed_once, a_passed_in_time) is checked in
-# simulation only. PDR did not settle it in ten minutes, and BMC is slow with
-# the width of a token.
+# simulation only. PDR did not settle it in ten minutes at eight channels nor
+# in fifteen at four, and BMC is slow with the width of a token.
 [script]
 read_slang --ignore-assertions grd_pkg.sv grd_ram_pkg.sv grd_ram_1r1w.sv grd_fifo.sv grd_meas_loop.sv grd_meas_merge.sv --top grd_meas_merge -G NUM_CHANNELS=8 -G NUM_ENGINES=2
 read_slang grd_pkg.sv grd_meas_merge_props.sv top.sv --top top

@@ -6,9 +6,12 @@ module grd_meas_props
 #(
     parameter  int NUM_CHANNELS  = SMALL_CHANNELS,
     parameter  int INDEX_CHECK_W = SMP_IDX_W,
+    parameter  int CLOSE_BOUND   = 64,
     localparam int CH_CHECK_W    = NUM_CHANNELS > 1 ? $clog2(NUM_CHANNELS) : 1,
     localparam int MEMBER_W      = $clog2(NUM_CHANNELS + 1),
-    localparam int PENDING_W     = 5
+    localparam int PENDING_W     = 5,
+    localparam int WAIT_W        = $clog2(CLOSE_BOUND + 1),
+    localparam int IDLE_BOUND    = 3
 ) (
     input logic                                           i_clk,
     input logic                                           i_rst_n,
@@ -24,6 +27,11 @@ module grd_meas_props
     input logic                                           i_queue_valid,
     input logic                                           i_queue_ready,
     input logic        [MEAS_BEATS-1:0][  AXI_DATA_W-1:0] i_queue_data,
+    input logic                                           i_ring_enable,
+    input logic                                           i_ring_full,
+    input logic                                           o_rec_valid,
+    input logic                                           i_rec_ready,
+    input logic        [MEAS_BEATS-1:0][  AXI_DATA_W-1:0] o_rec,
     input logic                                           i_track
 );
 
@@ -69,6 +77,17 @@ module grd_meas_props
   logic                                       t_complete;
   logic                                       pick;
 
+  // Wait of the tracked tic's closing record once it is due
+  logic                                       t_due;
+  logic                                       t_due_r;
+  logic                                       wait_r;
+  logic [INDEX_CHECK_W-1:0]                   wait_index_r;
+  logic [       WAIT_W-1:0]                   wait_count_r;
+  logic [                1:0]                   wait_idle_r;
+  logic                                       wait_offered;
+  logic                                       flowing;
+  logic                                       settled_r;
+
   assign rec_take      = i_queue_valid && i_queue_ready;
   assign rec_close     = i_queue_data[0][104+MFLAG_CLOSE];
   assign rec_ch        = i_queue_data[0][96+:CH_CHECK_W];
@@ -87,6 +106,10 @@ module grd_meas_props
   assign t_rec_member  = rec_take && t_rec_hit && !rec_close;
   assign t_rec_closing = rec_take && t_rec_hit && rec_close;
   assign t_complete    = t_known_r && MEMBER_W'($countones(t_given_r)) == t_count_r;
+  assign t_due         = track_r && t_complete && !t_older_r;
+  assign wait_offered  = o_rec_valid && o_rec[0][104+MFLAG_CLOSE]
+      && o_rec[0][INDEX_CHECK_W-1:0] == wait_index_r;
+  assign flowing       = !(o_rec_valid && !i_rec_ready) && !(i_ring_enable && i_ring_full);
 
   always_comb begin
     for (int s = 0; s < MEAS_OPEN; s++) begin
@@ -200,6 +223,46 @@ module grd_meas_props
     end
   end
 
+  // Closing delay. The count starts when the tracked tic has all its tokens
+  // and no older tic is open, and runs until its closing record is offered to
+  // the writer. The bound holds while the ring takes records without waiting,
+  // so the count runs only after the queue was seen empty with every record
+  // taken since, and starts again otherwise. A tic that falls due while an
+  // earlier one is still counted is not timed.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t_due_r      <= 1'b0;
+      settled_r    <= 1'b0;
+      wait_r       <= 1'b0;
+      wait_index_r <= '0;
+      wait_count_r <= '0;
+      wait_idle_r  <= '0;
+    end else begin
+      t_due_r   <= t_due;
+      settled_r <= flowing && (settled_r || !o_rec_valid);
+      if (wait_r) begin
+        if (wait_offered) begin
+          wait_r <= 1'b0;
+        end else if (!flowing || !settled_r) begin
+          wait_count_r <= '0;
+          wait_idle_r  <= '0;
+        end else begin
+          if (wait_count_r != WAIT_W'(CLOSE_BOUND)) begin
+            wait_count_r <= wait_count_r + 1'b1;
+          end
+          if (!i_token_valid && wait_idle_r != 2'(IDLE_BOUND)) begin
+            wait_idle_r <= wait_idle_r + 1'b1;
+          end
+        end
+      end else if (t_due && !t_due_r) begin
+        wait_r       <= 1'b1;
+        wait_index_r <= t_index_r;
+        wait_count_r <= '0;
+        wait_idle_r  <= '0;
+      end
+    end
+  end
+
   // Environment: channel control reports the possible members of each
   // measured tic once, and each of them delivers one token for it, before or
   // after the report, while the tic is open
@@ -262,6 +325,13 @@ module grd_meas_props
         && i_queue_ready && !i_token_valid) || t_rec_closing)
     else $error("%m: complete oldest tic not closed although the queue had room");
 
+  a_close_idle: assert property (@(posedge i_clk)
+      !i_rst_n || !wait_r || wait_idle_r < 2'(IDLE_BOUND))
+    else $error("%m: closing record waited IDLE_BOUND cycles without a token ahead of it");
+  a_close_in_time: assert property (@(posedge i_clk)
+      !i_rst_n || !wait_r || wait_count_r < WAIT_W'(CLOSE_BOUND))
+    else $error("%m: closing record not offered within CLOSE_BOUND cycles of the tic's last token");
+
   c_close_full: cover property (@(posedge i_clk)
       i_rst_n && t_rec_closing && 32'(t_snaps_r) + 32'(t_notes_r) == NUM_CHANNELS - 1
         && t_count_r == MEMBER_W'(NUM_CHANNELS));
@@ -271,6 +341,8 @@ module grd_meas_props
       i_rst_n && t_token && !t_known_r && !i_member_valid[t_slot_r]);
   c_close_behind: cover property (@(posedge i_clk)
       i_rst_n && t_rec_closing && t_count_r != '0 && pending_r > 1);
+  c_close_waited: cover property (@(posedge i_clk)
+      i_rst_n && wait_r && wait_offered && wait_count_r != '0);
   // verilog_format: on
 
 endmodule
