@@ -283,7 +283,8 @@ testbench or a unit that breaks a rule of the specification fails.
 Order and loss are checked with one tracked entry. The proof picks any
 position in the stream, the property module records what was written there
 and checks what is read at the same position, so every position is covered.
-Simulation draws the position at random. Yosys reads the RTL through its
+The data written there is free too, so one data bit is enough to tell the
+tracked entry from any other. Simulation draws the position at random. Yosys reads the RTL through its
 slang front end, which takes only a clocked assertion of one expression, so
 the properties are single expressions over ``$past`` and the module's
 registers rather than sequences. The units' own assertions are left to
@@ -308,10 +309,14 @@ simulation.
      - The same, with the head shown within two cycles
      - full
      - ``abc pdr``
-   * - ``grd_async_fifo``, 4 entries of 2 bits, free clocks
+   * - ``grd_async_fifo``, 2 entries of 1 bit, free clocks
      - The n-th read of a read session returns the n-th write of the write
        session it overlaps, across resets of either side, so a flush leaves
        nothing behind
+     - full
+     - ``abc pdr``
+   * - ``grd_async_fifo``, 4 entries of 2 bits, free clocks
+     - The same
      - bounded, 44 steps of the formal clock (each step is an edge of either
        clock)
      - ``smtbmc boolector``
@@ -351,7 +356,7 @@ simulation.
      - full
      - ``abc pdr``
    * - ``grd_sched`` with its pick, pass build and tokens, 2 channels on
-       1 port, every other input free
+       2 ports, every other input free
      - No pass is handed to the engine and no context is loaded for a
        channel while its last pass is with the engine or the loop update of
        that pass's dump is outstanding
@@ -371,6 +376,13 @@ simulation.
        snapshots and notes, and in tic order. It is closed in the first cycle
        in which it is the oldest open tic, complete, the queue has room and no
        token arrives.
+     - full
+     - ``abc pdr``
+   * - ``grd_meas``, 4-record queue, tokens of 2 channels, a ring that takes
+       every record offered
+     - A tic that is complete and the oldest open one has its closing record
+       offered to the writer after at most two cycles in which no token
+       arrives, so only tokens of the next tic can hold it back
      - full
      - ``abc pdr``
 
@@ -393,19 +405,35 @@ points show that the assumptions still allow the interesting cases: a full
 FIFO, the tracked entry well after the first, a ring command after a hand-off,
 a verdict to the ring, two rings with bursts outstanding, a W burst ahead of
 its AW, each channel picked last in a round, the longest wait for the write
-channels, a pass after a loop update, a token ahead of the member count, a
-tic closed with a dropped record and one closed behind another open tic. For
-each unit a one-line fault on a copy of the RTL was shown to fail its proof.
-The whole run takes about four minutes on two cores.
+channels, a pass while the two channels run on different ports, a pass after
+a loop update, a token ahead of the member count, a tic closed with a dropped
+record, one closed behind another open tic and a closing record that waited.
+For each unit a one-line fault on a copy of the RTL was shown to fail its
+proof, but not yet for the full proof of the asynchronous FIFO or the closing
+delay. On the loaded build machine the full asynchronous FIFO proof took 407 s
+and the closing delay 141 s. The whole run was last timed at about four
+minutes on two cores, before these two proofs were added.
 
 Some properties are checked in simulation only. ``grd_ring_writer`` checks the
 writes after a change of ``SIZE_LOG2`` in ``a_room_later``. In
 ``grd_meas_merge``, ``a_passed_once`` (every token leaves once and unchanged)
 and ``a_passed_in_time`` (within 8 cycles per engine plus 8 while the
-assembler has room) settled neither by PDR in ten minutes nor by BMC, which
-reached 11 steps in eight minutes with the token's width. The specification's
-bound of 64 cycles from a tic's last token to its closing record is neither
-proved nor checked by a property, only the closing rule above. A second write
+assembler has room) settled neither by PDR (ten minutes at eight channels,
+fifteen at four) nor by BMC, which reached 11 steps in eight minutes with the
+token's width.
+
+In ``grd_meas``, ``a_close_in_time`` checks the specification's bound of 64
+cycles from a tic's last token to its closing record being offered to the
+writer. The count starts when the tic is complete and the oldest open one, and
+runs only while the writer has taken every record offered since the queue was
+last empty and the ring is not full. PDR did not settle it in fifteen minutes
+even at one channel, so it runs in simulation only. The proof of
+``a_close_idle`` stands in for it: once due, the closing record waits at most
+two cycles in which no token arrives. Tokens go ahead of a closing record, so
+the delay is at most the tokens of the next tic that arrive meanwhile plus
+two. That is within 64 cycles in the small build (24 channels), but the large
+build's 96 channels could in principle deliver more than 61 tokens back to
+back. A second write
 session of the asynchronous FIFO and a full ring are deeper than the cover
 traces. The asynchronous FIFO proof also assumes that at power-on each side is
 clocked in reset before the other side leaves reset, because a side that was
@@ -720,8 +748,8 @@ the specification's figure gives 19.8.
 Not run yet
 -----------
 
-The asynchronous FIFO is proved only to 44 steps, and the token merge's
-passage is checked in simulation only (see Formal proofs).
+The token merge's passage and the 64-cycle closing bound are checked in
+simulation only (see Formal proofs).
 
 The mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs, one-line
 faults applied to a copy of the RTL and run against the test named for each
@@ -732,22 +760,42 @@ restructured. A row whose line has moved, but whose text still appears
 exactly once in its file, is given the new line number by
 ``dv/mutants/rebase.sh``. Survivors that are equivalent to the design carry
 their reason in the table: an eqy proof by ``dv/mutants/equiv.sh``, a waiver
-(at most two), or a known survivor listed in the known issues. Of the 57 rows,
-49 are killed, M12, M15, M34, M37, M47 and M58 are proved equivalent, and M07
-and M23 are waived. The measurement unit's four rows, M57 to M60, were drawn
-once its tests passed, and M58 only opens the loop of an assertion. M61 to
-M64 are drawn from the symbol search (``grd_loop_sync``) and M65 and M66 from
-the scheduler's token bookkeeping (``grd_sched_tokens``). These six were run
-with the same runner on a table of their own after the last full run of
-``make mutants``, which covered the other 51. M65 survives
-``top_meas_snap``, so its row names ``top_meas_port_notes``, which kills it. Two rows
-needed a test of their own. ``acq_side_edge`` puts the best peak on the last
+(at most two), or a known survivor listed in the known issues. All 92 rows
+were run on the current RTL, in four tables of their own with the runner of
+``make mutants`` (the new rows of the first draw, those of the second, the
+older rows of the units that changed, and the front end's rows): 85 are
+killed, M12, M15, M34, M37 and M58 survive as proved equivalent, and M07 and
+M23 are waived. The equivalence proofs were not run again. M47, proved
+equivalent on an earlier acquisition engine, is now killed by ``acq_boc``.
+The measurement unit's rows M57 to M60 were drawn once its tests passed, and
+M58 only opens the loop of an assertion. M61 to M64 come from the symbol
+search (``grd_loop_sync``) and M65 and M66 from the scheduler's token
+bookkeeping (``grd_sched_tokens``). M65 survives ``top_meas_snap``, so its row
+names ``top_meas_port_notes``, which kills it. Besides M74 (below), two
+rows needed a test of their own. ``acq_side_edge`` puts the best peak on the last
 lag of its window that still has a side lag (M43), and ``top_cmd_ring_axi``
 sends ring commands whose targets have bit 63 set (M55). The proofs of M12
 and M15 were made on the channel control of an earlier landing and were not
 run again after its lines moved. ``equiv.sh`` proves each net of the module
 as one partition, which takes a few minutes a row (about seven for the
 carrier loop of M34), so the proofs are not part of ``make ci``.
+
+Rows M67 to M103 give each unit a share of the table that follows its share
+of the RTL. Lines are counted as the non-blank lines that are not comments in
+the unit's ``.sv`` files, leaving out the generated constant tables
+(``grd_notch_table``, ``grd_acq_twiddle_rom``, ``grd_acq_rotation_rom``,
+``grd_loop_angles_pkg`` and ``grd_loop_log_pkg``). That gives acq 3,896
+lines, chan 2,743, common 856, engine 3,031, frontend 1,853, host 1,946, loop
+3,364, meas 604 and top 802, so a table of about 90 rows holds 17, 13, 4, 15,
+9, 9, 16, 3 and 4 rows of them. Rows are only added, so frontend and meas keep
+one row more than their share. Channel control, the common blocks, the top and
+the engine were drawn first, and the acquisition engine, the loop engine and
+one more common row after the other units' last changes were merged. Of the 35
+new rows 17 are control faults and 18 datapath faults. M72 and M99 left the
+table because their copies do not build. M74 (two synchronizer flops instead
+of three) survived ``async_fifo`` at first, so its testbench now checks that no
+entry is read before its write pointer has crossed the three flops, which
+kills it.
 
 Synthesis (``make synth``) and trial layouts of the units and the small top
 were run. Equivalence checking of a routed netlist and gate-level simulation
