@@ -94,14 +94,26 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
        hold their cases as module tasks, which Verilator inlines into one
        function.
    * - Formal proofs that are bounded, missing or simulation only
-     - ``make formal`` proves the asynchronous FIFO's order only to 44
-       steps, which covers a few entries through one reset session. The ring
-       writer's room rule is proved up to the first change of ``SIZE_LOG2``
-       and checked after it in simulation only. The token merge's passage
-       (every token out once, unchanged and in time) settled neither by PDR
-       nor by BMC and runs in simulation only. The specification's 64-cycle
-       bound on a tic's closing record is neither proved nor checked by a
-       property. The scheduler is proved with two channels on one port.
+     - ``make formal`` proves the asynchronous FIFO's order in full at
+       two entries of one bit, and only to 44 steps at four entries,
+       where PDR does not close. The ring writer's room rule is proved up
+       to the first change of ``SIZE_LOG2`` and checked after it in
+       simulation only. The token merge's passage (every token out once,
+       unchanged and in time) settled neither by PDR (15 minutes at four
+       channels) nor by BMC, and runs in simulation only. The
+       specification's 64-cycle bound on a tic's closing record is
+       checked in simulation only (``a_close_in_time``). The proof shows
+       only that a complete oldest tic's closing record waits at most two
+       cycles without a token (``a_close_idle``, at one channel with a
+       ring that takes every record). The new full proofs were not shown
+       to fail on a planted fault.
+   * - Closing record bound in the large build
+     - Tokens go ahead of a closing record in ``grd_meas``, so more than
+       about 61 tokens of the next tic arriving back to back would hold a
+       closing record past the specification's 64 cycles. The large
+       build's 96 channels allow that in principle, and the small build's
+       24 do not. This was found by reading the RTL and has not been seen
+       in a run.
    * - ``make pnr``, equivalence of routed netlists and gate-level simulation
        not run
      - Both tops meet 2.5 ns before layout (``make synth``), but no layout
@@ -109,21 +121,21 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
        routed netlist and a netlist simulation from an unknown state are
        still to be added.
    * - Tests left out of the Verilator runs
-     - ``make test-verilator`` and ``make coverage`` run the first seed of
-       each test. The tests of the large top (``perf_*``,
+     - ``make test-verilator`` and ``make coverage`` run the first seed
+       of each test. The tests of the large top (``perf_*``,
        ``top_commit_race_large``, ``top_large_range``,
-       ``top_acq_time_large``, ``top_meas_large``) run on the simulator
-       only, because Verilator takes about ten minutes to build the large
-       top, so ``grd_gnss_large`` gets no coverage of its own. So do the
-       acquisition engine's large-build unit tests (``acq_*_large`` on
-       ``tb_acq_large.f``), whose testbench, like the measurement testbench
-       before its cases moved into a class, inlines every case into one
-       function and took half an hour to build with coverage, and the five
-       longest top-level runs (``props_top_acq_handoff``,
-       ``top_vector_filter``, ``top_vector_blended``, ``top_lock_reacq``,
-       ``top_acq_reacq``), which take 5 to 15 minutes each under Verilator
-       with coverage. The same builds of ``tb_acq`` and ``tb_top_acq`` still
-       take 12 to 30 minutes.
+       ``top_acq_time_large``, ``top_acq_strong_bpsk_large``,
+       ``top_acq_strong_boc_large``, ``top_meas_large``,
+       ``top_dump_burst_large``, ``top_meas_write_hold_large``,
+       ``top_meas_hold_period_large``, ``top_port_reset_large``,
+       ``top_core_reset_large``, ``top_e2e_reset_large``) run on the
+       simulator only, because Verilator takes about ten minutes to build
+       the large top, so ``grd_gnss_large`` gets no coverage of its own.
+       So do the strong-signal top runs (``top_acq_strong_bpsk``,
+       ``top_acq_strong_boc``), which take 10 to 17 minutes each under
+       Verilator with coverage, and the three longest other top-level
+       runs (``top_vector_filter``, ``top_vector_blended``,
+       ``top_lock_reacq``).
    * - PPS at a reference failover
      - A failover can move the time base by one sample either way, so a PPS
        edge at that moment can move by a cycle.

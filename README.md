@@ -56,15 +56,15 @@ record set goes to a measurement ring.
 | Two adaptive notch filters per port | built |
 | Sample buffer, 64-bit time base, tic, PPS, time mark | built |
 | Scheduler and context store, passes of 256 samples | built |
-| Correlator engines with NCOs, code and subcarrier replica, eight taps, epoch inside a vector, adaptive tap spacing | built |
+| Correlator engines with NCOs, code and subcarrier replica, eight taps, epoch inside a vector, adaptive tap spacing, subcarrier hand-over from the code on entry to the double estimator | built |
 | Code RAM of 64 codes of 16,384 chips, overlay codes | built |
 | START, RATE and STOP with arrival checks, configuration commit | built |
 | Loop engine: Costas PLL, FLL with handover, second- and third-order carrier filters, dot-product and normalized code and subcarrier discriminators, double estimator with DLL-to-SLL correction, adaptive spacing and four-point discriminators, bump-jumping, scalar, vector and blended control | built |
-| Lock supervisor: C/N0, phase and code lock, bit synchronization, symbol synchronization on overlay codes, false-lock monitor with re-jump, stop and reacquisition request, ambiguity-valid flag | built |
-| Command ring reader and command sources (registers, acquisition hand-off, ring) | built |
-| FFT acquisition engine with cached code spectra, hand-off and reacquisition queue | built |
-| AXI4-Lite registers and interrupts, dump and acquisition rings | built |
-| Tic measurements: snapshots at the tic's sample index, membership in sample time, stop notes, assembler and measurement ring | built |
+| Lock supervisor: C/N0, phase and code lock, bit synchronization, symbol synchronization on overlay codes with slips on misfits in two symbols and the symbol start in `LOCK_SYNC`, false-lock monitor on side taps in both BOC tracking modes with re-jump, stop and reacquisition request, ambiguity-valid flag on side-tap evidence | built |
+| Command ring reader with an idle bit and a write-pointer range check, and command sources (registers, acquisition hand-off, ring) | built |
+| FFT acquisition engine with cached code spectra, block-exponent scaling, hand-off and reacquisition queue | built |
+| AXI4-Lite registers and interrupts, dump and acquisition rings, a dump record FIFO that rides out a 1 us write stall | built |
+| Tic measurements: snapshots at the tic's sample index, membership in sample time, stop notes, assembler with a record buffer for every member of the open tics, and measurement ring | built |
 
 ## Running
 
@@ -72,16 +72,19 @@ record set goes to a measurement ring.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make test` | Self-checking unit and top-level tests on the simulator, with the loop and false-lock targets |
-| `make test-verilator` | The first seed of each test on Verilator, from a random initial state; the large top's tests, the acquisition engine's large-build unit tests and five long top-level runs are left to the simulator |
+| `make test-verilator` | The first seed of each test on Verilator, from a random initial state; the large top's tests, the strong-signal acquisition runs at the top and three other long top-level runs are left to the simulator |
 | `make coverage` | The Verilator tests with line, branch and cover-point coverage, checked against 90% and the test plan's cover points |
 | `make elab` | Synthesis reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of ordering, loss, ownership and progress in the FIFOs, command sources, ring writer, DMA and scheduler |
 | `make mutants` | Deliberate one-line RTL faults run against the tests that must catch them |
 | `make snr` | Correlator SNR loss against a double-precision NumPy correlation |
-| `make loop-accuracy` | Loop jitter and bias on the correlation-level plant against the same loops in double precision |
-| `make false-lock` | False-lock recovery on the correlation-level plant, 200 seeded trials |
+| `make loop-accuracy` | Loop jitter and bias on the correlation-level plant against the same loops in double precision, with the ambiguity-valid flag checked on every dump |
+| `make false-lock` | False-lock recovery on the correlation-level plant, 200 seeded trials in each BOC tracking mode, with the ambiguity-valid flag checked on every dump |
 | `make synth UNIT=<module> SIZE=small\|large` | Synthesis and timing at 2.5 ns on ASAP7 |
-| `make ci` | `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`, as run by CI |
+| `make pnr UNIT=<module> SIZE=small\|large` | Synthesis, placement and routing of one unit at the WC and BC corners of ASAP7, the layout checks and the equivalence of the routed netlist with its RTL; without UNIT, every unit in `syn/units.list` in turn |
+| `make gate-xstart` | The synthesized small top reset from unknown values, every control output checked in each cycle after reset |
+| `make gate-e2e` | `top_e2e` on the synthesized small top with the platform's cell models |
+| `make ci` | `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`, as run by CI, with each step's wall-clock time and the total |
 
 CI runs `bash .ci/run`, which installs what the checks use and runs `make ci`.
 
@@ -96,15 +99,18 @@ The tools that run each step, with their versions, are listed in
 | Post-correlation SNR loss, 200 random dumps of 512 samples to 20 ms | 0.011 dB (limit 0.15 dB) | `make snr` |
 | Code jitter against double precision, 35, 40 and 45 dB-Hz, 20,000 updates | within 0.022 dB in every case (limit 0.5 dB) | `make loop-accuracy` |
 | Double-estimator bias without multipath | at most 0.00028 chips (limit 0.002) | `make loop-accuracy` |
-| False-lock recovery, BOCs(1,1), 200 trials, double estimator | 98.5% corrected within 200 updates (target 95%); bump-jumping 74.5% | `make false-lock` |
+| False-lock recovery, BOCs(1,1), 200 trials per mode | double estimator 98.5%, bump-jumping 98.0% corrected within 200 updates (target 95% each); no dump with the ambiguity-valid flag set half a sub-chip or more off | `make false-lock` |
+| Symbol synchronization at 35 dB-Hz, overlays of 25 and 100 | every search within the specification's bound; 4 false slips in 19,305 counting dumps at the right alignment (specification's figure 19.8) | `make test T=lock_symsync_noise` |
 | Large build, 96 channels for 10 ms with the loops closed | no overrun, no drop, worst wait for a pass 1,505 cycles (budget 3,620) | `make test T=perf_loop_10ms` |
 | CW tone on one port, notch at radius 6 | 37.9 dB down, as the double-precision model | `make test T=top_notch_one` |
-| Acquisition search time, C/A-like code | 199,913 cycles small, 107,059 large, inside the specification's formula | `make test T=top_acq_time,top_acq_time_large` |
+| Acquisition search time, C/A-like code | 199,994 cycles small, 107,140 large, inside the specification's formula | `make test T=top_acq_time,top_acq_time_large` |
+| Acquisition of strong signals, BPSK and BOC(1,1) at 45, 55 and 60 dB-Hz | no clipped cell, code phase and Doppler found, side-peak test passed on the BOC main peak, in both builds | `make test T=acq_strong,acq_strong_large` |
+| Records under write backpressure, write channel held for a 1 ms tic period | every snapshot and dump record delivered, in both builds | `make test T=top_meas_hold_period,top_meas_hold_period_large,top_dump_burst,top_dump_burst_large` |
 | Worst setup slack at 2.5 ns before layout, small top | +15.6 ps, no failing endpoint, 517,987 cells | `make synth UNIT=grd_gnss_small SIZE=small` |
 | Worst setup slack at 2.5 ns before layout, large top | +113.2 ps, no failing endpoint, 1,122,763 cells | `make synth UNIT=grd_gnss_large SIZE=large` |
-| Formal proofs at small sizes | 21 tasks pass: 10 full proofs, the asynchronous FIFO bounded to 44 steps, all cover points reached | `make formal` |
+| Formal proofs at small sizes | 23 tasks pass: 12 full proofs (the asynchronous FIFO at two entries and the scheduler on two ports among them), the four-entry asynchronous FIFO bounded to 44 steps, 10 cover tasks | `make formal` |
 | Line and branch coverage of the Verilator runs | 97.2% of lines, 97.7% of branches (goal 90%), all 40 cover points hit | `make coverage` |
-| Mutants (deliberate test bugs) | 57 rows: 49 killed, 6 proved equivalent, 2 waived, no survivor | `make mutants` |
+| Mutants (deliberate test bugs) | 92 rows: 85 killed, 5 proved equivalent, 2 waived, no survivor | `make mutants` |
 
 The targets, the make target that measures each one and its result are in
 [doc/verification.rst](doc/verification.rst). Missing features and unmet
