@@ -210,6 +210,8 @@ in the specification.
        returned all the same.
      - ``top_engine_stalls`` (the AXI write channel held for up to 35,000
        cycles: records dropped and counted, no overrun), ``loop_backpressure``
+       and ``top_dump_burst`` (every channel dumping in one block under a
+       1 us hold, no record dropped)
    * - DR-18
      - A bump-jumping channel reaches its jump threshold on the dump closed at
        a commit switch. The jump is decided and the counters cleared, but the
@@ -328,3 +330,68 @@ in the specification.
        4). Both fail with the old line restored in a copy of the RTL (rows
        F01 and F02 of ``dv/mutants/fixes.tsv``, run by ``make mutants
        MUTANTS=dv/mutants/fixes.tsv``): three and six switches come late.
+   * - DR-31
+     - Bump-jumping channel of BOCs(1,1) started about one chip off under
+       the static multipath of the false-lock cases. Multipath flattens the
+       discriminator near the wrong peak, neither the very early nor the
+       very late tap beats the prompt, the jump counters never reach
+       ``BJ_THR``, and the channel stays about a chip off with the
+       ambiguity-valid flag set.
+     - high
+     - The side-tap monitor on taps 5 and 6 runs in ``TRACK_BJ`` beside the
+       jump counters, with a forced re-jump of the code that clears the
+       jump counters. The flag is confirmed only on side-tap evidence in
+       both BOC modes, and in ``TRACK_DE`` only while the two estimates
+       agree within a quarter sub-chip.
+     - ``make false-lock`` (both modes, flag checked on every dump),
+       ``top_track_bj_false_lock``, ``lock_bump``, ``lock_ambiguity``
+   * - DR-32
+     - A symbol search at low C/N0 meets one noisy sign change at the right
+       alignment and slips, which costs up to ``OVL_LEN`` further
+       alignments. For an overlay longer than 32 the host cannot read the
+       symbol start, because ``BR`` had five bits.
+     - medium
+     - A slip needs misfits in two symbols less than one overlay period of
+       clean dumps apart, with the false-slip probability and a time bound
+       stated. ``BR`` is read in full from ``LOCK_SYNC`` and beat 15.
+     - ``lock_symsync_noise`` (35 dB-Hz, overlays of 25 and 100),
+       ``top_lock_symsync_long`` (``BR`` 39 read back)
+   * - DR-33
+     - The measurement ring's write channel stalls for a few microseconds
+       while the engines deliver a tic's snapshot tokens. A token that
+       finds the assembler's eight-record queue full is dropped although
+       the ring has room.
+     - high
+     - The assembler's record buffer holds every member and closing record
+       of both tic slots in a RAM, and a tic keeps its slot until the
+       writer has taken its closing record.
+     - ``top_meas_write_hold``, ``top_meas_hold_period`` (both builds),
+       ``top_meas_queue_full``
+   * - DR-34
+     - Several channels dump while the dump ring's write channel stalls for
+       about 64 cycles. The loop engine's record FIFO of four records drops
+       records although the ring has room.
+     - high
+     - The record FIFO holds 128 records in the large build and 32 in the
+       small one, in a RAM, which covers every channel dumping in one block
+       under a 1 us hold.
+     - ``top_dump_burst`` and ``top_dump_burst_large``
+   * - DR-35
+     - A BOC(1,1) signal at about 54 dB-Hz saturates the search. The best
+       cells clip, the side-peak test fails on the main peak, and the best
+       code phase can land on a side lobe.
+     - high
+     - A block exponent scales the inverse transform, every cell is
+       accumulated on one 45-bit scale, the record carries a power shift,
+       and the noise floor leaves out each peak's band.
+     - ``acq_strong``, ``acq_strong_large``, ``top_acq_strong_*``,
+       ``acq_band``
+   * - DR-36
+     - The next tic's tokens arrive back to back while a complete tic waits
+       to close. Tokens go ahead of the closing record, so more than about
+       61 of them hold it past the specification's 64 cycles, which the
+       large build's 96 channels allow.
+     - low
+     - None yet. The bound is checked in simulation by ``a_close_in_time``
+       and listed as a known issue.
+     - no test reaches it
