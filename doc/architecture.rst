@@ -547,7 +547,9 @@ leaves no DRC violation, setup and hold slack are zero or more at both corners,
 and the routed netlist is proved equal to the unit's RTL. The README lists the
 units laid out, with their figures. Hold is repaired to a margin of 20 ps,
 because the routed wires take back a few picoseconds of what repair sees on
-its estimates.
+its estimates. Units are placed at 40% utilization, except ``grd_meas_merge``
+at its large size, which gets 30% and a lower placement density because the
+router left spacing violations on M4 beside the supply straps at 40%.
 
 A unit's ports face other units rather than the pins of the chip. Input and
 output delays are shares of the core period (up to 20% and at least 2%), given
