@@ -36,9 +36,10 @@ export GDS_ALLOW_EMPTY = fake.*
 export SYNTH_MEMORY_MAX_BITS = 4096
 
 # Floorplan and placement
-# grd_meas_merge at its large size left 352 router DRC violations at 40%, all
-# on M4 where signal wires meet the landing pads of the supply straps in a few
-# crowded columns, so it gets a larger die and a lower placement density.
+# grd_meas_merge at its large size left 352 router DRC violations at 40%, and
+# 677 once its loop-field select was re-written, nearly all on M4 where signal
+# wires meet the landing pads of the supply straps in a few crowded columns, so
+# it gets a larger die and a lower placement density.
 ifeq ($(UNIT):$(SIZE),grd_meas_merge:large)
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.45
