@@ -114,12 +114,31 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
        build's 96 channels allow that in principle, and the small build's
        24 do not. This was found by reading the RTL and has not been seen
        in a run.
-   * - ``make pnr``, equivalence of routed netlists and gate-level simulation
-       not run
-     - Both tops meet 2.5 ns before layout (``make synth``), but no layout
-       was run this time. A release target, the equivalence check of each
-       routed netlist and a netlist simulation from an unknown state are
-       still to be added.
+   * - Hold at the fast corner on unit ports
+     - ``grd_meas`` misses hold at BC by 46.2 ps, ``grd_host`` by 38.2 ps
+       and ``grd_cmd_src`` by 31.2 ps (best 30.7 ps), after two attempts
+       for ``grd_host`` and ``grd_cmd_src`` (``make pnr UNIT=...
+       SIZE=small``). The virtual clock of the port delays has one
+       latency for both corners, that of the WC clock tree, so the output
+       ports are held at BC to a capture about 60 to 70 ps later than the
+       BC tree gives. Hold repair then stops at its buffer limit and
+       leaves a real miss of 1.1 ps into a RAM address pin of
+       ``grd_meas``. A timing mode per corner is the intended fix and has
+       not been tried. Until it passes, the block does not meet the
+       release's layout check.
+   * - Layouts not run
+     - Only ``grd_meas_merge``, ``grd_code_ram`` and ``grd_frontend``
+       were laid out at the large build's sizes. ``grd_host`` at the
+       large size has more pins than fit the die that 40% utilization
+       gives, and ``grd_chan``, ``grd_loop``, ``grd_acq`` and
+       ``grd_engine`` were left out for time. ``grd_meas_merge`` at the
+       large size is placed at 30% utilization, because 40% left router
+       DRC violations. The tops are laid out unit by unit, so paths
+       between units are covered only by the port budgets of 20% of the
+       period. The equivalence proofs say nothing about the clock-domain
+       crossings. The gate-level runs take the netlist before layout,
+       without delays, with seed 1 only, and the large top is not
+       simulated at gate level.
    * - Tests left out of the Verilator runs
      - ``make test-verilator`` and ``make coverage`` run the first seed
        of each test. The tests of the large top (``perf_*``,

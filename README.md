@@ -106,11 +106,41 @@ The tools that run each step, with their versions, are listed in
 | Acquisition search time, C/A-like code | 199,994 cycles small, 107,140 large, inside the specification's formula | `make test T=top_acq_time,top_acq_time_large` |
 | Acquisition of strong signals, BPSK and BOC(1,1) at 45, 55 and 60 dB-Hz | no clipped cell, code phase and Doppler found, side-peak test passed on the BOC main peak, in both builds | `make test T=acq_strong,acq_strong_large` |
 | Records under write backpressure, write channel held for a 1 ms tic period | every snapshot and dump record delivered, in both builds | `make test T=top_meas_hold_period,top_meas_hold_period_large,top_dump_burst,top_dump_burst_large` |
-| Worst setup slack at 2.5 ns before layout, small top | +15.6 ps, no failing endpoint, 517,987 cells | `make synth UNIT=grd_gnss_small SIZE=small` |
-| Worst setup slack at 2.5 ns before layout, large top | +113.2 ps, no failing endpoint, 1,122,763 cells | `make synth UNIT=grd_gnss_large SIZE=large` |
+| Worst setup slack at 2.5 ns before layout, small top | +91.9 ps, no failing endpoint, 521,119 cells | `make synth UNIT=grd_gnss_small SIZE=small` |
+| Worst setup slack at 2.5 ns before layout, large top | +87.9 ps, no failing endpoint, 1,123,224 cells | `make synth UNIT=grd_gnss_large SIZE=large` |
+| Layout of the units at WC and BC | 11 of 14 layouts pass; `grd_meas`, `grd_host` and `grd_cmd_src` miss hold at BC on their ports (see below) | `make pnr UNIT=<unit> SIZE=<build>` |
 | Formal proofs at small sizes | 23 tasks pass: 12 full proofs (the asynchronous FIFO at two entries and the scheduler on two ports among them), the four-entry asynchronous FIFO bounded to 44 steps, 10 cover tasks | `make formal` |
 | Line and branch coverage of the Verilator runs | 97.2% of lines, 97.7% of branches (goal 90%), all 40 cover points hit | `make coverage` |
 | Mutants (deliberate test bugs) | 92 rows: 85 killed, 5 proved equivalent, 2 waived, no survivor | `make mutants` |
+
+### Layout of the units
+
+The tops are too large to lay out whole, so each unit that `grd_gnss`
+instantiates is laid out on its own at its build's parameters
+(`syn/units.list`), at the slow (WC) and fast (BC) ASAP7 corners with a
+2.5 ns core clock. Every row was measured by `make pnr UNIT=<unit>
+SIZE=<build>`. Cells are synthesized and routed, the routed count without
+fill and tap cells. Slacks are in ps. The rows of `grd_cmd_src`, `grd_chan`,
+`grd_code_ram` and `grd_frontend` come from a layout of the same RTL before
+the other units' last changes. Only `grd_meas_merge`, `grd_code_ram` and
+`grd_frontend` were laid out at the large build's sizes.
+
+| Unit | Build | Cells | WC setup | WC hold | BC setup | BC hold | Routing and DRC | Crossings | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|
+| `grd_cmd_src` | small | 1,232 / 3,637 | +1253.6 | +25.1 | +1336.5 | **-31.2** | all routed, 0 | none | proved |
+| `grd_host` | small | 6,173 / 14,169 | +1199.5 | +34.7 | +1294.2 | **-38.2** | all routed, 0 | none | proved |
+| `grd_meas` | small | 5,597 / 12,009 | +363.0 | +23.8 | +897.2 | **-46.2** | all routed, 0 | none | proved |
+| `grd_dma` | small | 18,632 / 32,807 | +39.2 | +25.8 | +730.1 | +22.8 | all routed, 0 | none | proved |
+| `grd_meas_merge` | small | 30,341 / 37,298 | +733.0 | +31.8 | +1084.0 | +20.8 | all routed, 0 | none | proved |
+| `grd_code_ram` | small | 4,160 / 13,568 | +633.4 | +63.3 | +985.3 | +28.8 | all routed, 0 | none | proved |
+| `grd_frontend` | small | 41,531 / 62,146 | +409.9 | +41.8 | +1116.1 | +9.0 | all routed, 0 | 30 inputs, longest 678.8 of 2,500 | proved |
+| `grd_chan` | small | 66,642 / 98,157 | +514.9 | +32.1 | +977.3 | +15.2 | all routed, 0 | none | proved |
+| `grd_acq` | small | 81,710 / 98,512 | +74.5 | +40.0 | +911.4 | +17.2 | all routed, 0 | none | proved |
+| `grd_engine` | small | 133,197 / 176,997 | +518.4 | +14.7 | +985.1 | +14.2 | all routed, 0 | none | proved |
+| `grd_loop` | small | 145,364 / 208,089 | +380.3 | +44.2 | +898.2 | +13.0 | all routed, 0 | none | proved |
+| `grd_meas_merge` | large | 34,393 / 48,890 | +675.4 | +33.5 | +1032.1 | +20.1 | all routed, 0 | none | proved |
+| `grd_code_ram` | large | 4,967 / 15,333 | +370.4 | +62.6 | +829.5 | +28.5 | all routed, 0 | none | proved |
+| `grd_frontend` | large | 61,033 / 99,999 | +425.1 | +41.1 | +1104.7 | +17.0 | all routed, 0 | 60 inputs, longest 765.4 of 2,500 | proved |
 
 The targets, the make target that measures each one and its result are in
 [doc/verification.rst](doc/verification.rst). Missing features and unmet
