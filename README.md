@@ -108,6 +108,8 @@ The tools that run each step, with their versions, are listed in
 | Records under write backpressure, write channel held for a 1 ms tic period | every snapshot and dump record delivered, in both builds | `make test T=top_meas_hold_period,top_meas_hold_period_large,top_dump_burst,top_dump_burst_large` |
 | Worst setup slack at 2.5 ns before layout, small top | +91.9 ps, no failing endpoint, 521,119 cells | `make synth UNIT=grd_gnss_small SIZE=small` |
 | Worst setup slack at 2.5 ns before layout, large top | +87.9 ps, no failing endpoint, 1,123,224 cells | `make synth UNIT=grd_gnss_large SIZE=large` |
+| Gate level, small top from unknown values | 13 control outputs known in each of 4,096 cycles after reset | `make gate-xstart` |
+| Gate level, `top_e2e` on the synthesized small top | passes, 67 dump records checked, 198,677 core cycles (seed 1) | `make gate-e2e` |
 | Layout of the units at WC and BC | 11 of 14 layouts pass; `grd_meas`, `grd_host` and `grd_cmd_src` miss hold at BC on their ports (see below) | `make pnr UNIT=<unit> SIZE=<build>` |
 | Formal proofs at small sizes | 23 tasks pass: 12 full proofs (the asynchronous FIFO at two entries and the scheduler on two ports among them), the four-entry asynchronous FIFO bounded to 44 steps, 10 cover tasks | `make formal` |
 | Line and branch coverage of the Verilator runs | 97.2% of lines, 97.7% of branches (goal 90%), all 40 cover points hit | `make coverage` |
