@@ -86,6 +86,7 @@ module tb_dma;
   logic           meas_ready;
   logic           acq_ready;
   logic           cmd_valid;
+  logic           cmd_idle;
   cmd_t           cmd_data;
 
   grd_dma dut (
@@ -113,6 +114,7 @@ module tb_dma;
       .i_cmd_ready  (1'b0),
       .o_cmd        (cmd_data),
       .i_cmd_rsp    ('0),
+      .o_cmd_idle   (cmd_idle),
       .o_m_awvalid  (m_awvalid),
       .i_m_awready  (m_awready),
       .o_m_awid     (m_awid),
