@@ -86,13 +86,15 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
      - The acquisition hand-off has strict priority over the ring, so a
        long run of hand-offs delays the ring's commands.
    * - CI time
-     - ``make ci`` aims at half an hour. Its last full run took 50 minutes
-       on 8 cores (seven jobs) while other work loaded the machine: the
-       simulator's tests 10 minutes, the Verilator runs with coverage 36,
-       then synthesis lint, the formal proofs and the mutants. The builds of ``tb_acq`` and
-       ``tb_top_acq`` are the longest part, because these testbenches still
-       hold their cases as module tasks, which Verilator inlines into one
-       function.
+     - ``make ci`` aims at half an hour. Its last full run (``bash
+       .ci/run`` on a clean clone, eight cores, seven jobs, while layout
+       and gate-level runs loaded the machine) took 64.5 minutes: lint
+       0.5, the simulator's tests 15.6, the Verilator runs with coverage
+       40.5, synthesis lint 0.1, the formal proofs 3.5 and the mutants
+       4.4. The builds of ``tb_acq`` and ``tb_top_acq`` now take 1 to 3
+       and 5 to 7.5 minutes with coverage, against more than 30 before
+       their cases moved into classes, and the top-level coverage builds
+       of 5 to 7 minutes each are now the largest part.
    * - Formal proofs that are bounded, missing or simulation only
      - ``make formal`` proves the asynchronous FIFO's order in full at
        two entries of one bit, and only to 44 steps at four entries,

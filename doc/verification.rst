@@ -675,8 +675,11 @@ excluded, such as the default arm of a case statement whose items cover every
 value.
 
 ``make ci`` runs ``make coverage`` with ``J=7`` on 8 cores. Its last full run
-merged 130 of 131 runs (the one left out is the known failure
-``top_e2e_single``) and met every goal:
+merged 156 of 159 runs. The three left out are the DMA unit runs (``dma``,
+``dma_size_limit`` and ``props_dma``), whose testbench left the DMA's new
+command-ring idle output open, which Verilator refuses to build. The
+testbench has been fixed since and these runs pass on Verilator, but the
+figures below are those of that run:
 
 .. list-table::
    :header-rows: 1
@@ -686,22 +689,23 @@ merged 130 of 131 runs (the one left out is the known failure
      - ``make coverage``
    * - Lines
      - 90%
-     - 97.2% (8,176 of 8,415)
+     - 97.3% (8,419 of 8,653)
    * - Branches
      - 90%
-     - 97.7% (2,238 of 2,291)
+     - 97.6% (2,347 of 2,404)
    * - Cover points
      - All 40
      - 40 hit
 
 The least covered files are the notch filter's constant table
-``grd_notch_table`` (49% of lines, entries that no test reads),
+``grd_notch_table`` (52% of lines, entries that no test reads),
 ``grd_notch_coef`` (74% of lines), ``grd_cfg_store`` (82% of lines) and
 ``grd_sched`` (81% of branches). The Verilator runs are a subset of the
 simulator's (see the known issues), so these figures do not include the
-large top, the acquisition engine's large-build unit tests or the five
-longest top-level runs. The coverage stage took 36 minutes of that run on a
-loaded machine, most of it in the builds of ``tb_acq`` and ``tb_top_acq``.
+large top, the strong-signal acquisition runs at the top or three other long
+top-level runs. The coverage stage took 40 minutes of that run on a loaded
+machine, of which the top-level builds with coverage (5 to 7 minutes each)
+are the largest part.
 
 Targets
 -------
