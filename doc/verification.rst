@@ -858,13 +858,17 @@ restructured. A row whose line has moved, but whose text still appears
 exactly once in its file, is given the new line number by
 ``dv/mutants/rebase.sh``. Survivors that are equivalent to the design carry
 their reason in the table: an eqy proof by ``dv/mutants/equiv.sh``, a waiver
-(at most two), or a known survivor listed in the known issues. All 92 rows
-were run on the current RTL, in four tables of their own with the runner of
-``make mutants`` (the new rows of the first draw, those of the second, the
-older rows of the units that changed, and the front end's rows): 85 are
-killed, M12, M15, M34, M37 and M58 survive as proved equivalent, and M07 and
-M23 are waived. The equivalence proofs were not run again. M47, proved
-equivalent on an earlier acquisition engine, is now killed by ``acq_boc``.
+(at most two), or a known survivor listed in the known issues. The last
+full ``make mutants`` (in ``bash .ci/run`` on a clean clone) ran all 92 rows
+on the current RTL. It found 13 survivors among rows that an earlier run had
+reported as killed, because that run's results had been overwritten by a later
+draw's run. Of these, M85 and M87 are killed by another engine test
+(``engine_commit`` and ``engine_commit_edge``), which their rows now name, and
+M47, M68 and M94 are proved equivalent by ``equiv.sh`` (each drops an extra
+bit in a narrower register). The other eight are known survivors (see the
+known issues). The table therefore stands at 74 killed, 8 proved equivalent
+(M12, M15, M34, M37, M47, M58, M68 and M94), M07 and M23 waived and 8 known
+survivors. The older equivalence proofs were not run again.
 The measurement unit's rows M57 to M60 were drawn once its tests passed, and
 M58 only opens the loop of an assertion. M61 to M64 come from the symbol
 search (``grd_loop_sync``) and M65 and M66 from the scheduler's token

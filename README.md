@@ -113,7 +113,7 @@ The tools that run each step, with their versions, are listed in
 | Layout of the units at WC and BC | 11 of 14 layouts pass; `grd_meas`, `grd_host` and `grd_cmd_src` miss hold at BC on their ports (see below) | `make pnr UNIT=<unit> SIZE=<build>` |
 | Formal proofs at small sizes | 23 tasks pass: 12 full proofs (the asynchronous FIFO at two entries and the scheduler on two ports among them), the four-entry asynchronous FIFO bounded to 44 steps, 10 cover tasks | `make formal` |
 | Line and branch coverage of the Verilator runs | 97.3% of lines, 97.6% of branches (goal 90%), all 40 cover points hit, without the three DMA unit runs (see the verification plan) | `make coverage` |
-| Mutants (deliberate test bugs) | 92 rows: 85 killed, 5 proved equivalent, 2 waived, no survivor | `make mutants` |
+| Mutants (deliberate test bugs) | 92 rows: 74 killed, 8 proved equivalent, 2 waived, 8 known survivors | `make mutants` |
 
 ### Layout of the units
 
