@@ -101,7 +101,7 @@ The tools that run each step, with their versions, are listed in
 | Double-estimator bias without multipath | at most 0.00028 chips (limit 0.002) | `make loop-accuracy` |
 | False-lock recovery, BOCs(1,1), 200 trials per mode | double estimator 98.5%, bump-jumping 98.0% corrected within 200 updates (target 95% each); no dump with the ambiguity-valid flag set half a sub-chip or more off | `make false-lock` |
 | Symbol synchronization at 35 dB-Hz, overlays of 25 and 100 | every search within the specification's bound; 4 false slips in 19,305 counting dumps at the right alignment (specification's figure 19.8) | `make test T=lock_symsync_noise` |
-| Large build, 96 channels for 10 ms with the loops closed | no overrun, no drop, worst wait for a pass 1,505 cycles (budget 3,620) | `make test T=perf_loop_10ms` |
+| Large build, 96 channels for 10 ms with the loops closed | no overrun, no drop, worst wait for a pass 1,506 cycles (budget 3,620) | `make test T=perf_loop_10ms` |
 | CW tone on one port, notch at radius 6 | 37.9 dB down, as the double-precision model | `make test T=top_notch_one` |
 | Acquisition search time, C/A-like code | 199,994 cycles small, 107,140 large, inside the specification's formula | `make test T=top_acq_time,top_acq_time_large` |
 | Acquisition of strong signals, BPSK and BOC(1,1) at 45, 55 and 60 dB-Hz | no clipped cell, code phase and Doppler found, side-peak test passed on the BOC main peak, in both builds | `make test T=acq_strong,acq_strong_large` |
