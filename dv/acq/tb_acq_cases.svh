@@ -780,6 +780,37 @@ class grd_acq_cases extends grd_acq_checks;
     check(model.band_overlaps > 0, "testbench: the bands of the two peaks do not overlap");
   endtask
 
+  // Codes at 2.046 and 4.092 Mchip/s, so two and one decimated samples per chip: BPSK at both rates
+  // and a BOC code whose subcarrier changes sign every sample
+  task case_spc();
+    grd_sat sat0;
+    grd_sat sat1;
+    grd_sat sat2;
+    grd_acq_req r;
+    grd_acq_result res;
+    bit large_build;
+    int base_len;
+    large_build = POINTS == LARGE_FFT_POINTS;
+    base_len = large_build ? 2046 : 512;
+    sat0 = add_signal(0, 12, base_len * 2, 0.5, 1.5 * BIN_HZ);
+    sat0.chip_rate = 2.046e6 * (1.0 + 1.5 * BIN_HZ / 1575.42e6);
+    sat1 = add_signal(1, 13, base_len * 4, 0.5, -2.25 * BIN_HZ);
+    sat1.chip_rate = 4.092e6 * (1.0 - 2.25 * BIN_HZ / 1575.42e6);
+    sat2 = add_signal(1, 14, base_len * 2, 0.35, 0.5 * BIN_HZ, 2, 0);
+    sat2.chip_rate = 2.046e6 * (1.0 + 0.5 * BIN_HZ / 1575.42e6);
+    start_ports();
+
+    r = base_request(0, sat0, 1, 1, 1, 1, 2, 1, soon(0));
+    r.handoff_en = 1;
+    search(r, "BPSK at 2.046 Mchip/s", sat0, res, 1);
+
+    r = base_request(1, sat1, 0, 1, 1, -3, 2, 2, soon(1));
+    search(r, "BPSK at 4.092 Mchip/s", sat1, res, 1);
+
+    r = base_request(1, sat2, 1, 1, 1, 0, 2, 1, soon(1));
+    search(r, "BOC at 2.046 Mchip/s", sat2, res, 1);
+  endtask
+
   task run(string case_name);
     case (case_name)
       "bins": case_bins();
@@ -795,6 +826,7 @@ class grd_acq_cases extends grd_acq_checks;
       "reset": case_reset();
       "strong": case_strong();
       "band": case_band();
+      "spc": case_spc();
       default: begin
         $display("TEST FAILED: unknown case '%s'", case_name);
         $fatal(1, "unknown case");

@@ -106,6 +106,7 @@ module tb_engine;
   int stale_steps;
   int stale_spacings;
   int ovl_back_hits;
+  int ovl_word_hits;
   int spacing_passes;
   int spacing_commits;
   int hand_checked;
@@ -374,6 +375,19 @@ module tb_engine;
     end
   endfunction
 
+  // A commit pass that switches to an overlay whose bit of the epoch after
+  // the pass start lies in another code RAM word than the old overlay's
+  function automatic void count_ovl_words(pass_in_t pin);
+    int len;
+    int old_pos;
+    int new_pos;
+    len = int'(pin.cfg.ovl_len);
+    if (!pin.cfg_new.ovl_en || len == 0) return;
+    old_pos = (int'(pin.ctx.ovl_idx) + int'(pin.cfg.ovl_offset) + 1) % len;
+    new_pos = (int'(pin.ctx.ovl_idx) + int'(pin.cfg_new.ovl_offset) + 1) % len;
+    if (old_pos / CODE_WORD_BITS != new_pos / CODE_WORD_BITS) ovl_word_hits++;
+  endfunction
+
   // Build the channel's next pass and predict its outcome
   function automatic pass_in_t make_pass(eng_chan chan);
     pass_in_t pin;
@@ -430,6 +444,7 @@ module tb_engine;
       spacing_commits++;
     if (job.want_cross != 0) count_cross(job, pin, dumps, was_committed);
     if (case_name == "commit_ovl_back") count_ovl_back(pin, dumps);
+    if (case_name == "commit_ovl_long" && pin.commit_valid && pout.commit_applied) count_ovl_words(pin);
     job.discarded += model.discarded_dumps - discarded;
     job.dumps += dumps.size();
     if (pout.stop == STOP_CONFIG) job.config_stops++;
@@ -913,6 +928,7 @@ module tb_engine;
     stale_steps = 0;
     stale_spacings = 0;
     ovl_back_hits = 0;
+    ovl_word_hits = 0;
     spacing_passes = 0;
     spacing_commits = 0;
     hand_checked = 0;
@@ -1108,7 +1124,7 @@ module tb_engine;
           errors++;
         end
       end
-      "commit_ovl": begin
+      "commit_ovl", "commit_ovl_long": begin
         foreach (tc.jobs[i]) begin
           if (tc.jobs[i].crossed != tc.jobs[i].want_cross) begin
             $error("job %s crossed %0d epochs with its code step, meant %0d", tc.jobs[i].name,
@@ -1120,6 +1136,14 @@ module tb_engine;
         end
         $display("epoch crossings under the committed overlay: back %0d, forward %0d", cross_back,
                  cross_forward);
+        if (case_name == "commit_ovl_long") begin
+          $display("commits whose next overlay bit moves to another code RAM word: %0d",
+                   ovl_word_hits);
+          if (ovl_word_hits < 12) begin
+            $error("too few commits moved the next overlay bit to another code RAM word");
+            errors++;
+          end
+        end
       end
       "bias": begin
         mean = bias_sum / real'(bias_n);

@@ -721,9 +721,12 @@ package tb_engine_pkg;
   // Overlay changes by commit, with a RATE code step across an epoch under
   // the new overlay: back across the switch epoch later in its pass (kinds 0
   // and 1), forward onto the switch epoch (2), and forward onto the epoch
-  // after the switch (3)
-  function automatic void case_commit_ovl(eng_case c, grd_chan_rng rng);
-    int lens[4] = '{5, 7, 20, 25};
+  // after the switch (3). Long overlays span several code RAM words, and from
+  // two words on the new offset lies at least a word from the old one, so the
+  // two configurations read an epoch's bit from different words.
+  function automatic void case_commit_ovl(eng_case c, grd_chan_rng rng, bit long_ovl);
+    int lens[4];
+    lens = long_ovl ? '{1000, 300, 1800, 5000} : '{5, 7, 20, 25};
     for (int i = 0; i < 32; i++) begin
       chan_cfg_t cfg;
       chan_cfg_t next;
@@ -751,6 +754,9 @@ package tb_engine_pkg;
       random_taps(rng, next);
       next.shift = SHIFT_W'(rng.range(0, 4));
       next.ovl_offset = OVL_IDX_W'(rng.range(0, len - 1));
+      if (long_ovl && len >= 2 * CODE_WORD_BITS)
+        next.ovl_offset = OVL_IDX_W'((int'(cfg.ovl_offset)
+            + int'(rng.range(CODE_WORD_BITS, len - CODE_WORD_BITS))) % len);
       next.ovl_slot = CODE_SLOT_W'(24 + (int'(cfg.ovl_slot) + int'(rng.range(1, 7))) % 8);
       // Overlay on to on, off to on, on to off, and a slot change only
       case ((i / 2) % 4)
@@ -1504,8 +1510,8 @@ package tb_engine_pkg;
   function automatic bit known_case(string name);
     case (name)
       "epoch", "steps", "sat", "boc", "overlay", "lengths", "commit", "commit_vector", "doppler",
-          "rate_start", "commit_edge", "commit_ovl", "random", "overrun", "reset", "config", "bias", "snr",
-          "xcheck", "spacing", "stalls", "handover":
+          "rate_start", "commit_edge", "commit_ovl", "commit_ovl_long", "random", "overrun", "reset",
+          "config", "bias", "snr", "xcheck", "spacing", "stalls", "handover":
       return 1;
       default: return 0;
     endcase
@@ -1536,7 +1542,8 @@ package tb_engine_pkg;
       "doppler": case_doppler(c, rng);
       "rate_start": case_rate_start(c, rng);
       "commit_edge": case_commit_edge(c, rng);
-      "commit_ovl": case_commit_ovl(c, rng);
+      "commit_ovl": case_commit_ovl(c, rng, 0);
+      "commit_ovl_long": case_commit_ovl(c, rng, 1);
       "spacing": case_spacing(c, rng);
       "random": begin
         case_random(c, rng);
