@@ -447,6 +447,10 @@ class grd_top_acq_checks;
 
     rd(REG_IRQ_STATUS, value);
     check(value[IRQ_REACQ] && !value[IRQ_ACQ_DONE], $sformatf("%s: IRQ_STATUS 0x%h", what, value));
+
+    // Every request raises o_irq while IRQ_REACQ is enabled, whatever its fate
+    rd(REG_IRQ_ENABLE, value);
+    check(!value[IRQ_REACQ] || irq === 1'b1, $sformatf("%s: o_irq %b with IRQ_REACQ set and enabled", what, irq));
     wr(REG_IRQ_STATUS, 32'(1) << IRQ_REACQ);
     rd(REG_ACQ_STATUS, value);
     check(value[0] == busy && int'(value[18:16]) == reacq_queue.queued(),
