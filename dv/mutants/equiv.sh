@@ -12,10 +12,12 @@
 #           those named by -k. The boxes are the same on both sides, so their
 #           outputs are shared and only their inputs need to be equal.
 #   -s      sequential proof from reset, for a changed reset value, which eqy
-#           cannot show: SymbiYosys proves by induction that a miter of the two
-#           copies, reset in its first cycle and started in one state, keeps
-#           every output, box input and register equal (dv/mutants/miter.py)
-#   -d      with -s, register REG (its name after flattening) may differ while
+#           cannot show: SymbiYosys proves by a one-step induction that a
+#           miter of the two copies, reset in its first cycle and started in
+#           one state, keeps every output, box input and register equal
+#           (dv/mutants/miter.py)
+#   -d REG:COND
+#           with -s, register REG (its name after flattening) may differ while
 #           COND, over the gold copy's registers, is true
 # TABLE names another mutant table (default dv/mutants/mutants.tsv).
 set -euo pipefail
@@ -51,6 +53,7 @@ NEW=$new LINE=$line perl -pe '$_ = "$ENV{NEW}\n" if $. == $ENV{LINE}' "$work/gol
 
 files=$(grep -h '\.sv$' rtl/grd_gnss_small.f rtl/*/files.f rtl/sim_macros.f | sort -u |
   grep -v -e "^$file\$" -e '^rtl/top/')
+[[ $top == "$unit" || ! -f rtl/top/$top.sv ]] || files+=$'\n'rtl/top/$top.sv
 sources=$(echo "$files" | sed "s#^#$root/#" | tr '\n' ' ')
 params=""
 for p in "$@"; do params+=" -G $p"; done
