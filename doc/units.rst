@@ -138,7 +138,9 @@ are the engines and the acquisition engine (``i_req [E+1]``, ``o_gnt``,
 ``o_rsp``), served round robin, and the host window (``i_host_req`` of
 ``code_host_req_t``, ``o_host_rsp`` of ``reg_rsp_t``), which is served at
 least once every eight cycles. A host write is a read-modify-write of the
-256-bit word.
+256-bit word. After a reset, client 0 counts as the last client granted, so
+when several clients ask in the first cycle after reset, client 1 is served
+first.
 
 Channel control (``grd_chan``)
 ------------------------------

@@ -77,15 +77,14 @@ echo "$ids" | xargs -P "$jobs" -I{} "$0" --row "$out" {}
 
 # A survivor passes only if the table proves it equivalent (dv/mutants/equiv.sh)
 # or waives it with a reason, and at most two rows may be waived. A survivor
-# marked "known:" is listed in doc/known_issues.rst; it is reported and does
-# not fail the run.
-killed=0 proved=0 waived=0 known=0 bad=0
+# marked "known:" is listed in doc/known_issues.rst and still fails the run.
+killed=0 proved=0 waived=0 bad=0
 for id in $ids; do
   IFS='|' read -r verdict unit where test waiver < "$out/$id.result"
   if [[ $verdict == killed ]]; then
     killed=$((killed + 1))
   elif [[ $verdict == survived && $waiver == known:* ]]; then
-    known=$((known + 1))
+    bad=$((bad + 1))
     verdict="survived, $waiver"
   elif [[ $verdict == survived && $waiver == "proved equivalent"* ]]; then
     proved=$((proved + 1))
@@ -98,5 +97,5 @@ for id in $ids; do
   fi
   printf '%-4s %-10s %-40s %-20s %s\n' "$id" "$unit" "$where" "$test" "$verdict"
 done
-echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $known known survivors, $bad survived or not run"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $bad survived or not run"
 ((bad == 0 && waived <= 2))
