@@ -1557,6 +1557,182 @@ class grd_meas_cases extends grd_meas_checks;
 
   // Port 0's sample clock stops for a number of core cycles, well inside the port watchdog,
   // while port 1 runs at the given period
+  // Ring 1 threshold: with RPTR held, each measured tic of 24 running channels adds 25 records
+  // (24 members and the closing record). A threshold of 0 never sets IRQ_MEAS_RING, one record
+  // above the fill leaves it clear, a fill that passes it or lands on it exactly sets it, and a
+  // cleared cause stays clear without an advance.
+  task case_ring_thresh();
+    localparam int unsigned TIC_BYTES = (NC + 1) * 16 * MEAS_BEATS;
+    longint unsigned base;
+    longint unsigned b1;
+    longint unsigned fill;
+    bit skip[NC];
+    bit [31:0] value;
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    foreach (skip[ch]) skip[ch] = 0;
+    start_channels(base, 64, skip);
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(ring_reg(RING_MEAS, REG_RING_THRESH), 0);
+    wr(REG_TB_CTRL, 32'h10);
+    wr(REG_IRQ_STATUS, 32'h3FFF);
+    wr(REG_IRQ_ENABLE, 32'd1 << IRQ_MEAS_RING);
+    fill = 0;
+
+    for (int k = 0; k < 4; k++) begin
+      // Thresholds of 0, one record above two tics, the same, and exactly one tic after the read
+      if (k == 1) wr(ring_reg(RING_MEAS, REG_RING_THRESH), 2 * TIC_BYTES + 16 * MEAS_BEATS);
+      if (k == 3) begin
+        meas_ring_consume();
+        fill = 0;
+        wr(ring_reg(RING_MEAS, REG_RING_THRESH), TIC_BYTES);
+        rd_expect(ring_reg(RING_MEAS, REG_RING_THRESH), TIC_BYTES, "RING_THRESH of ring 1");
+        rd(REG_IRQ_STATUS, value);
+        check(value[IRQ_MEAS_RING] == 0,
+              $sformatf("IRQ_MEAS_RING set by a threshold write or a read without an advance (IRQ_STATUS 0x%h)", value));
+      end
+      fire_tic(256 * (b1 + 4 * k) + 64, 1);
+      wait_index(256 * (b1 + 4 * k + 3) - 128);
+      repeat (2000) @(posedge clk);
+      fill += TIC_BYTES;
+      rd_expect(ring_reg(RING_MEAS, REG_RING_WPTR), 32'((meas_ring.rptr + fill) % (1 << MEAS_LOG2)),
+                $sformatf("ring 1 WPTR after tic %0d", k));
+      rd(REG_IRQ_STATUS, value);
+      case (k)
+        0, 1: begin
+          check(value[IRQ_MEAS_RING] == 0,
+                $sformatf("tic %0d: IRQ_MEAS_RING set with the fill %0d below the threshold (IRQ_STATUS 0x%h)", k,
+                          fill, value));
+          check(irq === 1'b0, $sformatf("tic %0d: o_irq high with only IRQ_MEAS_RING enabled and clear", k));
+        end
+        default: begin
+          check(value[IRQ_MEAS_RING] == 1,
+                $sformatf("tic %0d: IRQ_MEAS_RING clear with the fill %0d at or above the threshold (IRQ_STATUS 0x%h)",
+                          k, fill, value));
+          check(irq === 1'b1, $sformatf("tic %0d: o_irq low with IRQ_MEAS_RING set and enabled", k));
+        end
+      endcase
+      if (k == 2) begin
+        wr(REG_IRQ_STATUS, 32'd1 << IRQ_MEAS_RING);
+        repeat (400) @(posedge clk);
+        rd(REG_IRQ_STATUS, value);
+        check(value[IRQ_MEAS_RING] == 0,
+              $sformatf("IRQ_MEAS_RING set again without an advance (IRQ_STATUS 0x%h)", value));
+        check(irq === 1'b0, "o_irq still high after IRQ_MEAS_RING was cleared");
+      end
+    end
+    rd_expect(ring_reg(RING_MEAS, REG_RING_DROPS), 0, "RING_DROPS of ring 1");
+    check_all();
+  endtask
+
+  // A write to a frozen shadow: channel 17 has its epoch 8 samples before the tic, so its switch
+  // sample is one code period later. A shadow write in between is refused with SLVERR, counted in
+  // FROZEN_WRITES, sets IRQ_FROZEN_WRITE and leaves the shadow as it was. After the switch the
+  // channel is no longer frozen and the same write is taken.
+  task case_frozen_write();
+    longint unsigned base;
+    longint unsigned b1;
+    longint unsigned k1;
+    longint unsigned t_lo;
+    longint unsigned t_hi;
+    longint unsigned period;
+    bit skip[NC];
+    bit [31:0] value;
+    bit [31:0] frozen_int;
+    bit [1:0] resp;
+    grd_tb_cfg_t next;
+    int switches;
+
+    cfgs[17].track = TRACK_BJ;
+    cfgs[17].ctrl = CTRL_VECTOR;
+    cfgs[17].int_epochs = 1;
+    write_shadow(17, cfgs[17]);
+    cmds.shadow[17] = to_shadow(cfgs[17]);
+
+    begin_run(base);
+    b1 = (base + 7000) >> 8;
+    k1 = 256 * b1 + 128;
+    period = longint'(real'(cfgs[17].len) / sat_rho[17 % 8]);
+    foreach (skip[ch]) skip[ch] = ch == 17;
+    start_channels(base, 64, skip);
+    begin
+      longint unsigned t0;
+      bit [127:0] span;
+      bit [127:0] moved;
+      bit [63:0] phase;
+      grd_cmd_words_t start;
+      t0 = base + 800 + 4 * (37 * 17 % 97) + 64 * 17;
+      start = start_words(17, t0, 0.0);
+      span = 128'(cfgs[17].len) << 48;
+      moved = 128'({start[7][15:0], start[6]}) * 128'(k1 - 8 - t0);
+      phase = 64'((span - moved % span) % span);
+      {start[13], start[12]} = phase;
+      send_cmd(start, "START of channel 17 with an epoch 8 samples before the tic");
+      cmds.running[17] = 1;
+    end
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+
+    // Arm a switch to the double estimator once the START's pass has taken the old shadow
+    wait_index(k1 - 1500);
+    next = cfgs[17];
+    next.track = TRACK_DE;
+    next.shift = (cfgs[17].shift + 3) % 8;
+    for (int j = 0; j < TAPS; j++) next.sc_ofs[j] = (j - 3) * 32;
+    write_shadow(17, next);
+    frozen_int = cfg_word(next, 'h0C);
+    wr(REG_COMMIT_ARM, 32'd1 << 17);
+    rd_expect(REG_COMMIT_ARM, 32'd1 << 17, "COMMIT_ARM0 before the tic");
+    rd_expect(REG_COMMIT_FROZEN, 0, "COMMIT_FROZEN0 before the tic");
+    rd_expect(REG_FROZEN_WRITES, 0, "FROZEN_WRITES before the tic");
+    runners[17].commit_valid = 1;
+    runners[17].commit_tic   = k1;
+    runners[17].commit_cfg   = to_chan_cfg(next);
+    wr(REG_IRQ_STATUS, 32'h3FFF);
+    wr(REG_IRQ_ENABLE, 32'd1 << IRQ_FROZEN_WRITE);
+
+    // Inside the frozen window
+    fire_tic(k1, 1);
+    read_tb_now(t_lo);
+    rd_expect(REG_COMMIT_FROZEN, 32'd1 << 17, "COMMIT_FROZEN0 after the tic");
+    tb_top_meas.axil_write(cfg_reg(17, 'h0C), frozen_int + 4, resp);
+    read_tb_now(t_hi);
+    check(resp == AXI_RESP_SLVERR, $sformatf("write to the frozen shadow of channel 17 answered %0d", resp));
+    rd_expect(REG_FROZEN_WRITES, 1, "FROZEN_WRITES after the refused write");
+    rd_expect(cfg_reg(17, 'h0C), frozen_int, "CFG_INT of channel 17 after the refused write");
+    rd(REG_IRQ_STATUS, value);
+    check(value[IRQ_FROZEN_WRITE] == 1, $sformatf("IRQ_FROZEN_WRITE not set (IRQ_STATUS 0x%h)", value));
+    check(irq === 1'b1, "o_irq low with IRQ_FROZEN_WRITE set and enabled");
+    wr(REG_IRQ_STATUS, 32'd1 << IRQ_FROZEN_WRITE);
+    repeat (4) @(posedge clk);
+    check(irq === 1'b0, "o_irq still high after IRQ_FROZEN_WRITE was cleared");
+
+    // Well after the switch sample the shadow takes writes again
+    wait_index(k1 + 2 * period + 1024);
+    rd_expect(REG_COMMIT_FROZEN, 0, "COMMIT_FROZEN0 after the switch");
+    tb_top_meas.axil_write(cfg_reg(17, 'h0C), frozen_int, resp);
+    check(resp == AXI_RESP_OKAY, $sformatf("write to channel 17's shadow after the switch answered %0d", resp));
+    rd_expect(REG_FROZEN_WRITES, 1, "FROZEN_WRITES after the accepted write");
+    rd(REG_IRQ_STATUS, value);
+    check(value[IRQ_FROZEN_WRITE] == 0, $sformatf("IRQ_FROZEN_WRITE set by an accepted write (IRQ_STATUS 0x%h)", value));
+    wait_index(k1 + 2 * period + 2048);
+    check_all();
+
+    // The refused write lay between the tic and the switch sample of the model
+    switches = 0;
+    foreach (runners[17].dumps[k])
+      if (runners[17].dumps[k].flags[DFLAG_COMMIT]) begin
+        switches++;
+        check(runners[17].dumps[k].index >= k1 && runners[17].dumps[k].index > t_hi + 256,
+              $sformatf("testbench: switch sample %0d not after the refused write at %0d to %0d",
+                        runners[17].dumps[k].index, t_lo, t_hi));
+        check(runners[17].dumps[k].index < k1 + 2 * period,
+              $sformatf("testbench: switch sample %0d after the accepted write", runners[17].dumps[k].index));
+      end
+    check(switches == 1, $sformatf("testbench: %0d commit dumps of channel 17 in the model", switches));
+  endtask
+
   task hold_reference(int cycles, real period);
     smp_run[0] = 0;
     smp_period[1] = period;
@@ -1590,6 +1766,8 @@ class grd_meas_cases extends grd_meas_checks;
       "all_down": case_all_down();
       "all_down_ahead": case_all_down_ahead();
       "all_down_failover": case_all_down_failover();
+      "ring_thresh": case_ring_thresh();
+      "frozen_write": case_frozen_write();
       default: fail($sformatf("unknown case %s", name));
     endcase
   endtask

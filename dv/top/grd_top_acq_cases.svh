@@ -1146,6 +1146,51 @@ class grd_top_acq_cases extends grd_top_acq_checks;
     if (difference != "") fail($sformatf("%s: record (got/expected):%s", what, difference));
   endtask
 
+  // Coherent sums over several code periods: a C/A-like code at four samples a chip with COH 2
+  // needs eight code segments, so segments 4 to 7 are recomputed in every group; the same request
+  // again reuses the cached segments 0 to 3. A short code with COH 3 and NONCOH 2 then adds
+  // coherent sums in power. Records and search times are checked against the model.
+  task case_coherent();
+    grd_sat sat_long;
+    grd_sat sat_short;
+    grd_acq_req r;
+    grd_acq_result res;
+    grd_cmd_words_t words;
+    bit started;
+    bit hit;
+    longint unsigned done_cycle;
+    sat_long = gen.add_sat(0, 4, 1023, 0.25, 1.0 * BIN_HZ);
+    sat_short = gen.add_sat(0, 2, 256, 0.5, -1.0 * BIN_HZ);
+    load_code(4, sat_long.code, image);
+    load_code(2, sat_short.code, image);
+    anchor_loop_ports();
+
+    for (int n = 0; n < 2; n++) begin
+      string what;
+      what = (n == 0) ? "COH 2 over eight segments" : "COH 2 again from the cache";
+      r = acq_request(0, 4, 1023, 2, 1, 0, 2, 0, port_index(0) + 300);
+      r.coh = 2;
+      acq_write_request(r);
+      acq_go(r, what, hit);
+      check(hit == (n == 1), $sformatf("testbench: %s: cache hit %0d in the model", what, hit));
+      acq_wait_done(4_000_000, what, done_cycle);
+      acq_expect(r, sat_long.code, hit, what, res);
+      if (res == null) return;
+      acq_check_record(r, res, what, started, words);
+      acq_check_time(r, done_cycle, what);
+    end
+
+    r = acq_request(0, 2, 256, 1, 2, -2, 3, 1, port_index(0) + 300);
+    r.coh = 3;
+    acq_write_request(r);
+    acq_go(r, "COH 3 and NONCOH 2", hit);
+    acq_wait_done(2_000_000, "COH 3 and NONCOH 2", done_cycle);
+    acq_expect(r, sat_short.code, hit, "COH 3 and NONCOH 2", res);
+    if (res == null) return;
+    acq_check_record(r, res, "COH 3 and NONCOH 2", started, words);
+    acq_check_time(r, done_cycle, "COH 3 and NONCOH 2");
+  endtask
+
   task run(string case_name);
     case (case_name)
       "handoff": case_handoff(0);
@@ -1153,6 +1198,7 @@ class grd_top_acq_cases extends grd_top_acq_checks;
       "ring_full": case_ring_full();
       "port_reset": case_port_reset();
       "timing": case_timing();
+      "coherent": case_coherent();
       "ring_wrap": case_ring_wrap();
       "reacq_queue": case_reacq_queue();
       "reacq_rejump": case_reacq_rejump();
