@@ -116,17 +116,6 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
        build's 96 channels allow that in principle, and the small build's
        24 do not. This was found by reading the RTL and has not been seen
        in a run.
-   * - Mutant survivors
-     - Eight rows of the mutant table (M75, M76, M77, M78, M82, M89, M91
-       and M92) survive their tests and are marked known, each with what
-       was tried. M76 and M78 add an unread element to an array and M77
-       changes a register that feeds only an assertion, but their
-       equivalence proofs on ``grd_gnss`` did not finish. M89 and M91
-       change reset values that are likely replaced before they are read.
-       M75 (the reacquisition interrupt), M82 (a default arm of the
-       overlay word select) and M92 (a compare below four code samples
-       per chip) need new tests. Their earlier report as killed came from
-       runs whose results had been overwritten.
    * - Hold at the fast corner on unit ports
      - ``grd_meas`` misses hold at BC by 46.2 ps, ``grd_host`` by 38.2 ps
        and ``grd_cmd_src`` by 31.2 ps (best 30.7 ps), after two attempts

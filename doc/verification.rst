@@ -272,6 +272,10 @@ throughput, ``grd_gnss_large``.
        from the queue, ``top_acq_reacq_reset`` cuts three queued entries with
        a core reset, and ``top_acq_reacq_go`` moves a ``GO`` one cycle at a
        time across the cycle in which an entry is taken.
+       ``top_acq_coherent`` runs a C/A-like code with ``COH`` 2 (eight
+       segments, four recomputed each group), the same search again from
+       the cache, and a 256-chip code with ``COH`` 3 and ``NONCOH`` 2,
+       records and ``ACQ_CYCLES`` against the model.
    * - ``top_meas_*``
      - Tic snapshots sharing one index around starts, stops, commits and
        RATE steps at the tic and four samples either side, code-rate stops
@@ -299,7 +303,14 @@ throughput, ``grd_gnss_large``.
        stops on the code rate. Every record is compared field
        by field to the measurement model, and each snapshot's phases are
        recomputed from its START, the accepted commands and the loop terms
-       of the dump records.
+       of the dump records. ``top_meas_ring_thresh`` fills ring 1 with
+       ``RPTR`` held: a ``RING_THRESH`` of 0 never sets ``IRQ_MEAS_RING``, a
+       fill one record short leaves it clear, a fill that reaches or passes
+       the threshold sets it, and a cleared cause stays clear without an
+       advance. In ``top_meas_frozen_write`` a shadow write between the tic
+       and the switch sample is answered SLVERR, counted in
+       ``FROZEN_WRITES``, sets ``IRQ_FROZEN_WRITE`` and leaves the shadow
+       unchanged, and the same write is taken after the switch.
 
 Resets
 ------
@@ -856,19 +867,40 @@ added. A row leaves the table only if it does not build or its line is gone,
 and seven rows left it when the engine, the scheduler and the DMA were
 restructured. A row whose line has moved, but whose text still appears
 exactly once in its file, is given the new line number by
-``dv/mutants/rebase.sh``. Survivors that are equivalent to the design carry
-their reason in the table: an eqy proof by ``dv/mutants/equiv.sh``, a waiver
-(at most two), or a known survivor listed in the known issues. The last
-full ``make mutants`` (in ``bash .ci/run`` on a clean clone) ran all 92 rows
-on the current RTL. It found 13 survivors among rows that an earlier run had
-reported as killed, because that run's results had been overwritten by a later
-draw's run. Of these, M85 and M87 are killed by another engine test
-(``engine_commit`` and ``engine_commit_edge``), which their rows now name, and
-M47, M68 and M94 are proved equivalent by ``equiv.sh`` (each drops an extra
-bit in a narrower register). The other eight are known survivors (see the
-known issues). The table therefore stands at 74 killed, 8 proved equivalent
-(M12, M15, M34, M37, M47, M58, M68 and M94), M07 and M23 waived and 8 known
-survivors. The older equivalence proofs were not run again.
+``dv/mutants/rebase.sh``. A survivor passes only when the table proves it
+equivalent (a proof by ``dv/mutants/equiv.sh``) or waives it, at most two
+rows. A survivor marked known fails the run.
+
+The table stands at 77 rows killed, 13 proved equivalent (M12, M15, M34, M37,
+M47, M58, M68, M75, M76, M77, M78, M91 and M94) and two waived (M07 and M23).
+``engine_commit_ovl_long`` kills M82. It commits between overlays of 300 to
+5,000 bits, so the old and the new offset read an epoch's bit from different
+code RAM words. ``acq_spc`` kills M92. It searches BPSK codes at two and one
+decimated samples a chip and a BOC code whose subcarrier changes sign every
+sample. ``code_ram`` kills M89. Its clients all ask in the first cycle after a
+reset, where the changed reset value of the round-robin pointer gives a
+different first grant.
+
+``equiv.sh`` runs eqy on the row's module, or on an enclosing module given
+with ``-t``. With ``-b`` every other unit is a black box, the same module on
+both sides, so only the inputs of the boxes need to be equal. M76 and M78 (an
+extra, undriven element in the top's engine arrays) and M77 (a register that
+feeds only an assertion) are proved that way on ``grd_gnss`` in seconds.
+M75 is proved with ``grd_acq`` and ``grd_acq_regs`` kept, because the
+acquisition engine passes the lock supervisor's reacquisition request straight
+through, so the mutated OR has two names of one signal. A changed reset value
+needs a sequential proof (``-s``). SymbiYosys proves by a one-step induction
+that a miter of two copies, reset in the first cycle and started in one state,
+keeps every output, box input and register equal. For M91 ``side_plus_r`` may
+differ while ``side_tested_r`` is low, and ``grd_acq_finish`` reads it only
+while that is high, which the proof shows too. Both methods were shown to fail
+on observable rows (M21 and M79 with ``-b``, M89 and M43 with ``-s``). The
+``-s`` miter compares outputs in every cycle, also data whose valid signal is
+low, so it can report a difference that no consumer sees.
+``dv/mutants/reprove.sh`` runs the proof of every row again. All 12 proofs of
+the rows other than M75 passed in about 30 minutes at two jobs, and the M75
+proof took about 11 minutes, so the proofs are not part of ``make ci``.
+
 The measurement unit's rows M57 to M60 were drawn once its tests passed, and
 M58 only opens the loop of an assertion. M61 to M64 come from the symbol
 search (``grd_loop_sync``) and M65 and M66 from the scheduler's token
@@ -876,11 +908,7 @@ bookkeeping (``grd_sched_tokens``). M65 survives ``top_meas_snap``, so its row
 names ``top_meas_port_notes``, which kills it. Besides M74 (below), two
 rows needed a test of their own. ``acq_side_edge`` puts the best peak on the last
 lag of its window that still has a side lag (M43), and ``top_cmd_ring_axi``
-sends ring commands whose targets have bit 63 set (M55). The proofs of M12
-and M15 were made on the channel control of an earlier landing and were not
-run again after its lines moved. ``equiv.sh`` proves each net of the module
-as one partition, which takes a few minutes a row (about seven for the
-carrier loop of M34), so the proofs are not part of ``make ci``.
+sends ring commands whose targets have bit 63 set (M55). 
 
 Rows M67 to M103 give each unit a share of the table that follows its share
 of the RTL. Lines are counted as the non-blank lines that are not comments in
