@@ -2094,6 +2094,11 @@ peak's power. For a clean BOC(1,1) main peak the side cells hold about a
 quarter of its power, and for a peak on a side lobe one of them holds about
 four times as much.
 
+Search a BOC code at ``SPC`` of at least ``4 BOC_RATIO``. At ``SPC = 2
+BOC_RATIO`` a code period that falls midway between two samples gives the
+nearest sample and the side lag equal power, so the best peak can sit on a
+side lobe and the test can fail on the main peak.
+
 The search detects a signal (``DETECT``) when the list is not empty and
 ``16 P0 >= THRESH NF``.
 
@@ -3337,6 +3342,12 @@ Sample-domain reset of port ``p`` alone
   base (through failover if ``p`` was the reference), the tic, PPS and every
   register keep running. When the reset ends and samples arrive again, the
   port comes up re-aligned to the time base.
+
+Power-up
+  At power-up each port's reset and the core reset must be asserted together
+  for at least one edge of that port's sample clock, so that the FIFO's reset
+  handshake between the two domains starts from a known state. After that
+  first overlap, each reset may be asserted alone at any time.
 
 Order of meeting requests
 -------------------------

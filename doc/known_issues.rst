@@ -59,11 +59,12 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
        meeting an epoch-crossing code step at the same pass start, is
        checked only by the assertions of ``grd_pass_setup``.
    * - BOC(1,1) at two decimated samples a chip
-     - A search of a 2.046 Mchip/s BOC(1,1) code can put its best peak on
-       a side lobe, and the side-peak test can fail on the main peak.
-       When the code period falls midway between two samples, the nearest
-       sample and the side lag hold equal power. Such codes should be
-       searched at four samples a chip, as the strong-signal tests do.
+     - The specification asks for BOC codes to be searched at SPC of at least 4
+       BOC_RATIO (Acquisition, Peaks, noise floor and side-peak test). A
+       BOC(1,1) search at two decimated samples a chip, outside that rule, can
+       put its best peak on a side lobe and fail the side-peak test on the main
+       peak, and the hand-off does not refuse it. The strong-signal tests
+       search at four samples a chip.
    * - Noise floor with a strong signal
      - The bands leave out only each peak's own row. Code self-noise
        (about ``P0 / LEN`` per cell) and Doppler leakage into other rows
@@ -161,9 +162,11 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
      - A failover can move the time base by one sample either way, so a PPS
        edge at that moment can move by a cycle.
    * - Power-up order of the resets
-     - Each port's reset and the core reset must overlap on at least one
-       sample-clock edge at power-up. Otherwise the FIFO's reset handshake
-       stays unknown in four-state simulation.
+     - The specification requires each port's reset and the core reset to
+       overlap on at least one sample-clock edge at power-up (Resets, Power-
+       up). A system that breaks that rule leaves the FIFO's reset handshake
+       unknown in four-state simulation, and no test powers up without the
+       overlap.
    * - Time mark during an erasure backlog
      - A time mark on a sample dropped at a full FIFO is lost, and after a
        long burst the FIFO keeps dropping for a few hundred sample periods.
@@ -174,3 +177,9 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
      - Verilator 5.052 fails a concurrent assertion using ``$past`` or
        ``|=>`` inside a generate loop of more than one iteration, so such
        assertions sit in a module instantiated per iteration.
+   * - Checks missing at the top level
+     - No test reaches a time base value above 2^32 samples, because the
+       counter cannot be preset, so the carry into its upper half is checked
+       only by reading. Two tics 100 ms apart are not run (top_timebase checks
+       the 100 ms setting by one tic). The side-peak test at the top runs on
+       the simulator only.
