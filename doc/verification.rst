@@ -364,7 +364,9 @@ file per unit, and ``make ci`` runs it. The same modules are bound into
 simulation by the ``props_*`` tests of ``dv/formal/tests.list``, which run
 the unit testbenches, the ``top_acq_handoff`` case, five ``top_meas`` cases
 and ``top_e2e_backlog`` with every property module bound, on both
-simulators. There the assumptions are checked like assertions, so a
+simulators. ``props_top_meas_large`` runs the ``large`` case of the large
+top, with its four engines, under the merge's properties alone, and only in
+the simulator, because Verilator takes about ten minutes to build that top. There the assumptions are checked like assertions, so a
 testbench or a unit that breaks a rule of the specification fails.
 
 Order and loss are checked with one tracked entry. The proof picks any
@@ -449,11 +451,24 @@ simulation.
        that pass's dump is outstanding
      - full
      - ``abc pdr``
-   * - ``grd_meas_merge``, 8 channels on 2 engines
+   * - ``grd_meas_merge``, 2 channels on 2 engines, 4-entry queues
      - No pass token meets a full queue and no note a full note register,
        so no token is lost where it enters
      - full
      - ``abc pdr``
+   * - ``grd_meas_merge``, the same
+     - Every token leaves at most once and unchanged (``a_passed_once``),
+       and none leaves that was not given. Helper properties state that the
+       queue pointers agree with the counts, that each lookup follows its
+       snapshot, and that the tracked token sits in exactly one place,
+       unchanged.
+     - full, induction over 4 steps, taking the row above as given
+     - ``smtbmc yices``
+   * - ``grd_meas_merge``, the same
+     - Every token leaves within 24 cycles (8 per engine plus 8) once the
+       assembler has had room for it throughout (``a_passed_in_time``)
+     - full, induction over 30 steps, taking the two rows above as given
+     - ``smtbmc yices``
    * - ``grd_meas``, 8-record queue, tokens of 4 channels
      - Every token is counted once: a snapshot or a note enters the record
        queue as one record with its channel and flags in the cycle it
@@ -501,13 +516,26 @@ delay. On the loaded build machine the full asynchronous FIFO proof took 407 s
 and the closing delay 141 s. The whole run was last timed at about four
 minutes on two cores, before these two proofs were added.
 
+The merge's passage follows one slot and channel, which the proof picks
+freely at reset, so it stands for every token. Simulation follows every slot
+and channel at once. Only the tracked channel gives no second token while its
+first is inside, so the other tokens may repeat any slot and channel, and two
+channels are enough to fill the queues. A token must leave with every field
+as it came, except the loop fields of a snapshot. The loop table's answers are
+left free in the proof, and the loop fields are checked against the model by
+the top-level tests. The wait counts cycles in which the assembler has at
+least seven free entries and starts again at a cycle with fewer, because pass
+tokens go ahead of notes, so a note can wait for as long as room comes and
+goes. The helper properties read the merge's queues, note registers and
+lookup stages, which the ``.sby`` file connects after flattening. The three
+merge proofs take about two minutes on two cores.
+
 Some properties are checked in simulation only. ``grd_ring_writer`` checks the
-writes after a change of ``SIZE_LOG2`` in ``a_room_later``. In
-``grd_meas_merge``, ``a_passed_once`` (every token leaves once and unchanged)
-and ``a_passed_in_time`` (within 8 cycles per engine plus 8 while the
-assembler has room) settled neither by PDR (ten minutes at eight channels,
-fifteen at four) nor by BMC, which reached 11 steps in eight minutes with the
-token's width.
+writes after a change of ``SIZE_LOG2`` in ``a_room_later``. The merge's passage
+is proved with two engines only. With four engines, pass tokens four cycles
+apart could in principle keep a note waiting without end, so
+``a_passed_in_time`` relies there on passes of 64 cycles and is checked in
+simulation only (``props_top_meas_large``).
 
 In ``grd_meas``, ``a_close_in_time`` checks the specification's bound of 64
 cycles from a tic's last token to its closing record being offered to the

@@ -14,5 +14,6 @@ bind grd_meas_merge grd_meas_merge_props #(
     .i_queue_push (queue_push),
     .i_queue_ready(queue_ready),
     .i_note_push  (note_push),
-    .i_note_valid (note_valid_r)
+    .i_note_valid (note_valid_r),
+    .i_track      ('0)
 );
