@@ -463,7 +463,7 @@ simulation.
        snapshot, and that the tracked token sits in exactly one place,
        unchanged.
      - full, induction over 4 steps, taking the row above as given
-     - ``smtbmc yices``
+     - ``smtbmc bitwuzla``
    * - ``grd_meas_merge``, the same
      - Every token leaves within 24 cycles (8 per engine plus 8) once the
        assembler has had room for it throughout (``a_passed_in_time``)
@@ -527,8 +527,13 @@ the top-level tests. The wait counts cycles in which the assembler has at
 least seven free entries and starts again at a cycle with fewer, because pass
 tokens go ahead of notes, so a note can wait for as long as room comes and
 goes. The helper properties read the merge's queues, note registers and
-lookup stages, which the ``.sby`` file connects after flattening. The three
-merge proofs take about two minutes on two cores.
+lookup stages, which the ``.sby`` file connects after flattening. The
+merge's four tasks took 86 s on two cores of the loaded build machine. Four
+one-line faults on a copy of the merge were each shown to fail its proof: a
+note register that is never cleared and an output register fed from the
+wrong stage (``a_passed_once``), a note granted in the cycle of a pass token
+and pass tokens that wait for a full queue even with room
+(``a_passed_in_time``).
 
 Some properties are checked in simulation only. ``grd_ring_writer`` checks the
 writes after a change of ``SIZE_LOG2`` in ``a_room_later``. The merge's passage

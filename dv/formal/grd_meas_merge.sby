@@ -15,7 +15,7 @@ cover: depth 30
 
 [engines]
 room: abc pdr
-passage: smtbmc yices
+passage: smtbmc bitwuzla
 time: smtbmc yices
 cover: smtbmc yices
 
@@ -84,7 +84,6 @@ module top
 #(
     parameter  int NUM_CHANNELS = 2,
     parameter  int NUM_ENGINES  = 2,
-    localparam int DEPTH        = 4,
     localparam int KEY_W        = 1 + CH_W
 ) (
     input logic                                           i_clk,
@@ -227,8 +226,7 @@ module grd_meas_merge_aids
     i_queue0_entry3, i_queue0_entry2, i_queue0_entry1, i_queue0_entry0
   };
 
-
-  // The props' passage()
+  // Fields that must leave unchanged, as in the property module
   function automatic meas_token_t passage(meas_token_t token);
     meas_token_t kept;
     kept = token;
