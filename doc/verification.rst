@@ -520,7 +520,7 @@ The merge's passage follows one slot and channel, which the proof picks
 freely at reset, so it stands for every token. Simulation follows every slot
 and channel at once. Only the tracked channel gives no second token while its
 first is inside, so the other tokens may repeat any slot and channel, and two
-channels are enough to fill the queues. A token must leave with every field
+channels give each engine as many tokens as the pass gap allows. A token must leave with every field
 as it came, except the loop fields of a snapshot. The loop table's answers are
 left free in the proof, and the loop fields are checked against the model by
 the top-level tests. The wait counts cycles in which the assembler has at
@@ -529,10 +529,11 @@ tokens go ahead of notes, so a note can wait for as long as room comes and
 goes. The helper properties read the merge's queues, note registers and
 lookup stages, which the ``.sby`` file connects after flattening. The
 merge's four tasks took 86 s on two cores of the loaded build machine. Four
-one-line faults on a copy of the merge were each shown to fail its proof: a
-note register that is never cleared and an output register fed from the
-wrong stage (``a_passed_once``), a note granted in the cycle of a pass token
-and pass tokens that wait for a full queue even with room
+one-line faults on a copy of the merge were each shown to fail these tasks,
+and, with the helper properties left out, the property named here: a note
+register that is never cleared and an output register fed from the wrong
+stage (``a_passed_once``), a note granted in the cycle of a pass token and
+pass tokens that wait for a nearly full queue even with room
 (``a_passed_in_time``).
 
 Some properties are checked in simulation only. ``grd_ring_writer`` checks the
