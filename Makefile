@@ -11,27 +11,18 @@ TIMEOUT ?= 1800
 
 TEST_OUT = $(BUILD)/test/$(SIM)
 
-.PHONY: all ci lint test test-verilator coverage snr loop-accuracy false-lock elab formal mutants tools-check build-lists clean
+.PHONY: all ci times lint test test-verilator coverage snr loop-accuracy false-lock elab formal mutants tools-check build-lists clean
 
 all: ci
 
 # Every step runs even after an earlier one fails, and the run fails if any did.
-# The Verilator runs are those of the coverage target. Each step's wall-clock
-# time is printed after it, and the closing lines list them again and add up
-# the test runs of both simulators.
+# The Verilator runs are those of the coverage target. The steps share J job
+# slots and run side by side (dv/scripts/ci.sh), each step's wall-clock time
+# from its start to its end is printed after it, and the closing lines list
+# them again and add up the test runs of both simulators.
 ci:
-	@status=0; times=""; ci_start=$$(date +%s); \
-	rm -f $(BUILD)/test/*/summary.txt; \
-	for step in lint test coverage elab formal mutants; do \
-	  start=$$(date +%s); step_status=ok; \
-	  $(MAKE) --no-print-directory $$step SLIM=1 || { status=1; step_status=failed; }; \
-	  took=$$(($$(date +%s) - start)); \
-	  line=$$(printf 'ci: %-9s %6d s  %3d:%02d  %s' $$step $$took $$((took / 60)) $$((took % 60)) $$step_status); \
-	  echo "$$line"; times="$$times$$line\n"; \
-	done; \
-	took=$$(($$(date +%s) - ci_start)); \
-	printf "$$times"; \
-	printf 'ci: %-9s %6d s  %3d:%02d\n' total $$took $$((took / 60)) $$((took % 60)); \
+	@status=0; rm -f $(BUILD)/test/*/summary.txt; \
+	MAKE='$(MAKE)' dv/scripts/ci.sh -o $(BUILD)/ci -j $(J) || status=1; \
 	cat $(BUILD)/test/*/summary.txt 2> /dev/null | \
 	  awk '{ p += $$1; f += $$3; n++ } END { if (n < 2) exit 1; print p " passed, " f " failed" }' || \
 	  { echo "ci: a test summary is missing"; status=1; }; \
@@ -82,9 +73,19 @@ elab: build-lists
 	  echo "elab $$top"; $(call ELAB,$$top,rtl/$$top.f); \
 	done
 
+# Jobs start in the order of the run and build times of a full run, longest
+# first. The simulator's run times stand in for Verilator's until it has a table.
+TIMES_FILE = dv/scripts/times/$(if $(filter verilator,$(SIM)),verilator,simulator).txt
+TIMES = $(firstword $(wildcard $(TIMES_FILE) dv/scripts/times/simulator.txt))
+
 test:
-	@SIM_BUILD='$(SIM_BUILD)' SIM_RUN='$(SIM_RUN)' TEST_TIMEOUT=$(TIMEOUT) \
-	  dv/scripts/run_tests.sh -o $(TEST_OUT) -j $(J) $(if $(T),-t $(T)) $(if $(X),-x $(X)) $(if $(FIRST_SEED),-f)
+	@SIM_BUILD='$(SIM_BUILD)' SIM_BUILD_SHARED='$(SIM_BUILD_SHARED)' SIM_RUN='$(SIM_RUN)' TEST_TIMEOUT=$(TIMEOUT) \
+	  dv/scripts/run_tests.sh -o $(TEST_OUT) -j $(J) $(if $(T),-t $(T)) $(if $(X),-x $(X)) $(if $(FIRST_SEED),-f) \
+	  $(if $(wildcard $(TIMES)),-c $(TIMES))
+
+# The job order table of SIM from its test runs in $(BUILD), after a full make ci
+times:
+	@mkdir -p dv/scripts/times; dv/scripts/times.sh $(TEST_OUT) > $(TIMES_FILE)
 
 # Post-correlation SNR loss against a double-precision correlation
 snr:

@@ -1,12 +1,17 @@
 #!/usr/bin/env bash
 # Run the tests listed in dv/**/tests.list, one run per test and seed
 #
-# usage: run_tests.sh -o OUTDIR [-j JOBS] [-t NAME[,NAME...]] [-x NAME[,NAME...]] [-f]
+# usage: run_tests.sh -o OUTDIR [-j JOBS] [-t NAME[,NAME...]] [-x NAME[,NAME...]] [-f] [-c TIMES]
 # The simulator comes from the environment: SIM_BUILD (once per top and file
 # list, may be empty) and SIM_RUN are command templates with @FILELIST@, @TOP@,
-# @SEED@ and @DIR@ in them. A test line may end in plusargs for its runs, so
-# that tests sharing a top share its build. TEST_TIMEOUT is the wall-clock
-# limit of each build or run. With -f only the first seed of each test runs.
+# @SEED@, @DIR@ and @JOBS@ (the build's compiler jobs, normally two) in them. A
+# test line may end in plusargs for its runs, so that tests sharing a top share
+# its build. Builds that read the file list SIM_BUILD_SHARED wait for the first
+# of them, which gets JOBS compiler jobs, so that they can take its objects from
+# a compiler cache. TEST_TIMEOUT is the wall-clock limit of each build or run.
+# With -f only the first seed of each test runs. TIMES lists the seconds that
+# runs (NAME SECONDS, the longest seed) and builds (_build/KEY SECONDS) took
+# before, which set the order of the jobs.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -15,6 +20,7 @@ timeout_s=${TEST_TIMEOUT:-900}
 
 fill() { # template dir filelist top seed
   local cmd=${1//@DIR@/$2}
+  cmd=${cmd//@JOBS@/${BUILD_JOBS:-2}}
   cmd=${cmd//@FILELIST@/$3}
   cmd=${cmd//@TOP@/$4}
   echo "${cmd//@SEED@/$5}"
@@ -59,14 +65,15 @@ if [[ ${1:-} == --build || ${1:-} == --run ]]; then
   exit 0
 fi
 
-out="" jobs=4 only="" skip="" first=""
-while getopts "o:j:t:x:f" opt; do
+out="" jobs=4 only="" skip="" first="" times=""
+while getopts "o:j:t:x:fc:" opt; do
   case $opt in
     o) out=$OPTARG ;;
     j) jobs=$OPTARG ;;
     t) only=$OPTARG ;;
     x) skip=$OPTARG ;;
     f) first=1 ;;
+    c) times=$OPTARG ;;
     *) exit 2 ;;
   esac
 done
@@ -105,28 +112,164 @@ if [[ -f $known_list ]]; then
   done < "$known_list"
 fi
 
-# Builds, one per top and file list, then runs
-builds=() runs=()
-declare -A built=()
+# Builds, one per top and file list, and runs
+#
+# A job starts as soon as a slot is free, the longest first by the times of
+# the -c table, and a build's runs join the queue when it ends. A job's
+# priority is its own time, and a build's is its time and that of its longest
+# run. Jobs missing from the table rank above every job of their kind.
+declare -A cost=()
+max_build=0 max_run=0
+if [[ -n $times ]]; then
+  while read -r key seconds _; do
+    [[ -z $key || $key == \#* ]] && continue
+    seconds=${seconds%.*}
+    cost[$key]=$seconds
+    if [[ $key == _build/* ]]; then
+      ((seconds < max_build)) || max_build=$((seconds + 1))
+    else
+      ((seconds < max_run)) || max_run=$((seconds + 1))
+    fi
+  done < "$times"
+fi
+
+# Each file list that a file list reads, itself included
+expand_list() {
+  echo "$1"
+  local word path
+  while read -r word path _; do
+    [[ $word != -f && $word != -F ]] || expand_list "$path"
+  done < "$1"
+}
+
+job_cmd=() job_rank=()
+declare -A key_job=() key_runs=() key_rank=() key_size=() shared=()
 for t in "${tests[@]}"; do
   read -r name top filelist seeds args <<< "$t"
   rm -rf "$out/$name"/seed_* "$out/$name"/build.*
   mkdir -p "$out/$name"
   key=${top}_$(echo "$filelist" | tr '/.' '__')
-  if [[ -n ${SIM_BUILD:-} && -z ${built[$key]:-} ]]; then
-    built[$key]=1
+  if [[ -n ${SIM_BUILD:-} && -z ${key_job[$key]:-} ]]; then
     rm -f "$out/_build/$key/build.result"
     mkdir -p "$out/_build/$key"
-    builds+=("$out" "$name" "$top" "$filelist")
+    key_job[$key]=${#job_cmd[@]}
+    job_cmd+=("--build"$'\x1f'"$out"$'\x1f'"$name"$'\x1f'"$top"$'\x1f'"$filelist")
+    rank=${cost[_build/$key]:-$max_build}
+    job_rank+=("$rank")
+    key_rank[$key]=0
+    key_runs[$key]=""
+    # Builds that read SIM_BUILD_SHARED share its objects through the
+    # compiler cache, so the plainest of them, with the fewest lines in its
+    # file lists, is built before the others start
+    if [[ -n ${SIM_BUILD_SHARED:-} ]]; then
+      mapfile -t lists_read < <(expand_list "$filelist")
+      if [[ " ${lists_read[*]} " == *" $SIM_BUILD_SHARED "* ]]; then
+        shared[$key]=1
+        key_size[$key]=$(cat "${lists_read[@]}" | wc -l)
+      fi
+    fi
   fi
   for seed in ${seeds//,/ }; do
-    runs+=("$out" "$name" "$top" "$filelist" "$seed" "${args:-}")
+    id=${#job_cmd[@]}
+    job_cmd+=("--run"$'\x1f'"$out"$'\x1f'"$name"$'\x1f'"$top"$'\x1f'"$filelist"$'\x1f'"$seed"$'\x1f'"${args:-}")
+    rank=${cost[$name]:-$max_run}
+    job_rank+=("$rank")
+    if [[ -n ${SIM_BUILD:-} ]]; then
+      key_runs[$key]+=" $id"
+      ((rank <= ${key_rank[$key]})) || key_rank[$key]=$rank
+    fi
   done
 done
-if [[ -n ${SIM_BUILD:-} ]]; then
-  printf '%s\n' "${builds[@]}" | xargs -d '\n' -n 4 -P "$jobs" "$0" --build
+
+# The queue: runs at once without builds, else the builds, with the shared
+# builds held back behind the first of them
+ready=() held=()
+if [[ -z ${SIM_BUILD:-} ]]; then
+  ready=("${!job_cmd[@]}")
+else
+  first_shared=""
+  for key in "${!key_job[@]}"; do
+    id=${key_job[$key]}
+    job_rank[id]=$((job_rank[id] + ${key_rank[$key]}))
+    [[ -n ${shared[$key]:-} ]] || continue
+    size=${key_size[$key]} rank=${job_rank[id]}
+    if [[ -z $first_shared ]] || ((size < first_size || (size == first_size &&
+      (rank > first_rank || (rank == first_rank && id < first_id))))); then
+      first_shared=$key first_size=$size first_rank=$rank first_id=$id
+    fi
+  done
+  for key in "${!key_job[@]}"; do
+    if [[ -n ${shared[$key]:-} && $key != "$first_shared" ]]; then
+      held+=("${key_job[$key]}")
+    else
+      ready+=("${key_job[$key]}")
+    fi
+  done
 fi
-printf '%s\n' "${runs[@]}" | xargs -d '\n' -n 6 -P "$jobs" "$0" --run
+declare -A build_key=()
+for key in "${!key_job[@]}"; do
+  build_key[${key_job[$key]}]=$key
+done
+
+# CI_SLOTS names a FIFO of job tokens shared with the steps that run beside
+# this one. A job takes a token before it starts and gives it back as it ends.
+slots=""
+if [[ -n ${CI_SLOTS:-} ]]; then
+  [[ -p $CI_SLOTS ]] || { echo "run_tests.sh: CI_SLOTS $CI_SLOTS is not a FIFO" >&2; exit 2; }
+  exec 9<> "$CI_SLOTS"
+  slots=1
+fi
+
+declare -A running=()
+pick() { # the ready job of the highest rank, first listed on a tie
+  local best=-1 at=-1 i
+  for i in "${!ready[@]}"; do
+    if ((best < 0 || job_rank[ready[i]] > job_rank[best] ||
+      (job_rank[ready[i]] == job_rank[best] && ready[i] < best))); then
+      best=${ready[i]} at=$i
+    fi
+  done
+  unset 'ready[at]'
+  ready=("${ready[@]}")
+  picked=$best
+}
+sweep() { # take ended jobs off the running list and queue what they free
+  local id key
+  for id in "${!running[@]}"; do
+    kill -0 "${running[$id]}" 2> /dev/null && continue
+    unset 'running[$id]'
+    key=${build_key[$id]:-}
+    [[ -n $key ]] || continue
+    read -r -a more <<< "${key_runs[$key]}"
+    ready+=("${more[@]}")
+    if [[ $key == "${first_shared:-}" ]]; then
+      ready+=("${held[@]}")
+      held=()
+    fi
+  done
+}
+while :; do
+  sweep
+  if ((${#ready[@]} > 0 && ${#running[@]} < jobs)); then
+    [[ -z $slots ]] || read -r -n 1 -u 9 _
+    pick
+    IFS=$'\x1f' read -r -a fields <<< "${job_cmd[picked]}"
+    build_jobs=2
+    [[ $picked != "${key_job[${first_shared:-_}]:-}" ]] || build_jobs=$jobs
+    (
+      BUILD_JOBS=$build_jobs "$0" "${fields[@]}" || true
+      [[ -z $slots ]] || printf . >&9
+    ) &
+    running[$picked]=$!
+  elif ((${#running[@]} > 0)); then
+    wait -n 2> /dev/null || true
+  elif ((${#held[@]} > 0)); then
+    echo "run_tests.sh: builds held back with nothing running" >&2
+    exit 2
+  else
+    break
+  fi
+done
 
 # Report
 passed=0 failed=0 unexpected=0
