@@ -5,6 +5,7 @@
 # folder. SIM_BUILD runs once per test and may be empty.
 
 SIM ?= poppy
+, = ,
 
 # The simulator compiles and runs in one call, and its cache spares a recompile
 # when only the seed changes.
@@ -18,9 +19,9 @@ POPPY_RUN = poppy sim --threads 1 --build-threads 1 --timescale 1ns/1ps --cache 
 #   WIDTHTRUNC, WIDTHEXPAND: $urandom and loop counters assigned to narrower fields
 #   ZERODLY: clock half-periods held in variables, which change between phases
 VERILATOR_TB_WAIVERS = -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-ZERODLY
-VERILATOR_BUILD = verilator --binary --timing --assert -j 2 --timescale 1ns/1ps \
-	--x-initial unique --x-assign unique -CFLAGS -O1 $(VERILATOR_TB_WAIVERS) \
-	-f @FILELIST@ --top-module @TOP@ --Mdir @DIR@/obj -o sim
+VERILATOR_OPTIONS = --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
+	-CFLAGS -O1 $(VERILATOR_TB_WAIVERS) -f @FILELIST@ --top-module @TOP@ --Mdir @DIR@/obj -o sim
+VERILATOR_BUILD = verilator --binary -j 2 $(VERILATOR_OPTIONS)
 # With SLIM=1 a build keeps only its binary, because the objects of every
 # build of the suite take several gigabytes
 VERILATOR_SLIM = $(if $(SLIM), && find @DIR@/obj -type f ! -name sim -delete)
@@ -32,8 +33,24 @@ VERILATOR_RUN = @DIR@/obj/sim +verilator+seed+@SEED@ +verilator+rand+reset+2 +se
 # testbench, so functions are split at 1,000 statements. Tests share builds,
 # so a run finds its own test folder from its log, which the runner opens as
 # the run's standard output, and writes its coverage file beside the log.
-VERILATOR_COV_BUILD = $(VERILATOR_BUILD) --coverage-line --coverage-user --output-split-cfuncs 1000 \
-	dv/coverage/coverage.vlt dv/coverage/grd_cover.sv
+VERILATOR_COV_WHOLE = verilator --cc --exe --build -j @JOBS@ --prefix Vsim $(VERILATOR_OPTIONS) \
+	--coverage-line --coverage-user --output-split-cfuncs 1000 \
+	dv/coverage/coverage.vlt dv/coverage/grd_cover.sv dv/scripts/verilator_main.cpp
+
+# The coverage builds verilate grd_gnss_small as a hierarchical block, whose
+# C++ is then the same in every testbench of the small top, and compile through
+# ccache where it is installed. The runner builds the first of these
+# testbenches with every job before the others start (SIM_BUILD_SHARED), and
+# the others take the block's objects from the cache. A testbench that reaches
+# into the block by a hierarchical name cannot be built so and is built whole.
+# The simulation loop is our own (dv/scripts/verilator_main.cpp), because a
+# hierarchical block deletes its model before --binary's loop writes the
+# coverage file.
+VERILATOR_CCACHE = $(if $(shell command -v ccache),OBJCACHE=ccache CCACHE_DIR=$(abspath $(BUILD))/ccache \
+	CCACHE_NOHASHDIR=1 CCACHE_SLOPPINESS=pch_defines$(,)time_macros)
+VERILATOR_COV_BUILD = { $(VERILATOR_CCACHE) $(VERILATOR_COV_WHOLE) --hierarchical dv/scripts/shared_block.vlt || \
+	{ echo "Built whole, without the hierarchical block"; rm -rf @DIR@/obj; \
+	  $(VERILATOR_CCACHE) $(VERILATOR_COV_WHOLE); }; }
 VERILATOR_COV_RUN = $(VERILATOR_RUN) \
 	+verilator+coverage+file+$$(dirname $$(readlink /proc/$$$$/fd/1))/seed_@SEED@.dat
 
@@ -46,6 +63,7 @@ SIM_ELAB = $(POPPY_ELAB)
 SIM_RUN = $(POPPY_RUN)
 else ifeq ($(SIM),verilator)
 SIM_BUILD = $(if $(COVERAGE),$(VERILATOR_COV_BUILD),$(VERILATOR_BUILD))$(VERILATOR_SLIM)
+SIM_BUILD_SHARED = $(if $(COVERAGE),rtl/grd_gnss_small.f)
 SIM_ELAB = $(VERILATOR_BUILD)
 SIM_RUN = $(if $(COVERAGE),$(VERILATOR_COV_RUN),$(VERILATOR_RUN))
 else
