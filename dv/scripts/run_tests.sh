@@ -4,14 +4,13 @@
 # usage: run_tests.sh -o OUTDIR [-j JOBS] [-t NAME[,NAME...]] [-x NAME[,NAME...]] [-f] [-c TIMES]
 # The simulator comes from the environment: SIM_BUILD (once per top and file
 # list, may be empty) and SIM_RUN are command templates with @FILELIST@, @TOP@,
-# @SEED@, @DIR@ and @JOBS@ (the build's compiler jobs, normally two) in them. A
-# test line may end in plusargs for its runs, so that tests sharing a top share
-# its build. Builds that read the file list SIM_BUILD_SHARED wait for the first
-# of them, which gets JOBS compiler jobs, so that they can take its objects from
-# a compiler cache. TEST_TIMEOUT is the wall-clock limit of each build or run.
-# With -f only the first seed of each test runs. TIMES lists the seconds that
-# runs (NAME SECONDS, the longest seed) and builds (_build/KEY SECONDS) took
-# before, which set the order of the jobs.
+# @SEED@ and @DIR@ in them. A test line may end in plusargs for its runs, so
+# that tests sharing a top share its build. Builds that read the file list
+# SIM_BUILD_SHARED wait for the first of them, so that they can take its
+# objects from a compiler cache. TEST_TIMEOUT is the wall-clock limit of each
+# build or run. With -f only the first seed of each test runs. TIMES lists the
+# seconds that runs (NAME SECONDS, the longest seed) and builds (_build/KEY
+# SECONDS) took before, which set the order of the jobs.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -20,7 +19,6 @@ timeout_s=${TEST_TIMEOUT:-900}
 
 fill() { # template dir filelist top seed
   local cmd=${1//@DIR@/$2}
-  cmd=${cmd//@JOBS@/${BUILD_JOBS:-2}}
   cmd=${cmd//@FILELIST@/$3}
   cmd=${cmd//@TOP@/$4}
   echo "${cmd//@SEED@/$5}"
@@ -254,10 +252,8 @@ while :; do
     [[ -z $slots ]] || read -r -n 1 -u 9 _
     pick
     IFS=$'\x1f' read -r -a fields <<< "${job_cmd[picked]}"
-    build_jobs=2
-    [[ $picked != "${key_job[${first_shared:-_}]:-}" ]] || build_jobs=$jobs
     (
-      BUILD_JOBS=$build_jobs "$0" "${fields[@]}" || true
+      "$0" "${fields[@]}" || true
       [[ -z $slots ]] || printf . >&9
     ) &
     running[$picked]=$!
