@@ -33,22 +33,25 @@ VERILATOR_RUN = @DIR@/obj/sim +verilator+seed+@SEED@ +verilator+rand+reset+2 +se
 # testbench, so functions are split at 1,000 statements. Tests share builds,
 # so a run finds its own test folder from its log, which the runner opens as
 # the run's standard output, and writes its coverage file beside the log.
-VERILATOR_COV_WHOLE = verilator --cc --exe --build -j @JOBS@ --prefix Vsim $(VERILATOR_OPTIONS) \
+VERILATOR_COV_WHOLE = verilator --cc --exe --build -j 2 --prefix Vsim $(VERILATOR_OPTIONS) \
 	--coverage-line --coverage-user --output-split-cfuncs 1000 \
 	dv/coverage/coverage.vlt dv/coverage/grd_cover.sv dv/scripts/verilator_main.cpp
 
 # The coverage builds verilate grd_gnss_small as a hierarchical block, whose
 # C++ is then the same in every testbench of the small top, and compile through
 # ccache where it is installed. The runner builds the first of these
-# testbenches with every job before the others start (SIM_BUILD_SHARED), and
-# the others take the block's objects from the cache. A testbench that reaches
-# into the block by a hierarchical name cannot be built so and is built whole.
-# The simulation loop is our own (dv/scripts/verilator_main.cpp), because a
-# hierarchical block deletes its model before --binary's loop writes the
-# coverage file.
+# testbenches before the others start (SIM_BUILD_SHARED), and the others take
+# the block's object from the cache. A testbench that reaches into the block
+# by a hierarchical name cannot be built so and is built whole. Each part is
+# compiled as one file, as a whole build is, because Verilator splits
+# hierarchical builds into a file per module, which took about three times as
+# long to compile. The simulation loop is our own
+# (dv/scripts/verilator_main.cpp), because a hierarchical block deletes its
+# model before --binary's loop writes the coverage file.
 VERILATOR_CCACHE = $(if $(shell command -v ccache),OBJCACHE=ccache CCACHE_DIR=$(abspath $(BUILD))/ccache \
 	CCACHE_NOHASHDIR=1 CCACHE_SLOPPINESS=pch_defines$(,)time_macros)
-VERILATOR_COV_BUILD = { $(VERILATOR_CCACHE) $(VERILATOR_COV_WHOLE) --hierarchical dv/scripts/shared_block.vlt || \
+VERILATOR_COV_BUILD = { $(VERILATOR_CCACHE) $(VERILATOR_COV_WHOLE) --hierarchical dv/scripts/shared_block.vlt \
+	  -MAKEFLAGS VM_PARALLEL_BUILDS=0 || \
 	{ echo "Built whole, without the hierarchical block"; rm -rf @DIR@/obj; \
 	  $(VERILATOR_CCACHE) $(VERILATOR_COV_WHOLE); }; }
 VERILATOR_COV_RUN = $(VERILATOR_RUN) \
