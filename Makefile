@@ -16,10 +16,10 @@ TEST_OUT = $(BUILD)/test/$(SIM)
 all: ci
 
 # Every step runs even after an earlier one fails, and the run fails if any did.
-# The Verilator runs are those of the coverage target. The steps share J job
-# slots and run side by side (dv/scripts/ci.sh), each step's wall-clock time
-# from its start to its end is printed after it, and the closing lines list
-# them again and add up the test runs of both simulators.
+# The Verilator runs are those of the coverage target. The steps run side by
+# side on J job slots (dv/scripts/ci.sh). Each step's log and wall-clock time
+# are printed when it ends, and the closing lines list the times again and add
+# up the test runs of both simulators.
 ci:
 	@status=0; rm -f $(BUILD)/test/*/summary.txt; \
 	MAKE='$(MAKE)' dv/scripts/ci.sh -o $(BUILD)/ci -j $(J) || status=1; \

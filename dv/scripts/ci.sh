@@ -2,14 +2,14 @@
 # Run the CI steps side by side on one pool of job slots
 #
 # usage: ci.sh -o OUTDIR -j JOBS
-# The Verilator runs with coverage start first, because their builds and
-# longest runs make the longest chain. The other steps follow one another
-# beside them: lint, synthesis lint, the formal proofs and the mutants, and
-# then the simulator's tests, whose many short runs fill the slots at the end.
-# Both test steps take their jobs from the shared slots. The formal proofs and
-# the mutants hold half of the slots while they run. Each step's output is
-# printed when it ends, with the time from its start (once it holds its slots)
-# to its end, and the run fails if any step did. The logs stay in OUTDIR.
+# The two test steps start at once and take each build and run from the
+# shared slots, the longest first, because the coverage builds and the longest
+# runs of both simulators make the longest chains. Beside them the other steps
+# follow one another: lint, synthesis lint, the formal proofs and the mutants,
+# where the last two hold a third of the slots while they run. Each step's
+# output is printed when it ends, with the time from its start (once it holds
+# its slots) to its end, and the run fails if any step did. The logs stay in
+# OUTDIR.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -31,7 +31,7 @@ export CI_SLOTS=$(cd "$out" && pwd)/slots
 mkfifo "$CI_SLOTS"
 exec 9<> "$CI_SLOTS"
 printf "%${jobs}s" "" | tr ' ' . >&9
-half=$(((jobs + 1) / 2))
+third=$(((jobs + 2) / 3))
 
 # One step, its log printed whole when it ends. A step that holds slots runs
 # that many jobs and keeps its inner test runs off the pool.
@@ -57,11 +57,13 @@ step() {
 status=0
 step coverage 0 &
 coverage_pid=$!
+step test 0 &
+test_pid=$!
 for name in lint elab; do step "$name" 0 || status=1; done
-step formal "$half" || status=1
-step mutants "$half" || status=1
-step test 0 || status=1
+step formal "$third" || status=1
+step mutants "$third" || status=1
 wait "$coverage_pid" || status=1
+wait "$test_pid" || status=1
 
 took=$(($(date +%s) - start_all))
 for name in lint test coverage elab formal mutants; do
