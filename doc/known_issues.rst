@@ -86,15 +86,26 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
      - The acquisition hand-off has strict priority over the ring, so a
        long run of hand-offs delays the ring's commands.
    * - CI time
-     - ``make ci`` aims at half an hour. Its last full run (``bash
-       .ci/run`` on a clean clone, eight cores, seven jobs, while layout
-       and gate-level runs loaded the machine) took 64.5 minutes: lint
-       0.5, the simulator's tests 15.6, the Verilator runs with coverage
-       40.5, synthesis lint 0.1, the formal proofs 3.5 and the mutants
-       4.4. The builds of ``tb_acq`` and ``tb_top_acq`` now take 1 to 3
-       and 5 to 7.5 minutes with coverage, against more than 30 before
-       their cases moved into classes, and the top-level coverage builds
-       of 5 to 7 minutes each are now the largest part.
+     - ``make ci`` aims at half an hour. Its last full run with the steps
+       one after another (``bash .ci/run`` on a clean clone, eight cores,
+       seven jobs, while layout and gate-level runs loaded the machine)
+       took 64.5 minutes: lint 0.5, the simulator's tests 15.6, the
+       Verilator runs with coverage 40.5, synthesis lint 0.1, the formal
+       proofs 3.5 and the mutants 4.4. A second ``make ci J=7`` of the same commit, on
+       a machine loaded about three times over, took 64 minutes for the
+       simulator's tests alone, and ``top_acq_strong_boc_large`` ran out of
+       its 30 minutes there. The steps now run side by side on the seven
+       job slots, the longest jobs first, and the coverage builds of the
+       small top's testbenches take the top from ccache once the first of
+       them has built it. In ``make coverage
+       T=top_smp_basic,top_timebase,top_e2e_single,props_top_meas_two_open,fifo
+       J=2`` on that loaded machine, the first such build took 301 s and
+       ``tb_top_timebase`` then 172 s, against 296 s for
+       ``tb_top_e2e_single``, which forces signals inside the top and so is
+       built whole. The formal property builds bind into the top, so they
+       compile their own copy of it (594 s for ``props_top_meas_*``). A full
+       ``make ci`` with these changes has not been run yet, so its time is
+       not known.
    * - Formal proofs that are bounded, missing or simulation only
      - ``make formal`` proves the asynchronous FIFO's order in full at
        two entries of one bit, and only to 44 steps at four entries,
@@ -167,7 +178,9 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
        ``top_acq_strong_boc``), which take 10 to 17 minutes each under
        Verilator with coverage, and the three longest other top-level
        runs (``top_vector_filter``, ``top_vector_blended``,
-       ``top_lock_reacq``).
+       ``top_lock_reacq``). These five stay out until a full ``make ci``
+       with the shared coverage builds shows that they fit in the half
+       hour.
    * - PPS at a reference failover
      - A failover can move the time base by one sample either way, so a PPS
        edge at that moment can move by a cycle.

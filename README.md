@@ -84,7 +84,7 @@ record set goes to a measurement ring.
 | `make pnr UNIT=<module> SIZE=small\|large` | Synthesis, placement and routing of one unit at the WC and BC corners of ASAP7, the layout checks and the equivalence of the routed netlist with its RTL; without UNIT, every unit in `syn/units.list` in turn |
 | `make gate-xstart` | The synthesized small top reset from unknown values, every control output checked in each cycle after reset |
 | `make gate-e2e` | `top_e2e` on the synthesized small top with the platform's cell models |
-| `make ci` | `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`, as run by CI, with each step's wall-clock time and the total |
+| `make ci` | `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`, as run by CI, side by side on `J` job slots, with each step's log, its wall-clock time and the total |
 
 CI runs `bash .ci/run`, which installs what the checks use and runs `make ci`.
 
