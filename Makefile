@@ -79,7 +79,7 @@ TIMES_FILE = dv/scripts/times/$(if $(filter verilator,$(SIM)),verilator,simulato
 TIMES = $(firstword $(wildcard $(TIMES_FILE) dv/scripts/times/simulator.txt))
 
 test:
-	@SIM_BUILD='$(SIM_BUILD)' SIM_BUILD_SHARED='$(SIM_BUILD_SHARED)' SIM_RUN='$(SIM_RUN)' TEST_TIMEOUT=$(TIMEOUT) \
+	@SIM_BUILD='$(SIM_BUILD)' SIM_BUILD_SHARED='$(SIM_BUILD_SHARED)' SIM_BUILD_UNSHARED='$(SIM_BUILD_UNSHARED)' SIM_RUN='$(SIM_RUN)' TEST_TIMEOUT=$(TIMEOUT) \
 	  dv/scripts/run_tests.sh -o $(TEST_OUT) -j $(J) $(if $(T),-t $(T)) $(if $(X),-x $(X)) $(if $(FIRST_SEED),-f) \
 	  $(if $(wildcard $(TIMES)),-c $(TIMES))
 

@@ -7,10 +7,11 @@
 # @SEED@ and @DIR@ in them. A test line may end in plusargs for its runs, so
 # that tests sharing a top share its build. Builds that read the file list
 # SIM_BUILD_SHARED wait for the first of them, so that they can take its
-# objects from a compiler cache. TEST_TIMEOUT is the wall-clock limit of each
-# build or run. With -f only the first seed of each test runs. TIMES lists the
-# seconds that runs (NAME SECONDS, the longest seed) and builds (_build/KEY
-# SECONDS) took before, which set the order of the jobs.
+# objects from a compiler cache, and a first build whose log holds the text
+# SIM_BUILD_UNSHARED hands that place over to the next. TEST_TIMEOUT is the
+# wall-clock limit of each build or run. With -f only the first seed of each
+# test runs. TIMES lists the seconds that runs (NAME SECONDS, the longest seed)
+# and builds (_build/KEY SECONDS) took before, which set the order of the jobs.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -179,23 +180,37 @@ for t in "${tests[@]}"; do
   done
 done
 
+declare -A build_key=()
+for key in "${!key_job[@]}"; do
+  build_key[${key_job[$key]}]=$key
+done
+
+# The first of the shared builds: the plainest, then the highest ranked
+choose_first() { # build job ids
+  local id key size first_size=0 first_rank=0 first_id=0
+  first_shared=""
+  for id in "$@"; do
+    key=${build_key[$id]} size=${key_size[${build_key[$id]}]}
+    if [[ -z $first_shared ]] || ((size < first_size || (size == first_size &&
+      (job_rank[id] > first_rank || (job_rank[id] == first_rank && id < first_id))))); then
+      first_shared=$key first_size=$size first_rank=${job_rank[id]} first_id=$id
+    fi
+  done
+}
+
 # The queue: runs at once without builds, else the builds, with the shared
 # builds held back behind the first of them
-ready=() held=()
+ready=() held=() first_shared=""
 if [[ -z ${SIM_BUILD:-} ]]; then
   ready=("${!job_cmd[@]}")
 else
-  first_shared=""
+  shared_ids=()
   for key in "${!key_job[@]}"; do
     id=${key_job[$key]}
     job_rank[id]=$((job_rank[id] + ${key_rank[$key]}))
-    [[ -n ${shared[$key]:-} ]] || continue
-    size=${key_size[$key]} rank=${job_rank[id]}
-    if [[ -z $first_shared ]] || ((size < first_size || (size == first_size &&
-      (rank > first_rank || (rank == first_rank && id < first_id))))); then
-      first_shared=$key first_size=$size first_rank=$rank first_id=$id
-    fi
+    [[ -z ${shared[$key]:-} ]] || shared_ids+=("$id")
   done
+  choose_first "${shared_ids[@]}"
   for key in "${!key_job[@]}"; do
     if [[ -n ${shared[$key]:-} && $key != "$first_shared" ]]; then
       held+=("${key_job[$key]}")
@@ -204,11 +219,6 @@ else
     fi
   done
 fi
-declare -A build_key=()
-for key in "${!key_job[@]}"; do
-  build_key[${key_job[$key]}]=$key
-done
-
 # CI_SLOTS names a FIFO of job tokens shared with the steps that run beside
 # this one. A job takes a token before it starts and gives it back as it ends.
 slots=""
@@ -232,7 +242,7 @@ pick() { # the ready job of the highest rank, first listed on a tie
   picked=$best
 }
 sweep() { # take ended jobs off the running list and queue what they free
-  local id key
+  local id key i
   for id in "${!running[@]}"; do
     kill -0 "${running[$id]}" 2> /dev/null && continue
     unset 'running[$id]'
@@ -240,7 +250,17 @@ sweep() { # take ended jobs off the running list and queue what they free
     [[ -n $key ]] || continue
     read -r -a more <<< "${key_runs[$key]}"
     ready+=("${more[@]}")
-    if [[ $key == "${first_shared:-}" ]]; then
+    [[ $key == "${first_shared:-}" ]] || continue
+    # A first build that could not share, by its log, hands over to the next
+    if [[ -n ${SIM_BUILD_UNSHARED:-} && ${#held[@]} -gt 0 ]] &&
+      grep -qF "$SIM_BUILD_UNSHARED" "$out/_build/$key/build.log"; then
+      choose_first "${held[@]}"
+      for i in "${!held[@]}"; do
+        [[ ${held[i]} != "${key_job[$first_shared]}" ]] || unset 'held[i]'
+      done
+      held=("${held[@]}")
+      ready+=("${key_job[$first_shared]}")
+    else
       ready+=("${held[@]}")
       held=()
     fi
