@@ -48,11 +48,12 @@ VERILATOR_COV_WHOLE = verilator --cc --exe --build -j 2 --prefix Vsim $(VERILATO
 # long to compile. The simulation loop is our own
 # (dv/scripts/verilator_main.cpp), because a hierarchical block deletes its
 # model before --binary's loop writes the coverage file.
+VERILATOR_UNSHARED = Built whole without the hierarchical block
 VERILATOR_CCACHE = $(if $(shell command -v ccache),OBJCACHE=ccache CCACHE_DIR=$(abspath $(BUILD))/ccache \
 	CCACHE_NOHASHDIR=1 CCACHE_SLOPPINESS=pch_defines$(,)time_macros)
 VERILATOR_COV_BUILD = { $(VERILATOR_CCACHE) $(VERILATOR_COV_WHOLE) --hierarchical dv/scripts/shared_block.vlt \
 	  -MAKEFLAGS VM_PARALLEL_BUILDS=0 || \
-	{ echo "Built whole, without the hierarchical block"; rm -rf @DIR@/obj; \
+	{ echo "$(VERILATOR_UNSHARED)"; rm -rf @DIR@/obj; \
 	  $(VERILATOR_CCACHE) $(VERILATOR_COV_WHOLE); }; }
 VERILATOR_COV_RUN = $(VERILATOR_RUN) \
 	+verilator+coverage+file+$$(dirname $$(readlink /proc/$$$$/fd/1))/seed_@SEED@.dat
@@ -67,6 +68,7 @@ SIM_RUN = $(POPPY_RUN)
 else ifeq ($(SIM),verilator)
 SIM_BUILD = $(if $(COVERAGE),$(VERILATOR_COV_BUILD),$(VERILATOR_BUILD))$(VERILATOR_SLIM)
 SIM_BUILD_SHARED = $(if $(COVERAGE),rtl/grd_gnss_small.f)
+SIM_BUILD_UNSHARED = $(if $(COVERAGE),$(VERILATOR_UNSHARED))
 SIM_ELAB = $(VERILATOR_BUILD)
 SIM_RUN = $(if $(COVERAGE),$(VERILATOR_COV_RUN),$(VERILATOR_RUN))
 else
