@@ -219,6 +219,7 @@ else
     fi
   done
 fi
+
 # CI_SLOTS names a FIFO of job tokens shared with the steps that run beside
 # this one. A job takes a token before it starts and gives it back as it ends.
 slots=""
