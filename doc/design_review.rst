@@ -392,6 +392,11 @@ in the specification.
        61 of them hold it past the specification's 64 cycles, which the
        large build's 96 channels allow.
      - low
-     - None yet. The bound is checked in simulation by ``a_close_in_time``
-       and listed as a known issue.
-     - no test reaches it
+     - A tic closes as soon as it is complete and the oldest open one,
+       whatever tokens arrive in that cycle. Its closing record is built
+       from the slot and waits only for the member records that entered the
+       buffer before it, so tokens neither wait nor hold it back.
+     - ``meas_close_burst`` (96 tokens back to back behind a complete tic,
+       fails on the old design), ``make formal`` task ``grd_meas_time``
+       (``a_close_in_time`` proved with a 12-cycle bound at three
+       channels)

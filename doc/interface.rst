@@ -1740,7 +1740,13 @@ and it still counts for its tic. The closing record counts the members, their
 snapshots and notes and the skipped tics, so software can tell a complete tic
 from one that lost records to a full ring. The closing record of a tic is
 offered to the writer within 64 core cycles of its last token, when the ring
-takes records without waiting.
+takes records without waiting. Tokens that arrive meanwhile never hold it
+back: a tic closes once it has all its tokens and is the oldest open tic, and
+its closing record goes to the writer right after the member records that
+entered the buffer before it. For example, when the 96 tokens of the next tic
+of the large build arrive back to back from the cycle after the last token of
+a complete tic, that tic's closing record is offered within a few cycles,
+ahead of most of them.
 
 A write channel that the AXI interconnect holds back therefore delays a tic's
 records but never drops one while ring 1 has room. It can only cost a whole

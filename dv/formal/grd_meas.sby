@@ -1,33 +1,47 @@
 [tasks]
 prove
-bound
+order
+time
 cover
 
 [options]
 prove: mode prove
-bound: mode prove
+order: mode prove
+time: mode prove
 cover: mode cover
 cover: depth 24
 
 [engines]
 prove: abc pdr
-bound: abc pdr
+order: abc pdr
+time: abc pdr
 cover: smtbmc yices
 
 [script]
 prove: read_slang --ignore-assertions grd_pkg.sv grd_ram_pkg.sv grd_ram_1r1w.sv grd_fifo.sv grd_meas.sv --top grd_meas -G NUM_CHANNELS=3 -G QUEUE_DEPTH=8
 prove: read_slang grd_pkg.sv grd_meas_props.sv top.sv --top top
+order: read_slang --ignore-assertions grd_pkg.sv grd_ram_pkg.sv grd_ram_1r1w.sv grd_fifo.sv grd_meas.sv --top grd_meas -G NUM_CHANNELS=3 -G QUEUE_DEPTH=8
+order: read_slang grd_pkg.sv grd_meas_props.sv top.sv --top top
 cover: read_slang --ignore-assertions grd_pkg.sv grd_ram_pkg.sv grd_ram_1r1w.sv grd_fifo.sv grd_meas.sv --top grd_meas -G NUM_CHANNELS=3 -G QUEUE_DEPTH=8
 cover: read_slang grd_pkg.sv grd_meas_props.sv top.sv --top top
-bound: read_slang --ignore-assertions grd_pkg.sv grd_ram_pkg.sv grd_ram_1r1w.sv grd_fifo.sv grd_meas.sv --top grd_meas -G NUM_CHANNELS=1 -G QUEUE_DEPTH=4
-bound: read_slang -D RING_TAKES grd_pkg.sv grd_meas_props.sv top.sv --top top -G PROPS_CHANNELS=2
+time: read_slang --ignore-assertions grd_pkg.sv grd_ram_pkg.sv grd_ram_1r1w.sv grd_fifo.sv grd_meas.sv --top grd_meas -G NUM_CHANNELS=3 -G QUEUE_DEPTH=8
+time: read_slang -D RING_TAKES grd_pkg.sv grd_meas_props.sv top.sv --top top -G PROPS_CHANNELS=3 -G PROPS_CLOSE_BOUND=12
 prep -top top
 flatten
 connect -set u_props.i_queue_valid u_dut.queue_valid
 connect -set u_props.i_queue_ready u_dut.queue_ready
 connect -set u_props.i_queue_data u_dut.queue_data
-prove: chformal -remove top/u_props.a_close_in_time top/u_props.a_close_idle
-bound: chformal -assert -remove top/u_props.a_* top/u_props.a_close_idle %d
+connect -set u_props.i_close_push u_dut.close_push
+connect -set u_props.i_close_slot u_dut.head_r
+# The record queue's entries start at zero, where hardware has any value. Its
+# own proof shows that no entry is read before it is written.
+memory_map
+zinit -all c:$memory*mem_r*
+prove: chformal -remove top/u_props.a_close_in_time top/u_props.a_close_counts top/u_props.a_close_after top/u_props.a_close_written
+order: chformal -assert -remove top/u_props.a_* top/u_props.a_close_counts %d top/u_props.a_close_after %d top/u_props.a_close_written %d
+# A bound of 12 cycles is proved, which implies the specification's 64,
+# because the count is the same and never reaches 12
+time: chformal -assert -remove top/u_props.a_* top/u_props.a_close_in_time %d
 
 [files]
 rtl/grd_pkg.sv
@@ -41,7 +55,8 @@ dv/formal/grd_meas_props.sv
 module top
   import grd_pkg::*;
 #(
-    parameter int PROPS_CHANNELS = 4
+    parameter int PROPS_CHANNELS    = 4,
+    parameter int PROPS_CLOSE_BOUND = 64
 ) (
     input logic                                          i_clk,
     input logic                                          i_rst_n,
@@ -104,7 +119,8 @@ module top
 
   grd_meas_props #(
       .NUM_CHANNELS (PROPS_CHANNELS),
-      .INDEX_CHECK_W(4)
+      .INDEX_CHECK_W(4),
+      .CLOSE_BOUND  (PROPS_CLOSE_BOUND)
   ) u_props (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -117,6 +133,8 @@ module top
       .i_token_valid (i_token_valid),
       .i_token       (i_token),
       .o_rec_drop    (o_rec_drop),
+      .i_close_push  (),
+      .i_close_slot  (),
       .i_queue_valid (),
       .i_queue_ready (),
       .i_queue_data  (),

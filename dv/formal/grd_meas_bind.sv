@@ -13,6 +13,8 @@ bind grd_meas grd_meas_props #(
     .i_token_valid (i_token_valid),
     .i_token       (i_token),
     .o_rec_drop    (o_rec_drop),
+    .i_close_push  (close_push),
+    .i_close_slot  (head_r),
     .i_queue_valid (queue_valid),
     .i_queue_ready (queue_ready),
     .i_queue_data  (queue_data),

@@ -1,6 +1,8 @@
 // Tic closing of grd_meas: every token counted once, and each measured tic
-// closed once, after all its tokens and in tic order. Records are seen as they
-// enter the record queue, whose order the grd_fifo proof covers.
+// closed once, after all its tokens, and its closing record written after its
+// member records and in tic order. Member records are seen as they enter the
+// record queue, whose order the grd_fifo proof covers, and closing records as
+// the slot closes and as the writer takes them.
 module grd_meas_props
   import grd_pkg::*;
 #(
@@ -10,8 +12,8 @@ module grd_meas_props
     localparam int CH_CHECK_W    = NUM_CHANNELS > 1 ? $clog2(NUM_CHANNELS) : 1,
     localparam int MEMBER_W      = $clog2(NUM_CHANNELS + 1),
     localparam int PENDING_W     = 5,
-    localparam int WAIT_W        = $clog2(CLOSE_BOUND + 1),
-    localparam int IDLE_BOUND    = 3
+    localparam int QUEUE_COUNT_W = $clog2(MEAS_OPEN * (NUM_CHANNELS + 1) + 1),
+    localparam int WAIT_W        = $clog2(CLOSE_BOUND + 1)
 ) (
     input logic                                           i_clk,
     input logic                                           i_rst_n,
@@ -24,6 +26,8 @@ module grd_meas_props
     input logic                                           i_token_valid,
     input meas_token_t                                    i_token,
     input logic                                           o_rec_drop,
+    input logic                                           i_close_push,
+    input logic                                           i_close_slot,
     input logic                                           i_queue_valid,
     input logic                                           i_queue_ready,
     input logic        [MEAS_BEATS-1:0][  AXI_DATA_W-1:0] i_queue_data,
@@ -35,17 +39,19 @@ module grd_meas_props
     input logic                                           i_track
 );
 
-  // Record fields
+  // Fields of the member records queued and of the records written
   logic                                       rec_take;
-  logic                                       rec_close;
   logic [   CH_CHECK_W-1:0]                   rec_ch;
   logic [INDEX_CHECK_W-1:0]                   rec_index;
   logic                                       rec_snap;
   logic                                       rec_note;
   logic [              2:0]                   rec_reason;
-  logic [     MEMBER_W-1:0]                   rec_members;
-  logic [     MEMBER_W-1:0]                   rec_snaps;
-  logic [     MEMBER_W-1:0]                   rec_notes;
+  logic                                       out_take;
+  logic                                       out_close;
+  logic [INDEX_CHECK_W-1:0]                   out_index;
+  logic [     MEMBER_W-1:0]                   out_members;
+  logic [     MEMBER_W-1:0]                   out_snaps;
+  logic [     MEMBER_W-1:0]                   out_notes;
   logic [   CH_CHECK_W-1:0]                   token_ch;
   logic                                       token_void;
 
@@ -57,7 +63,8 @@ module grd_meas_props
   logic [    PENDING_W-1:0]                   pending_r;
   logic [INDEX_CHECK_W-1:0]                   sequence_r;
 
-  // The tracked tic, from its opening to its closing record
+  // The tracked tic, from its opening until the writer takes its closing
+  // record
   logic                                       track_r;
   logic                                       t_open_r;
   logic                                       t_slot_r;
@@ -71,45 +78,56 @@ module grd_meas_props
   logic [     MEMBER_W-1:0]                   t_notes_r;
   logic                                       t_dropped_r;
   logic                                       t_token;
-  logic                                       t_rec_hit;
   logic                                       t_rec_member;
-  logic                                       t_rec_closing;
+  logic                                       t_closing;
+
+  // The tracked tic's closing record, from the close until the writer takes
+  // it, with the member records and closing records queued ahead of it
+  logic [QUEUE_COUNT_W-1:0]                   queued_r;
+  logic [    PENDING_W-1:0]                   unwritten_r;
+  logic                                       out_member;
+  logic                                       w_track_r;
+  logic [INDEX_CHECK_W-1:0]                   w_index_r;
+  logic [     MEMBER_W-1:0]                   w_snaps_r;
+  logic [     MEMBER_W-1:0]                   w_notes_r;
+  logic [QUEUE_COUNT_W-1:0]                   w_records_r;
+  logic [    PENDING_W-1:0]                   w_closes_r;
+  logic                                       w_out;
   logic                                       t_complete;
   logic                                       pick;
 
-  // Wait of the tracked tic's closing record once it is due
-  logic                                       t_due;
-  logic                                       t_due_r;
-  logic                                       wait_r;
-  logic [INDEX_CHECK_W-1:0]                   wait_index_r;
-  logic [       WAIT_W-1:0]                   wait_count_r;
-  logic [                1:0]                   wait_idle_r;
-  logic                                       wait_offered;
+  // Wait of each slot's closing record once it is due
+  logic [    MEAS_OPEN-1:0]                   held_r;
+  logic                                       oldest_r;
+  logic [    MEAS_OPEN-1:0]                   due;
+  logic                                       offered;
+  logic [    MEAS_OPEN-1:0][      WAIT_W-1:0] wait_r;
   logic                                       flowing;
   logic                                       settled_r;
 
-  assign rec_take      = i_queue_valid && i_queue_ready;
-  assign rec_close     = i_queue_data[0][104+MFLAG_CLOSE];
-  assign rec_ch        = i_queue_data[0][96+:CH_CHECK_W];
-  assign rec_index     = i_queue_data[0][INDEX_CHECK_W-1:0];
-  assign rec_snap      = i_queue_data[0][104+MFLAG_SNAP];
-  assign rec_note      = i_queue_data[0][104+MFLAG_NOTE];
-  assign rec_reason    = i_queue_data[0][114:112];
-  assign rec_members   = i_queue_data[1][0+:MEMBER_W];
-  assign rec_snaps     = i_queue_data[1][8+:MEMBER_W];
-  assign rec_notes     = i_queue_data[1][16+:MEMBER_W];
-  assign token_ch      = i_token.ch[CH_CHECK_W-1:0];
-  assign token_void    = !i_token.snap && i_token.reason == 3'd0;
+  assign rec_take     = i_queue_valid && i_queue_ready;
+  assign rec_ch       = i_queue_data[0][96+:CH_CHECK_W];
+  assign rec_index    = i_queue_data[0][INDEX_CHECK_W-1:0];
+  assign rec_snap     = i_queue_data[0][104+MFLAG_SNAP];
+  assign rec_note     = i_queue_data[0][104+MFLAG_NOTE];
+  assign rec_reason   = i_queue_data[0][114:112];
+  assign out_take     = o_rec_valid && i_rec_ready;
+  assign out_close    = o_rec[0][104+MFLAG_CLOSE];
+  assign out_index    = o_rec[0][INDEX_CHECK_W-1:0];
+  assign out_members  = o_rec[1][0+:MEMBER_W];
+  assign out_snaps    = o_rec[1][8+:MEMBER_W];
+  assign out_notes    = o_rec[1][16+:MEMBER_W];
+  assign token_ch     = i_token.ch[CH_CHECK_W-1:0];
+  assign token_void   = !i_token.snap && i_token.reason == 3'd0;
 
-  assign t_token       = i_token_valid && track_r && t_open_r && i_token.slot == t_slot_r;
-  assign t_rec_hit     = track_r && rec_index == t_index_r;
-  assign t_rec_member  = rec_take && t_rec_hit && !rec_close;
-  assign t_rec_closing = rec_take && t_rec_hit && rec_close;
-  assign t_complete    = t_known_r && MEMBER_W'($countones(t_given_r)) == t_count_r;
-  assign t_due         = track_r && t_complete && !t_older_r;
-  assign wait_offered  = o_rec_valid && o_rec[0][104+MFLAG_CLOSE]
-      && o_rec[0][INDEX_CHECK_W-1:0] == wait_index_r;
-  assign flowing       = !(o_rec_valid && !i_rec_ready) && !(i_ring_enable && i_ring_full);
+  assign t_token      = i_token_valid && track_r && t_open_r && i_token.slot == t_slot_r;
+  assign t_rec_member = rec_take && track_r && rec_index == t_index_r;
+  assign t_closing    = i_close_push && track_r && t_open_r && i_close_slot == t_slot_r;
+  assign out_member   = out_take && !out_close;
+  assign w_out        = out_take && out_close && w_track_r && out_index == w_index_r;
+  assign t_complete   = t_known_r && MEMBER_W'($countones(t_given_r)) == t_count_r;
+  assign offered      = o_rec_valid && out_close;
+  assign flowing      = !(o_rec_valid && !i_rec_ready) && !(i_ring_enable && i_ring_full);
 
   always_comb begin
     for (int s = 0; s < MEAS_OPEN; s++) begin
@@ -142,7 +160,7 @@ module grd_meas_props
           given_r[s] <= given_now[s];
         end
       end
-      pending_r <= pending_r + PENDING_W'(o_open_now) - PENDING_W'(rec_take && rec_close);
+      pending_r <= pending_r + PENDING_W'(o_open_now) - PENDING_W'(i_close_push);
       if (o_open_now) begin
         sequence_r <= sequence_r + 1'b1;
       end
@@ -183,7 +201,7 @@ module grd_meas_props
       t_slot_r    <= o_open_slot;
       t_index_r   <= i_tic_index[INDEX_CHECK_W-1:0];
       t_older_r   <= o_open[!o_open_slot];
-      t_ahead_r   <= pending_r - PENDING_W'(rec_take && rec_close);
+      t_ahead_r   <= pending_r - PENDING_W'(i_close_push);
       t_known_r   <= 1'b0;
       t_count_r   <= '0;
       t_given_r   <= '0;
@@ -197,7 +215,7 @@ module grd_meas_props
       if (!o_open[!t_slot_r]) begin
         t_older_r <= 1'b0;
       end
-      if (rec_take && rec_close && !t_rec_hit) begin
+      if (i_close_push && !t_closing) begin
         t_ahead_r <= t_ahead_r - 1'b1;
       end
       if (t_open_r && i_member_valid[t_slot_r]) begin
@@ -217,48 +235,85 @@ module grd_meas_props
         end
       end
 
-      if (t_rec_closing) begin
+      if (t_closing) begin
         track_r <= 1'b0;
       end
     end
   end
 
-  // Closing delay. The count starts when the tracked tic has all its tokens
-  // and no older tic is open, and runs until its closing record is offered to
-  // the writer. The bound holds while the ring takes records without waiting,
-  // so the count runs only after the queue was seen empty with every record
-  // taken since, and starts again otherwise. A tic that falls due while an
-  // earlier one is still counted is not timed.
+  // Records and closing records not yet written, and the tracked tic's
+  // closing record on its way to the writer. A tic that closes while the
+  // one before is still followed is not followed.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      t_due_r      <= 1'b0;
-      settled_r    <= 1'b0;
-      wait_r       <= 1'b0;
-      wait_index_r <= '0;
-      wait_count_r <= '0;
-      wait_idle_r  <= '0;
+      queued_r    <= '0;
+      unwritten_r <= '0;
+      w_track_r   <= 1'b0;
+      w_index_r   <= '0;
+      w_snaps_r   <= '0;
+      w_notes_r   <= '0;
+      w_records_r <= '0;
+      w_closes_r  <= '0;
     end else begin
-      t_due_r   <= t_due;
-      settled_r <= flowing && (settled_r || !o_rec_valid);
-      if (wait_r) begin
-        if (wait_offered) begin
-          wait_r <= 1'b0;
-        end else if (!flowing || !settled_r) begin
-          wait_count_r <= '0;
-          wait_idle_r  <= '0;
-        end else begin
-          if (wait_count_r != WAIT_W'(CLOSE_BOUND)) begin
-            wait_count_r <= wait_count_r + 1'b1;
-          end
-          if (!i_token_valid && wait_idle_r != 2'(IDLE_BOUND)) begin
-            wait_idle_r <= wait_idle_r + 1'b1;
-          end
+      queued_r    <= queued_r + QUEUE_COUNT_W'(rec_take) - QUEUE_COUNT_W'(out_member);
+      unwritten_r <= unwritten_r + PENDING_W'(i_close_push) - PENDING_W'(out_take && out_close);
+      if (!w_track_r && t_closing) begin
+        w_track_r   <= 1'b1;
+        w_index_r   <= t_index_r;
+        w_snaps_r   <= t_snaps_r;
+        w_notes_r   <= t_notes_r;
+        w_records_r <= queued_r - QUEUE_COUNT_W'(out_member);
+        w_closes_r  <= unwritten_r - PENDING_W'(out_take && out_close);
+      end else if (w_track_r) begin
+        if (out_member) begin
+          w_records_r <= w_records_r - 1'b1;
         end
-      end else if (t_due && !t_due_r) begin
-        wait_r       <= 1'b1;
-        wait_index_r <= t_index_r;
-        wait_count_r <= '0;
-        wait_idle_r  <= '0;
+        if (out_take && out_close && !w_out) begin
+          w_closes_r <= w_closes_r - 1'b1;
+        end
+        if (w_out) begin
+          w_track_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Closing delay of every measured tic. A slot is held from its tic's
+  // opening until the writer takes its closing record, and closing records
+  // leave in tic order, so the oldest held slot's is the one offered. A
+  // slot's count starts once its tic has all its tokens and no older tic is
+  // open, and runs until its closing record is offered to the writer. The
+  // bound holds while the ring takes records without waiting, so the count
+  // runs only after the queue was seen empty with every record taken since,
+  // and starts again otherwise.
+  always_comb begin
+    for (int s = 0; s < MEAS_OPEN; s++) begin
+      due[s] = held_r[s] && known_r[s] && MEMBER_W'($countones(given_r[s])) == count_r[s] &&
+          (oldest_r == 1'(s) || !o_open[oldest_r]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r    <= '0;
+      oldest_r  <= 1'b0;
+      settled_r <= 1'b0;
+      wait_r    <= '0;
+    end else begin
+      if (o_open_now) begin
+        held_r[o_open_slot] <= 1'b1;
+      end
+      if (out_take && out_close) begin
+        held_r[oldest_r] <= 1'b0;
+        oldest_r         <= !oldest_r;
+      end
+      settled_r <= flowing && (settled_r || !o_rec_valid);
+      for (int s = 0; s < MEAS_OPEN; s++) begin
+        if (!due[s] || (offered && oldest_r == 1'(s)) || !flowing || !settled_r) begin
+          wait_r[s] <= '0;
+        end else if (wait_r[s] != WAIT_W'(CLOSE_BOUND)) begin
+          wait_r[s] <= wait_r[s] + 1'b1;
+        end
       end
     end
   end
@@ -307,42 +362,47 @@ module grd_meas_props
           && rec_note == !i_token.snap && rec_reason == (i_token.snap ? 3'd0 : i_token.reason)))
     else $error("%m: member record without its token or with other flags");
   a_close_complete: assert property (@(posedge i_clk)
-      !i_rst_n || !t_rec_closing || (t_complete && !i_token_valid))
+      !i_rst_n || !t_closing || (t_complete && !t_token))
     else $error("%m: tic closed before every token arrived");
-  a_close_counts: assert property (@(posedge i_clk)
-      !i_rst_n || !t_rec_closing
-        || (rec_members == t_snaps_r + t_notes_r && rec_snaps == t_snaps_r
-          && rec_notes == t_notes_r))
-    else $error("%m: closing record counts differ from the tokens of its tic");
   a_close_order: assert property (@(posedge i_clk)
-      !i_rst_n || !t_rec_closing || t_ahead_r == '0)
+      !i_rst_n || !t_closing || t_ahead_r == '0)
     else $error("%m: tic closed ahead of an earlier tic");
   a_close_owed: assert property (@(posedge i_clk)
-      !i_rst_n || !(rec_take && rec_close) || pending_r != '0)
-    else $error("%m: closing record of no measured tic");
+      !i_rst_n || !i_close_push || pending_r != '0)
+    else $error("%m: close of no measured tic");
+  a_close_counts: assert property (@(posedge i_clk)
+      !i_rst_n || !w_out
+        || (out_members == w_snaps_r + w_notes_r && out_snaps == w_snaps_r
+          && out_notes == w_notes_r))
+    else $error("%m: closing record counts differ from the tokens of its tic");
+  a_close_after: assert property (@(posedge i_clk)
+      !i_rst_n || !w_out || (w_records_r == '0 && w_closes_r == '0))
+    else $error("%m: closing record written ahead of a record queued before it or of an earlier tic's");
+  a_close_written: assert property (@(posedge i_clk)
+      !i_rst_n || !(out_take && out_close) || unwritten_r != '0)
+    else $error("%m: closing record written for no closed tic");
   a_close_prompt: assert property (@(posedge i_clk)
-      !i_rst_n || !(track_r && t_open_r && o_open[t_slot_r] && t_complete && !t_older_r
-        && i_queue_ready && !i_token_valid) || t_rec_closing)
-    else $error("%m: complete oldest tic not closed although the queue had room");
+      !i_rst_n || !(track_r && t_open_r && o_open[t_slot_r] && t_complete && !t_older_r)
+        || t_closing)
+    else $error("%m: complete oldest tic not closed at once");
 
-  a_close_idle: assert property (@(posedge i_clk)
-      !i_rst_n || !wait_r || wait_idle_r < 2'(IDLE_BOUND))
-    else $error("%m: closing record waited IDLE_BOUND cycles without a token ahead of it");
   a_close_in_time: assert property (@(posedge i_clk)
-      !i_rst_n || !wait_r || wait_count_r < WAIT_W'(CLOSE_BOUND))
+      !i_rst_n || (wait_r[0] < WAIT_W'(CLOSE_BOUND) && wait_r[1] < WAIT_W'(CLOSE_BOUND)))
     else $error("%m: closing record not offered within CLOSE_BOUND cycles of the tic's last token");
 
   c_close_full: cover property (@(posedge i_clk)
-      i_rst_n && t_rec_closing && 32'(t_snaps_r) + 32'(t_notes_r) == NUM_CHANNELS - 1
+      i_rst_n && t_closing && 32'(t_snaps_r) + 32'(t_notes_r) == NUM_CHANNELS - 1
         && t_count_r == MEMBER_W'(NUM_CHANNELS));
   c_close_dropped: cover property (@(posedge i_clk)
-      i_rst_n && t_rec_closing && t_dropped_r);
+      i_rst_n && t_closing && t_dropped_r);
   c_token_early: cover property (@(posedge i_clk)
       i_rst_n && t_token && !t_known_r && !i_member_valid[t_slot_r]);
   c_close_behind: cover property (@(posedge i_clk)
-      i_rst_n && t_rec_closing && t_count_r != '0 && pending_r > 1);
+      i_rst_n && t_closing && t_count_r != '0 && pending_r > 1);
   c_close_waited: cover property (@(posedge i_clk)
-      i_rst_n && wait_r && wait_offered && wait_count_r != '0);
+      i_rst_n && offered && wait_r[oldest_r] != '0);
+  c_close_beside_token: cover property (@(posedge i_clk)
+      i_rst_n && t_closing && i_token_valid && !token_void);
   // verilog_format: on
 
 endmodule

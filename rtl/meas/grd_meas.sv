@@ -4,11 +4,12 @@
 // count of possible members at the tic's membership point and one token for
 // each: a member's token is formatted into a record and queued for the
 // measurement ring, and a withdrawal only counts. The oldest slot closes once
-// all have delivered, and its closing record goes through the same queue, so
-// it always follows its member records. A closing record is held back while
-// the ring is full, where it would be lost. The slot stays taken until the
-// writer has the closing record, and the queue has room for every record of
-// both slots, so no token ever finds it full.
+// all have delivered, whatever tokens arrive meanwhile. Its closing record is
+// built from the slot and offered once the member records queued before the
+// close have gone, so it follows them, and it is held back while the ring is
+// full, where it would be lost. The slot stays taken until the writer has the
+// closing record, and the queue has room for the member records of both
+// slots, so no token ever finds it full.
 module grd_meas
   import grd_pkg::*;
 #(
@@ -48,6 +49,8 @@ module grd_meas
 
   localparam int REC_W = MEAS_BEATS * AXI_DATA_W;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int FIFO_DEPTH = QUEUE_DEPTH - MEAS_OPEN;
+  localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int FREE_MAX = (1 << MEAS_FREE_W) - 1;
 
   // Slots
@@ -63,6 +66,7 @@ module grd_meas
   logic                                       head_r;
   logic                                       tail_r;
   logic                                       release_r;
+  logic [    MEAS_OPEN-1:0][FIFO_COUNT_W-1:0] ahead_r;
   logic [ MEAS_COUNT_W-1:0]                   skipped_r;
   logic [    MEAS_OPEN-1:0][MEAS_COUNT_W-1:0] skipped_slot_r;
 
@@ -84,10 +88,11 @@ module grd_meas
   logic                                       queue_ready;
   logic [        REC_W-1:0]                   queue_data;
   logic [        REC_W-1:0]                   queue_out;
-  logic [QUEUE_COUNT_W-1:0]                   queue_count;
+  logic [ FIFO_COUNT_W-1:0]                   queue_count;
   logic                                       queue_head_valid;
   logic                                       queue_take;
-  logic                                       close_head;
+  logic                                       close_ready;
+  logic                                       close_hold;
   logic                                       close_taken;
   logic [    MEAS_OPEN-1:0]                   taken;
   logic [QUEUE_COUNT_W-1:0]                   free;
@@ -111,11 +116,11 @@ module grd_meas
   assign delivered = snaps_r[head_r] + notes_r[head_r] + voids_r[head_r];
   assign close_due = open_r[head_r] && known_r[head_r] && delivered == members_r[head_r];
 
-  // Tokens go first, and the closing record waits for a free entry. A
-  // withdrawal makes no record.
+  // A withdrawal makes no record. A token that arrives as the head slot
+  // closes belongs to the other slot, and its record goes behind the close.
   assign token_void = !i_token.snap && i_token.reason == 3'd0;
   assign token_push = i_token_valid && !token_void && queue_ready;
-  assign close_push = close_due && queue_ready && !i_token_valid;
+  assign close_push = close_due;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -125,6 +130,7 @@ module grd_meas
       head_r         <= 1'b0;
       tail_r         <= 1'b0;
       release_r      <= 1'b0;
+      ahead_r        <= '0;
       skipped_r      <= '0;
       skipped_slot_r <= '0;
     end else begin
@@ -168,6 +174,15 @@ module grd_meas
         head_r            <= !head_r;
       end
 
+      // Member records queued ahead of each closing record
+      for (int t = 0; t < MEAS_OPEN; t++) begin
+        if (close_push && head_r == 1'(t)) begin
+          ahead_r[t] <= queue_count - FIFO_COUNT_W'(queue_take);
+        end else if (queue_take && ahead_r[t] != '0) begin
+          ahead_r[t] <= ahead_r[t] - 1'b1;
+        end
+      end
+
       // The writer has the closing record, so the slot is free again
       if (close_taken) begin
         written_r[release_r] <= 1'b0;
@@ -207,26 +222,28 @@ module grd_meas
     end
   end
 
-  // Closing record
+  // Closing record of the oldest slot still taken, which keeps its fields
+  // until the writer has the record
   always_comb begin
     close_rec = '0;
-    close_rec[0][63:0] = index_r[head_r];
-    close_rec[0][95:64] = count_r[head_r];
+    close_rec[0][63:0] = index_r[release_r];
+    close_rec[0][95:64] = count_r[release_r];
     close_rec[0][102:96] = MEAS_CLOSE_CH;
     close_rec[0][104+MFLAG_CLOSE] = 1'b1;
-    close_rec[1][7:0] = snaps_r[head_r] + notes_r[head_r];
-    close_rec[1][15:8] = snaps_r[head_r];
-    close_rec[1][23:16] = notes_r[head_r];
-    close_rec[1][31:24] = skipped_slot_r[head_r];
+    close_rec[1][7:0] = snaps_r[release_r] + notes_r[release_r];
+    close_rec[1][15:8] = snaps_r[release_r];
+    close_rec[1][23:16] = notes_r[release_r];
+    close_rec[1][31:24] = skipped_slot_r[release_r];
   end
 
-  // Record queue; a member record that finds it full is dropped and counted
-  assign queue_valid = token_push || close_push;
-  assign queue_data  = token_push ? REC_W'(token_rec) : REC_W'(close_rec);
+  // Member record queue; a member record that finds it full is dropped and
+  // counted
+  assign queue_valid = token_push;
+  assign queue_data  = REC_W'(token_rec);
 
   grd_fifo #(
       .WIDTH(REC_W),
-      .DEPTH(QUEUE_DEPTH)
+      .DEPTH(FIFO_DEPTH)
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -239,12 +256,15 @@ module grd_meas
       .o_count(queue_count)
   );
 
-  // A closing record waits while the enabled ring is full, so that software
-  // can always tell whether a tic is complete. Once offered it stays offered.
-  assign close_head = queue_out[104+MFLAG_CLOSE];
-  assign o_rec_valid = queue_head_valid && (shown_r || !(close_head && i_ring_full && i_ring_enable));
-  assign queue_take = o_rec_valid && i_rec_ready;
-  assign close_taken = queue_take && close_head;
+  // The closing record goes out once the records ahead of it have gone, and
+  // the queue waits behind it. It waits while the enabled ring is full, so
+  // that software can always tell whether a tic is complete. Once offered it
+  // stays offered.
+  assign close_ready = written_r[release_r] && ahead_r[release_r] == '0;
+  assign close_hold  = i_ring_full && i_ring_enable && !shown_r;
+  assign o_rec_valid = close_ready ? !close_hold : queue_head_valid;
+  assign queue_take  = !close_ready && queue_head_valid && i_rec_ready;
+  assign close_taken = close_ready && !close_hold && i_rec_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -254,9 +274,12 @@ module grd_meas
     end
   end
 
-  assign o_rec = queue_out;
-  // Free entries, saturated at the width of o_free
-  assign free = QUEUE_COUNT_W'(QUEUE_DEPTH) - queue_count;
+  assign o_rec = close_ready ? close_rec : queue_out;
+
+  // Free entries, saturated at the width of o_free. A closing record counts
+  // as one until the writer has it.
+  assign free = QUEUE_COUNT_W'(QUEUE_DEPTH) - QUEUE_COUNT_W'(queue_count)
+      - QUEUE_COUNT_W'($countones(written_r));
   assign o_free = 32'(free) > FREE_MAX ? MEAS_FREE_W'(FREE_MAX) : MEAS_FREE_W'(free);
   assign o_rec_drop = i_rst_n && i_token_valid && !token_void && !queue_ready;
   assign o_open_now = measure;
@@ -289,7 +312,7 @@ module grd_meas
       i_token_valid && i_token.pass && !token_void |-> queue_ready)
     else $error("%m: member record of a pass dropped at the record queue");
   a_queue_slots: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(queue_count) <= $countones(taken) * (NUM_CHANNELS + 1))
+      32'(queue_count) <= $countones(taken) * NUM_CHANNELS)
     else $error("%m: record queue holds records of a free slot");
   a_slot_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       written_r[release_r] || !written_r[!release_r])
@@ -298,8 +321,16 @@ module grd_meas
       close_push |-> snaps_r[head_r] + notes_r[head_r] <= members_r[head_r])
     else $error("%m: tic closed with more members than were gathered");
   a_queue_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH))
+      queue_count <= FIFO_COUNT_W'(FIFO_DEPTH))
     else $error("%m: record queue count past its depth");
+  for (genvar t = 0; t < MEAS_OPEN; t++) begin : g_close_check
+    a_close_ahead: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        written_r[t] |-> ahead_r[t] <= queue_count)
+      else $error("%m: closing record waits for more records than are queued");
+  end
+  a_close_after: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      written_r[!release_r] |-> ahead_r[!release_r] >= ahead_r[release_r])
+    else $error("%m: closing record ahead of an earlier tic's");
   a_rec_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(o_rec))
     else $error("%m: record withdrawn before the writer took it");
