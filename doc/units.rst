@@ -225,8 +225,8 @@ oldest slot when all its members have delivered and offers the records to
 ``i_meas``, ``i_meas_drop``). Its record buffer (parameter ``NUM_CHANNELS``)
 holds ``2 x (NUM_CHANNELS + 1)`` records: the member records of both slots in
 ``grd_fifo``, and one closing record per slot, which is built from the slot's
-own fields. A slot closes in the cycle after it is complete and the oldest,
-even while tokens arrive. It notes how many member records are queued at
+own fields. The oldest slot closes in the cycle after its last token or its
+member count arrives, even while tokens of the other slot arrive. It notes how many member records are queued at
 that point, and its closing record goes out as soon as those have gone, ahead
 of every member record queued later. A slot is free again once the writer has
 taken its closing record.
