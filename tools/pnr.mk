@@ -29,11 +29,11 @@ PNR_UNITS ?= $(shell awk '!/^ *(\#|$$)/ && $$1 !~ /^grd_gnss_/ && $$2 == "small"
 	$(addsuffix :large,$(PNR_LARGE))
 
 # The flow is given the netlist as its synthesis result, and -o keeps make from
-# running synthesis again over it. The hook pnr_align.tcl gives the virtual
-# clock of the core ports the latency of the core clock tree in every step
-# that times the design.
-PNR_ALIGN_STEPS = GLOBAL_PLACE RESIZE REPAIR_TIMING_POST_PLACE DETAIL_PLACE CTS GLOBAL_ROUTE \
-	DETAIL_ROUTE FINAL_REPORT
+# running synthesis again over it. The hook pnr_align.tcl, in every step that
+# times the design, gives each corner a mode of its own and the virtual clock
+# of the core ports the latency of that corner's core clock tree.
+PNR_ALIGN_STEPS = FLOORPLAN GLOBAL_PLACE RESIZE REPAIR_TIMING_POST_PLACE DETAIL_PLACE CTS \
+	GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT
 PNR_FLOW = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(PNR_UNIT) SIZE=$(SIZE) \
 	NETLIST=$(PNR_NETLIST) WORK_HOME=$(PNR_DIR) FLOW_VARIANT=base \
