@@ -19,9 +19,13 @@ export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
 # Corners
 # The slow corner sets the clock and the fast corner hold. The macros have one
-# Liberty file each, read at both corners.
+# Liberty file each, read at both corners. Each corner is timed in a mode of its
+# own, so that the virtual clock of the core ports can take the latency of that
+# corner's clock tree. CORNERS would put both corners in one mode, so it is left
+# unset: the flow reads the libraries of CORNER, and the layout hook adds a mode
+# and a scene for each of TIMING_CORNERS, the first of which must be CORNER.
 export CORNER = WC
-export CORNERS = WC BC
+export TIMING_CORNERS = WC BC
 MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
 	fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 \
 	fakeram_256x128 fakeram_256x64 fakeram_32x46 fakeram_512x8 fakeram_64x20 \

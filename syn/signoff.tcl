@@ -13,7 +13,7 @@ proc report_text {command} {
 
 # Worst slack at each corner, as the paths of each group print it
 puts $signoff "section slack"
-foreach corner $::env(CORNERS) {
+foreach corner $::env(TIMING_CORNERS) {
   foreach {check min_max} {setup max hold min} {
     puts $signoff "corner $corner $check"
     puts $signoff [report_text [list report_checks -path_delay $min_max -corner $corner \
@@ -40,14 +40,22 @@ foreach flop [all_registers -cells] {
   }
 }
 puts $signoff "flops [expr {[llength $core_side] + [llength $sample_side]}]"
-set sample_clocks [get_clocks -quiet {smp_clk_* time_mark_clk}]
-set core_clocks [get_clocks -quiet {core_clk core_port_clk time_mark_clk}]
-foreach {flops from_clocks} [list $core_side $sample_clocks $sample_side $core_clocks] {
-  if {[llength $flops] > 0} {
-    puts $signoff [report_text [list report_checks -path_delay max -from $from_clocks -to $flops \
-      -format end -group_path_count 100000 -endpoint_path_count 1 -digits 1]]
+
+# Each corner has a mode of its own with its own clocks, so the bounds are
+# reported corner by corner.
+foreach corner $::env(TIMING_CORNERS) {
+  set_scene $corner
+  set sample_clocks [get_clocks -quiet {smp_clk_* time_mark_clk}]
+  set core_clocks [get_clocks -quiet {core_clk core_port_clk time_mark_clk}]
+  foreach {flops from_clocks} [list $core_side $sample_clocks $sample_side $core_clocks] {
+    if {[llength $flops] > 0} {
+      puts $signoff [report_text [list report_checks -path_delay max -corner $corner \
+        -from $from_clocks -to $flops -format end -group_path_count 100000 \
+        -endpoint_path_count 1 -digits 1]]
+    }
   }
 }
+set_scene [lindex $::env(TIMING_CORNERS) 0]
 
 # Routing
 # A net with two or more pins and no wire is left unrouted.
