@@ -40,6 +40,9 @@ set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clk]
 # gives the latency of the core clock tree. The logic on the far side of a port
 # sits behind the same tree, so its launch and capture move with ours. Against
 # the ideal core clock, every input of a unit missed hold by the tree's latency.
+# Each corner is timed in a mode of its own, so that the latency is that of the
+# corner's own tree. With one latency over both corners, the outputs were held
+# at BC to a capture as late as the WC tree.
 create_clock -name core_port_clk -period $core_period
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_port_clk]
 
