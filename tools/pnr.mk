@@ -46,13 +46,16 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile \
 
 pnr:
 ifeq ($(UNIT),)
-	@status=0; for entry in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$${entry%%:*} SIZE=$${entry##*:} || status=1; \
+	@failed=0; for entry in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$${entry%%:*} SIZE=$${entry##*:} || \
+	    failed=$$((failed + 1)); \
 	done; \
 	for entry in $(PNR_UNITS); do \
 	  cat build/pnr/$${entry%%:*}_$${entry##*:}/summary.txt 2> /dev/null || \
 	    echo "pnr $${entry%%:*} ($${entry##*:}): no result"; \
-	done; exit $$status
+	done; \
+	echo "pnr: $$(( $(words $(PNR_UNITS)) - failed )) of $(words $(PNR_UNITS)) layouts pass"; \
+	test $$failed -eq 0
 else
 	@$(MAKE) --no-print-directory pnr-unit
 endif
