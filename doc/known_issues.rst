@@ -108,38 +108,19 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
        ``make ci`` with these changes has not been run yet, so its time is
        not known.
    * - Formal proofs that are bounded, missing or simulation only
-     - ``make formal`` proves the asynchronous FIFO's order in full at
-       two entries of one bit, and only to 44 steps at four entries,
-       where PDR does not close. The ring writer's room rule is proved up
-       to the first change of ``SIZE_LOG2`` and checked after it in
-       simulation only. The token merge's passage (every token out once,
-       unchanged and in time) settled neither by PDR (15 minutes at four
-       channels) nor by BMC, and runs in simulation only. The
-       specification's 64-cycle bound on a tic's closing record is
-       checked in simulation only (``a_close_in_time``). The proof shows
-       only that a complete oldest tic's closing record waits at most two
-       cycles without a token (``a_close_idle``, at one channel with a
-       ring that takes every record). The new full proofs were not shown
-       to fail on a planted fault.
-   * - Closing record bound in the large build
-     - Tokens go ahead of a closing record in ``grd_meas``, so more than
-       about 61 tokens of the next tic arriving back to back would hold a
-       closing record past the specification's 64 cycles. The large
-       build's 96 channels allow that in principle, and the small build's
-       24 do not. This was found by reading the RTL and has not been seen
-       in a run.
-   * - Hold at the fast corner on unit ports
-     - ``grd_meas`` misses hold at BC by 46.2 ps, ``grd_host`` by 38.2 ps
-       and ``grd_cmd_src`` by 31.2 ps (best 30.7 ps), after two attempts
-       for ``grd_host`` and ``grd_cmd_src`` (``make pnr UNIT=...
-       SIZE=small``). The virtual clock of the port delays has one
-       latency for both corners, that of the WC clock tree, so the output
-       ports are held at BC to a capture about 60 to 70 ps later than the
-       BC tree gives. Hold repair then stops at its buffer limit and
-       leaves a real miss of 1.1 ps into a RAM address pin of
-       ``grd_meas``. A timing mode per corner is the intended fix and has
-       not been tried. Until it passes, the block does not meet the
-       release's layout check.
+     - ``make formal`` proves the asynchronous FIFO's order in full at two
+       entries of one bit, and only to 44 steps at four entries, where PDR does
+       not close. The ring writer's room rule is proved up to the first change
+       of ``SIZE_LOG2`` and checked after it in simulation only. The token
+       merge's passage is proved at two channels on two engines. With four
+       engines its time bound is checked in simulation only, and the loop
+       fields that the merge writes into a snapshot are left out of the proof.
+       The closing record bound is proved at three channels with an
+       eight-record buffer, and the closing record's counts and order at the
+       writer are checked in simulation only. The closing bound's PDR run took
+       83 s to 342 s on the loaded build machine, so it may come close to its
+       20-minute limit on a slower machine. The full proof of the asynchronous
+       FIFO was not shown to fail on a planted fault.
    * - Layouts not run
      - Only ``grd_meas_merge``, ``grd_code_ram`` and ``grd_frontend``
        were laid out at the large build's sizes. ``grd_host`` at the
@@ -196,3 +177,9 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
        only by reading. Two tics 100 ms apart are not run (top_timebase checks
        the 100 ms setting by one tic). The side-peak test at the top runs on
        the simulator only.
+   * - Closing records behind a long queue
+     - A closing record waits for the member records queued ahead of it. In the
+       large build, about sixty tics closing back to back with every channel a
+       member could queue more than 64 records ahead of one, past the
+       specification's bound. Tics are at least a block (about 3,100 cycles)
+       apart, so this cannot arise in operation, and no proof covers that size.

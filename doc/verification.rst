@@ -485,17 +485,17 @@ simulation.
        queue as one record with its channel and flags in the cycle it
        arrives, or is counted as dropped, and a withdrawal makes neither. A
        measured tic is closed exactly once, only when its member count is in
-       and every possible member has delivered, with the counts of its
-       snapshots and notes, and in tic order. It is closed in the first cycle
-       in which it is the oldest open tic, complete, the queue has room and no
-       token arrives.
+       and every possible member has delivered, and in tic order. It is
+       closed in the first cycle in which it is the oldest open tic and
+       complete, whatever tokens arrive.
      - full
      - ``abc pdr``
-   * - ``grd_meas``, 4-record queue, tokens of 2 channels, a ring that takes
-       every record offered
-     - A tic that is complete and the oldest open one has its closing record
-       offered to the writer after at most two cycles in which no token
-       arrives, so only tokens of the next tic can hold it back
+   * - ``grd_meas``, 8-record buffer, tokens of 3 channels, a ring that
+       takes every record offered
+     - Every measured tic has its closing record offered to the writer
+       within 16 cycles of the cycle in which it is complete and the oldest
+       open tic (``a_close_in_time``). The count is the same for any bound,
+       so it also gives the specification's 64 cycles.
      - full
      - ``abc pdr``
 
@@ -522,10 +522,12 @@ channels, a pass while the two channels run on different ports, a pass after
 a loop update, a token ahead of the member count, a tic closed with a dropped
 record, one closed behind another open tic and a closing record that waited.
 For each unit a one-line fault on a copy of the RTL was shown to fail its
-proof, but not yet for the full proof of the asynchronous FIFO or the closing
-delay. On the loaded build machine the full asynchronous FIFO proof took 407 s
-and the closing delay 141 s. The whole run was last timed at about four
-minutes on two cores, before these two proofs were added.
+proof, but not yet for the full proof of the asynchronous FIFO. On the old
+assembler, which closed a tic only in a cycle without a token, the closing
+bound task finds a counterexample at step 8 with the bound set to 4 (three
+tokens of the next tic arrive back to back). On the loaded build machine the
+full asynchronous FIFO proof took 407 s and the closing bound 83 s to 342 s,
+so each task has a limit of 20 minutes.
 
 The merge's passage follows one slot and channel, which the proof picks
 freely at reset, so it stands for every token. Simulation follows every slot
@@ -555,17 +557,18 @@ apart could in principle keep a note waiting without end, so
 simulation only (``props_top_meas_large``).
 
 In ``grd_meas``, ``a_close_in_time`` checks the specification's bound of 64
-cycles from a tic's last token to its closing record being offered to the
-writer. The count starts when the tic is complete and the oldest open one, and
-runs only while the writer has taken every record offered since the queue was
-last empty and the ring is not full. PDR did not settle it in fifteen minutes
-even at one channel, so it runs in simulation only. The proof of
-``a_close_idle`` stands in for it: once due, the closing record waits at most
-two cycles in which no token arrives. Tokens go ahead of a closing record, so
-the delay is at most the tokens of the next tic that arrive meanwhile plus
-two. That is within 64 cycles in the small build (24 channels), but the large
-build's 96 channels could in principle deliver more than 61 tokens back to
-back. A second write
+cycles from the cycle in which a tic is complete and the oldest open one to
+its closing record being offered to the writer, for every measured tic. A
+closing record waits only for the member records queued before it, and the
+proof's buffer of eight records keeps that short. In the large build about
+sixty tics closing back to back could in principle queue more than 64
+records ahead of a closing record, but tics are at least a block apart. The
+closing record's counts and its place behind the tic's member records at the
+writer (``a_close_counts``, ``a_close_after``, ``a_close_written``) are
+checked in simulation only, because their proof did not finish in about ten
+minutes. The proofs start the record queue's entries at zero, which the
+``grd_fifo`` proof justifies, and the large build's RAM queue is checked in
+simulation only. A second write
 session of the asynchronous FIFO and a full ring are deeper than the cover
 traces. The asynchronous FIFO proof also assumes that at power-on each side is
 clocked in reset before the other side leaves reset, because a side that was
@@ -891,8 +894,8 @@ the specification's figure gives 19.8.
 Not run yet
 -----------
 
-The token merge's passage and the 64-cycle closing bound are checked in
-simulation only (see Formal proofs).
+The token merge's time bound with four engines and the closing record's
+counts at the writer are checked in simulation only (see Formal proofs).
 
 The mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs, one-line
 faults applied to a copy of the RTL and run against the test named for each

@@ -8,7 +8,7 @@
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
-timeout_s=${FORMAL_TIMEOUT:-600}
+timeout_s=${FORMAL_TIMEOUT:-1200}
 
 # One task, called back through xargs
 if [[ ${1:-} == --task ]]; then
