@@ -122,18 +122,17 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
        20-minute limit on a slower machine. The full proof of the asynchronous
        FIFO was not shown to fail on a planted fault.
    * - Layouts not run
-     - Only ``grd_meas_merge``, ``grd_code_ram`` and ``grd_frontend``
-       were laid out at the large build's sizes. ``grd_host`` at the
-       large size has more pins than fit the die that 40% utilization
-       gives, and ``grd_chan``, ``grd_loop``, ``grd_acq`` and
-       ``grd_engine`` were left out for time. ``grd_meas_merge`` at the
-       large size is placed at 30% utilization, because 40% left router
-       DRC violations. The tops are laid out unit by unit, so paths
-       between units are covered only by the port budgets of 20% of the
-       period. The equivalence proofs say nothing about the clock-domain
-       crossings. The gate-level runs take the netlist before layout,
-       without delays, with seed 1 only, and the large top is not
-       simulated at gate level.
+     - Only ``grd_meas_merge``, ``grd_code_ram`` and ``grd_frontend`` are laid
+       out at the large build's sizes. ``grd_host`` at the large size has more
+       pins than fit the die that 40% utilization gives, and ``grd_chan``,
+       ``grd_loop``, ``grd_acq`` and ``grd_engine`` at their large sizes were
+       left out for time. The tops are laid out unit by unit, so paths between
+       units are covered only by the port budgets of 20% of the period. The
+       late latency of each corner's port virtual clock is the latest early
+       arrival of its tree, so output hold may be a few ps optimistic. The
+       equivalence proofs say nothing about the clock-domain crossings. The
+       gate-level runs take the netlist before layout, without delays, with
+       seed 1 only, and the large top is not simulated at gate level.
    * - Tests left out of the Verilator runs
      - ``make test-verilator`` and ``make coverage`` run the first seed
        of each test. The tests of the large top (``perf_*``,
@@ -183,3 +182,13 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
        member could queue more than 64 records ahead of one, past the
        specification's bound. Tics are at least a block (about 3,100 cycles)
        apart, so this cannot arise in operation, and no proof covers that size.
+   * - Router violations in the large merge
+     - ``make pnr UNIT=grd_meas_merge SIZE=large`` leaves router DRC violations
+       on M4, where signal wires meet the landing pads of the supply straps in
+       a few crowded columns: 260 at 30% utilization and 9 (5 spacing, 3
+       end-of-line spacing, 1 short) at 25% with a placement density of 0.40,
+       after two attempts with the per-corner timing modes. Extraction then
+       refuses the layout, so it has no timing or equivalence result. The same
+       unit passed at 30% with the earlier constraints, and it passes at the
+       small build's size. Until it routes clean, ``make pnr`` does not pass as
+       a whole.

@@ -81,7 +81,7 @@ record set goes to a measurement ring.
 | `make loop-accuracy` | Loop jitter and bias on the correlation-level plant against the same loops in double precision, with the ambiguity-valid flag checked on every dump |
 | `make false-lock` | False-lock recovery on the correlation-level plant, 200 seeded trials in each BOC tracking mode, with the ambiguity-valid flag checked on every dump |
 | `make synth UNIT=<module> SIZE=small\|large` | Synthesis and timing at 2.5 ns on ASAP7 |
-| `make pnr UNIT=<module> SIZE=small\|large` | Synthesis, placement and routing of one unit at the WC and BC corners of ASAP7, the layout checks and the equivalence of the routed netlist with its RTL; without UNIT, every unit in `syn/units.list` in turn |
+| `make pnr UNIT=<module> SIZE=small\|large` | Synthesis, placement and routing of one unit at the WC and BC corners of ASAP7, the layout checks and the equivalence of the routed netlist with its RTL; without UNIT, every unit at its small-build size and `grd_meas_merge`, `grd_code_ram` and `grd_frontend` at their large-build size (14 layouts) |
 | `make gate-xstart` | The synthesized small top reset from unknown values, every control output checked in each cycle after reset |
 | `make gate-e2e` | `top_e2e` on the synthesized small top with the platform's cell models |
 | `make ci` | `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`, as run by CI, side by side on `J` job slots, with each step's log, its wall-clock time and the total |
@@ -110,7 +110,7 @@ The tools that run each step, with their versions, are listed in
 | Worst setup slack at 2.5 ns before layout, large top | +87.9 ps, no failing endpoint, 1,123,224 cells | `make synth UNIT=grd_gnss_large SIZE=large` |
 | Gate level, small top from unknown values | 13 control outputs known in each of 4,096 cycles after reset | `make gate-xstart` |
 | Gate level, `top_e2e` on the synthesized small top | passes, 67 dump records checked, 198,677 core cycles (seed 1) | `make gate-e2e` |
-| Layout of the units at WC and BC | 11 of 14 layouts pass; `grd_meas`, `grd_host` and `grd_cmd_src` miss hold at BC on their ports (see below) | `make pnr UNIT=<unit> SIZE=<build>` |
+| Layout of the units at WC and BC | 13 of 14 layouts pass every check; `grd_meas_merge` at the large size leaves 9 router DRC violations (see below) | `make pnr UNIT=<unit> SIZE=<build>` |
 | Formal proofs at small sizes | 23 tasks pass: 12 full proofs (the asynchronous FIFO at two entries and the scheduler on two ports among them), the four-entry asynchronous FIFO bounded to 44 steps, 10 cover tasks | `make formal` |
 | Line and branch coverage of the Verilator runs | 97.3% of lines, 97.6% of branches (goal 90%), all 40 cover points hit, without the three DMA unit runs (see the verification plan) | `make coverage` |
 | Mutants (deliberate test bugs) | 92 rows: 74 killed, 8 proved equivalent, 2 waived, 8 known survivors | `make mutants` |
@@ -120,29 +120,28 @@ The tools that run each step, with their versions, are listed in
 The tops are too large to lay out whole, so each unit that `grd_gnss`
 instantiates is laid out on its own at its build's parameters
 (`syn/units.list`), at the slow (WC) and fast (BC) ASAP7 corners with a
-2.5 ns core clock. Every row was measured by `make pnr UNIT=<unit>
-SIZE=<build>`. Cells are synthesized and routed, the routed count without
-fill and tap cells. Slacks are in ps. The rows of `grd_cmd_src`, `grd_chan`,
-`grd_code_ram` and `grd_frontend` come from a layout of the same RTL before
-the other units' last changes. Only `grd_meas_merge`, `grd_code_ram` and
-`grd_frontend` were laid out at the large build's sizes.
+2.5 ns core clock, each corner timed in a mode of its own. Every row was
+measured by `make pnr UNIT=<unit> SIZE=<build>` on the release RTL with the
+release constraints. Cells are synthesized and routed, the routed count
+without fill and tap cells. Slacks are in ps. Only `grd_meas_merge`,
+`grd_code_ram` and `grd_frontend` are laid out at the large build's sizes.
 
 | Unit | Build | Cells | WC setup | WC hold | BC setup | BC hold | Routing and DRC | Crossings | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|
-| `grd_cmd_src` | small | 1,232 / 3,637 | +1253.6 | +25.1 | +1336.5 | **-31.2** | all routed, 0 | none | proved |
-| `grd_host` | small | 6,173 / 14,169 | +1199.5 | +34.7 | +1294.2 | **-38.2** | all routed, 0 | none | proved |
-| `grd_meas` | small | 5,597 / 12,009 | +363.0 | +23.8 | +897.2 | **-46.2** | all routed, 0 | none | proved |
-| `grd_dma` | small | 18,632 / 32,807 | +39.2 | +25.8 | +730.1 | +22.8 | all routed, 0 | none | proved |
-| `grd_meas_merge` | small | 30,341 / 37,298 | +733.0 | +31.8 | +1084.0 | +20.8 | all routed, 0 | none | proved |
-| `grd_code_ram` | small | 4,160 / 13,568 | +633.4 | +63.3 | +985.3 | +28.8 | all routed, 0 | none | proved |
-| `grd_frontend` | small | 41,531 / 62,146 | +409.9 | +41.8 | +1116.1 | +9.0 | all routed, 0 | 30 inputs, longest 678.8 of 2,500 | proved |
-| `grd_chan` | small | 66,642 / 98,157 | +514.9 | +32.1 | +977.3 | +15.2 | all routed, 0 | none | proved |
-| `grd_acq` | small | 81,710 / 98,512 | +74.5 | +40.0 | +911.4 | +17.2 | all routed, 0 | none | proved |
-| `grd_engine` | small | 133,197 / 176,997 | +518.4 | +14.7 | +985.1 | +14.2 | all routed, 0 | none | proved |
-| `grd_loop` | small | 145,364 / 208,089 | +380.3 | +44.2 | +898.2 | +13.0 | all routed, 0 | none | proved |
-| `grd_meas_merge` | large | 34,393 / 48,890 | +675.4 | +33.5 | +1032.1 | +20.1 | all routed, 0 | none | proved |
-| `grd_code_ram` | large | 4,967 / 15,333 | +370.4 | +62.6 | +829.5 | +28.5 | all routed, 0 | none | proved |
-| `grd_frontend` | large | 61,033 / 99,999 | +425.1 | +41.1 | +1104.7 | +17.0 | all routed, 0 | 60 inputs, longest 765.4 of 2,500 | proved |
+| `grd_cmd_src` | small | 1,232 / 2,905 | +1329.7 | +59.2 | +1389.5 | +20.2 | all routed, 0 | none | proved |
+| `grd_meas` | small | 6,234 / 8,667 | +313.4 | +41.8 | +874.2 | +16.2 | all routed, 0 | none | proved |
+| `grd_host` | small | 6,173 / 10,367 | +1272.2 | +67.9 | +1378.0 | +18.5 | all routed, 0 | none | proved |
+| `grd_dma` | small | 18,632 / 23,737 | +238.4 | +53.8 | +864.9 | +21.6 | all routed, 0 | none | proved |
+| `grd_code_ram` | small | 4,160 / 7,621 | +1046.9 | +65.6 | +1297.8 | +24.2 | all routed, 0 | none | proved |
+| `grd_meas_merge` | small | 30,341 / 33,935 | +733.7 | +50.0 | +1297.3 | +22.3 | all routed, 0 | none | proved |
+| `grd_frontend` | small | 41,531 / 48,430 | +439.1 | +50.9 | +1262.6 | +17.7 | all routed, 0 | 30 inputs, longest 681.7 of 2,500 | proved |
+| `grd_chan` | small | 66,642 / 81,218 | +572.6 | +40.7 | +1233.2 | +15.3 | all routed, 0 | none | proved |
+| `grd_acq` | small | 81,710 / 90,817 | +524.8 | +26.7 | +1206.9 | +13.7 | all routed, 0 | none | proved |
+| `grd_engine` | small | 133,197 / 153,117 | +529.3 | +55.9 | +1195.2 | +15.7 | all routed, 0 | none | proved |
+| `grd_loop` | small | 145,364 / 169,785 | +454.0 | +46.9 | +1131.7 | +11.3 | all routed, 0 | none | proved |
+| `grd_meas_merge` | large | 34,393 / – | – | – | – | – | **9 router DRC violations on M4** | – | not run |
+| `grd_code_ram` | large | 4,967 / 10,833 | +686.7 | +50.8 | +1162.1 | +25.0 | all routed, 0 | none | proved |
+| `grd_frontend` | large | 61,033 / 77,048 | +420.3 | +47.4 | +1249.4 | +16.5 | all routed, 0 | 60 inputs, longest 776.7 of 2,500 | proved |
 
 The targets, the make target that measures each one and its result are in
 [doc/verification.rst](doc/verification.rst). Missing features and unmet
