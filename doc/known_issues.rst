@@ -1,8 +1,8 @@
 Known issues
 ============
 
-The block is not complete yet. Each row is a missing feature, an unmet check
-or a weakness, with its reason. A test that is known to fail is listed here and in
+Each row is an unmet check, a limit or a weakness of release 1.0, with its
+reason. A test that is known to fail is listed here and in
 ``dv/known_failing.list``, and it stays in the suite without failing CI.
 
 .. list-table::
@@ -141,7 +141,8 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
        ``top_acq_strong_boc_large``, ``top_meas_large``,
        ``top_dump_burst_large``, ``top_meas_write_hold_large``,
        ``top_meas_hold_period_large``, ``top_port_reset_large``,
-       ``top_core_reset_large``, ``top_e2e_reset_large``) run on the
+       ``top_core_reset_large``, ``top_e2e_reset_large``,
+       ``props_top_meas_large``) run on the
        simulator only, because Verilator takes about ten minutes to build
        the large top, so ``grd_gnss_large`` gets no coverage of its own.
        So do the strong-signal top runs (``top_acq_strong_bpsk``,
@@ -156,10 +157,10 @@ or a weakness, with its reason. A test that is known to fail is listed here and 
        edge at that moment can move by a cycle.
    * - Power-up order of the resets
      - The specification requires each port's reset and the core reset to
-       overlap on at least one sample-clock edge at power-up (Resets, Power-
-       up). A system that breaks that rule leaves the FIFO's reset handshake
-       unknown in four-state simulation, and no test powers up without the
-       overlap.
+       overlap on at least one sample-clock edge at power-up (Resets,
+       Power-up). A system that breaks that rule leaves the FIFO's reset
+       handshake unknown in four-state simulation, and no test powers up
+       without the overlap.
    * - Time mark during an erasure backlog
      - A time mark on a sample dropped at a full FIFO is lost, and after a
        long burst the FIFO keeps dropping for a few hundred sample periods.
