@@ -398,5 +398,5 @@ in the specification.
        buffer before it, so tokens neither wait nor hold it back.
      - ``meas_close_burst`` (96 tokens back to back behind a complete tic,
        fails on the old design), ``make formal`` task ``grd_meas_time``
-       (``a_close_in_time`` proved with a 16-cycle bound at three
-       channels)
+       (``a_close_in_time`` with a 16-cycle bound at three
+       channels, to 36 steps by BMC, and in full by PDR outside CI)

@@ -115,12 +115,13 @@ reason. A test that is known to fail is listed here and in
        merge's passage is proved at two channels on two engines. With four
        engines its time bound is checked in simulation only, and the loop
        fields that the merge writes into a snapshot are left out of the proof.
-       The closing record bound is proved at three channels with an
-       eight-record buffer, and the closing record's counts and order at the
-       writer are checked in simulation only. The closing bound's PDR run took
-       83 s to 342 s on the loaded build machine, so it may come close to its
-       20-minute limit on a slower machine. The full proof of the asynchronous
-       FIFO was not shown to fail on a planted fault.
+       The closing record bound is checked at three channels with an
+       eight-record buffer to 36 steps by BMC in CI. PDR proves it in full at
+       that size in four of five runs outside CI (83 s to 342 s), but one
+       beside another proof and one in ``bash .ci/run`` were still open at
+       their limits, so the full proof is not part of CI. The closing record's
+       counts and order at the writer are checked in simulation only. The full
+       proof of the asynchronous FIFO was not shown to fail on a planted fault.
    * - Layouts not run
      - Only ``grd_meas_merge``, ``grd_code_ram`` and ``grd_frontend`` are laid
        out at the large build's sizes. ``grd_host`` at the large size has more
