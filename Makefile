@@ -16,8 +16,9 @@ TEST_OUT = $(BUILD)/test/$(SIM)
 all: ci
 
 # Every step runs even after an earlier one fails, and the run fails if any did.
-# The Verilator runs are those of the coverage target. The steps run side by
-# side on J job slots (dv/scripts/ci.sh). Each step's log and wall-clock time
+# The Verilator runs are those of the coverage target. The two test steps share
+# J job slots, beside lint and synthesis lint, and the formal proofs and the
+# mutants follow them (dv/scripts/ci.sh). Each step's log and wall-clock time
 # are printed when it ends, and the closing lines list the times again and add
 # up the test runs of both simulators.
 ci:

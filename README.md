@@ -84,7 +84,7 @@ record set goes to a measurement ring.
 | `make pnr UNIT=<module> SIZE=small\|large` | Synthesis, placement and routing of one unit at the WC and BC corners of ASAP7, the layout checks and the equivalence of the routed netlist with its RTL; without UNIT, every unit at its small-build size and `grd_meas_merge`, `grd_code_ram` and `grd_frontend` at their large-build size (14 layouts) |
 | `make gate-xstart` | The synthesized small top reset from unknown values, every control output checked in each cycle after reset |
 | `make gate-e2e` | `top_e2e` on the synthesized small top with the platform's cell models |
-| `make ci` | `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`, as run by CI, side by side on `J` job slots, with each step's log, its wall-clock time and the total |
+| `make ci` | `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`, as run by CI: the two test steps share `J` job slots beside lint and synthesis lint, then the proofs and the mutants follow, with each step's log, its wall-clock time and the total |
 
 CI runs `bash .ci/run`, which installs what the checks use and runs `make ci`.
 
@@ -104,12 +104,11 @@ What was run on the release RTL:
 - `bash .ci/run` on a clean clone: CI_RESULT
 - `make pnr UNIT=<unit> SIZE=<build>` for each of the 14 layouts, with the
   figures below: 13 pass every check.
-- `make synth` of both tops, and `make gate-xstart` on the small top's
-  netlist.
+- `make synth` of both tops, and `make gate-xstart` and `make gate-e2e` on
+  the small top's netlist.
 
-What was not run for it: `make gate-e2e` on the release netlist (it last
-passed on the netlist before the change to the measurement assembler's
-closing record), layouts of the other units at the large build's sizes and of
+The large top misses 2.5 ns before layout by 28.1 ps in the loop engine's
+CORDIC (see the known issues). What was not run for the release: layouts of the other units at the large build's sizes and of
 the tops whole, and gate-level runs of the large top. The equivalence proofs of the
 mutant table (`dv/mutants/reprove.sh`) were run during the release work but
 are not part of `make ci`.
@@ -130,9 +129,9 @@ are not part of `make ci`.
 | Acquisition of strong signals, BPSK and BOC(1,1) at 45, 55 and 60 dB-Hz | no clipped cell, code phase and Doppler found, side-peak test passed on the BOC main peak, in both builds | `make test T=acq_strong,acq_strong_large` |
 | Records under write backpressure, write channel held for a 1 ms tic period | every snapshot and dump record delivered, in both builds | `make test T=top_meas_hold_period,top_meas_hold_period_large,top_dump_burst,top_dump_burst_large` |
 | Worst setup slack at 2.5 ns before layout, small top | +134.1 ps, no failing endpoint, 518,965 cells | `make synth UNIT=grd_gnss_small SIZE=small` |
-| Worst setup slack at 2.5 ns before layout, large top | +87.9 ps, no failing endpoint, 1,123,224 cells | `make synth UNIT=grd_gnss_large SIZE=large` |
+| Worst setup slack at 2.5 ns before layout, large top | **-28.1 ps**, 3 failing endpoints in the loop engine's CORDIC, 1,123,826 cells (see the known issues) | `make synth UNIT=grd_gnss_large SIZE=large` |
 | Gate level, small top from unknown values | 13 control outputs known in each of 4,096 cycles after reset | `make gate-xstart` |
-| Gate level, `top_e2e` on the synthesized small top | passes, 67 dump records checked, 198,677 core cycles (seed 1), on the netlist before the closing-record change (not run on the release netlist) | `make gate-e2e` |
+| Gate level, `top_e2e` on the synthesized small top | passes, 67 dump records checked, 198,677 core cycles (seed 1) | `make gate-e2e` |
 | Layout of the units at WC and BC | 13 of 14 layouts pass every check; `grd_meas_merge` at the large size leaves 9 router DRC violations (see below) | `make pnr UNIT=<unit> SIZE=<build>` |
 | Formal proofs at small sizes | 23 tasks pass: 12 full proofs (the asynchronous FIFO at two entries and the scheduler on two ports among them), the four-entry asynchronous FIFO bounded to 44 steps, 10 cover tasks | `make formal` |
 | Line and branch coverage of the Verilator runs | 97.3% of lines, 97.6% of branches (goal 90%), all 40 cover points hit, without the three DMA unit runs (see the verification plan) | `make coverage` |
