@@ -895,11 +895,8 @@ after 221 to 10,301 dumps, within their bounds, and over 19,305 counting
 dumps at the right alignment with 177 misfits there are 4 false slips, where
 the specification's figure gives 19.8.
 
-Not run yet
------------
-
-The token merge's time bound with four engines and the closing record's
-counts at the writer are checked in simulation only (see Formal proofs).
+Mutants
+-------
 
 The mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs, one-line
 faults applied to a copy of the RTL and run against the test named for each
@@ -968,6 +965,12 @@ of three) survived ``async_fifo`` at first, so its testbench now checks that no
 entry is read before its write pointer has crossed the three flops, which
 kills it.
 
-Synthesis (``make synth``) and trial layouts of the units and the small top
-were run. Equivalence checking of a routed netlist and gate-level simulation
-from an unknown state were not run.
+Not run in CI
+-------------
+
+The token merge's time bound with four engines and the closing record's
+counts at the writer are checked in simulation only, and the closing bound's
+full proof runs outside CI (see Formal proofs). Synthesis, layout with the
+equivalence of every routed netlist, and the gate-level runs are outside the
+per-landing CI (``make synth``, ``make pnr``, ``make gate-xstart`` and
+``make gate-e2e``). The README says which of them were run for the release.

@@ -75,7 +75,7 @@ record set goes to a measurement ring.
 | `make test-verilator` | The first seed of each test on Verilator, from a random initial state; the large top's tests, the strong-signal acquisition runs at the top and three other long top-level runs are left to the simulator |
 | `make coverage` | The Verilator tests with line, branch and cover-point coverage, checked against 90% and the test plan's cover points |
 | `make elab` | Synthesis reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs of ordering, loss, ownership and progress in the FIFOs, command sources, ring writer, DMA and scheduler |
+| `make formal` | SymbiYosys proofs of ordering, loss, ownership and progress in the FIFOs, command sources, ring writer, DMA, scheduler, measurement assembler and token merge |
 | `make mutants` | Deliberate one-line RTL faults run against the tests that must catch them |
 | `make snr` | Correlator SNR loss against a double-precision NumPy correlation |
 | `make loop-accuracy` | Loop jitter and bias on the correlation-level plant against the same loops in double precision, with the ambiguity-valid flag checked on every dump |
@@ -133,7 +133,7 @@ are not part of `make ci`.
 | Gate level, small top from unknown values | 13 control outputs known in each of 4,096 cycles after reset | `make gate-xstart` |
 | Gate level, `top_e2e` on the synthesized small top | passes, 67 dump records checked, 198,677 core cycles (seed 1) | `make gate-e2e` |
 | Layout of the units at WC and BC | 13 of 14 layouts pass every check; `grd_meas_merge` at the large size leaves 9 router DRC violations (see below) | `make pnr UNIT=<unit> SIZE=<build>` |
-| Formal proofs at small sizes | 23 tasks pass: 12 full proofs (the asynchronous FIFO at two entries and the scheduler on two ports among them), the four-entry asynchronous FIFO bounded to 44 steps, 10 cover tasks | `make formal` |
+| Formal proofs at small sizes | 25 tasks pass: 13 full proofs (among them the asynchronous FIFO at two entries, the scheduler on two ports and the token merge's passage at two channels on two engines), 2 bounded (the four-entry asynchronous FIFO to 44 steps, the closing record's 64-cycle bound at three channels to 36 steps), 10 cover tasks | `make formal` |
 | Line and branch coverage of the Verilator runs | 97.3% of lines, 97.6% of branches (goal 90%), all 40 cover points hit, without the three DMA unit runs (see the verification plan) | `make coverage` |
 | Mutants (deliberate test bugs) | 92 rows: 74 killed, 8 proved equivalent, 2 waived, 8 known survivors | `make mutants` |
 
