@@ -87,26 +87,22 @@ reason. A test that is known to fail is listed here and in
      - The acquisition hand-off has strict priority over the ring, so a
        long run of hand-offs delays the ring's commands.
    * - CI time
-     - ``make ci`` aims at half an hour. Its last full run with the steps
-       one after another (``bash .ci/run`` on a clean clone, eight cores,
-       seven jobs, while layout and gate-level runs loaded the machine)
-       took 64.5 minutes: lint 0.5, the simulator's tests 15.6, the
-       Verilator runs with coverage 40.5, synthesis lint 0.1, the formal
-       proofs 3.5 and the mutants 4.4. A second ``make ci J=7`` of the same commit, on
-       a machine loaded about three times over, took 64 minutes for the
-       simulator's tests alone, and ``top_acq_strong_boc_large`` ran out of
-       its 30 minutes there. The steps now run side by side on the seven
-       job slots, the longest jobs first, and the coverage builds of the
-       small top's testbenches take the top from ccache once the first of
-       them has built it. In ``make coverage
-       T=top_smp_basic,top_timebase,top_e2e_single,props_top_meas_two_open,fifo
-       J=2`` on that loaded machine, the first such build took 301 s and
-       ``tb_top_timebase`` then 172 s, against 296 s for
-       ``tb_top_e2e_single``, which forces signals inside the top and so is
-       built whole. The formal property builds bind into the top, so they
-       compile their own copy of it (594 s for ``props_top_meas_*``). A full
-       ``make ci`` with these changes has not been run yet, so its time is
-       not known.
+     - ``make ci`` aims at half an hour and misses it. The last ``bash
+       .ci/run`` on a clean clone of the release (eight cores, seven jobs,
+       nothing else running) took 57.9 minutes: lint 1.0, the simulator's tests
+       48.0 and the Verilator runs with coverage 48.6 side by side on the seven
+       job slots, synthesis lint 0.1, then the formal proofs 4.6 and the
+       mutants 4.7. The two test steps are packed tightly: their builds and
+       runs add up to 336 job-minutes (Verilator runs 157, Verilator builds 96,
+       simulator runs 83), so seven jobs cannot finish them in less than 48
+       minutes. Most of it is the Verilator runs of the top-level tests with
+       coverage on, of which the longest (``top_vector_scalar``,
+       ``top_acq_ring_wrap``, ``top_lock_symsync``, ``top_acq_reacq``,
+       ``props_top_acq_handoff``) take 8 to 13 minutes each. The small top's
+       coverage builds share the top as a hierarchical block through ccache,
+       and ``tb_top_e2e_single``, which forces signals inside the top, is built
+       whole. Reaching the half hour needs shorter Verilator top-level runs or
+       fewer of them, which was not done.
    * - Formal proofs that are bounded, missing or simulation only
      - ``make formal`` proves the asynchronous FIFO's order in full at two
        entries of one bit, and only to 44 steps at four entries, where PDR does

@@ -727,11 +727,7 @@ excluded, such as the default arm of a case statement whose items cover every
 value.
 
 ``make ci`` runs ``make coverage`` with ``J=7`` on 8 cores. Its last full run
-merged 156 of 159 runs. The three left out are the DMA unit runs (``dma``,
-``dma_size_limit`` and ``props_dma``), whose testbench left the DMA's new
-command-ring idle output open, which Verilator refuses to build. The
-testbench has been fixed since and these runs pass on Verilator, but the
-figures below are those of that run:
+(in ``bash .ci/run`` on a clean clone of the release) merged all 166 runs:
 
 .. list-table::
    :header-rows: 1
@@ -741,23 +737,23 @@ figures below are those of that run:
      - ``make coverage``
    * - Lines
      - 90%
-     - 97.3% (8,419 of 8,653)
+     - 97.6% (8,452 of 8,660)
    * - Branches
      - 90%
-     - 97.6% (2,347 of 2,404)
+     - 97.8% (2,354 of 2,408)
    * - Cover points
      - All 40
      - 40 hit
 
 The least covered files are the notch filter's constant table
-``grd_notch_table`` (52% of lines, entries that no test reads),
-``grd_notch_coef`` (74% of lines), ``grd_cfg_store`` (82% of lines) and
+``grd_notch_table`` (56% of lines, entries that no test reads),
+``grd_notch_coef`` (74% of lines), ``grd_cfg_store`` (88% of lines) and
 ``grd_sched`` (81% of branches). The Verilator runs are a subset of the
 simulator's (see the known issues), so these figures do not include the
 large top, the strong-signal acquisition runs at the top or three other long
-top-level runs. The coverage stage took 40 minutes of that run on a loaded
-machine, of which the top-level builds with coverage (5 to 7 minutes each)
-are the largest part.
+top-level runs. The coverage step took 48.6 minutes of that run, side by
+side with the simulator's tests, and the Verilator runs of the top-level tests
+are the largest part of it (see the known issues).
 
 Targets
 -------

@@ -95,23 +95,24 @@ The tools that run each step, with their versions, are listed in
 
 This is release 1.0 of the block. Every feature in the table above is built
 and checked at the top level, and the known issues list no data loss,
-corruption or hang. It misses one release check: the large build's
-`grd_meas_merge` does not route clean (see the layout table and the known
-issues), so `make pnr` does not pass as a whole.
+corruption or hang. Two release checks are missed and listed in the known
+issues: the large build's `grd_meas_merge` does not route clean, so `make pnr`
+does not pass as a whole, and the large top misses 2.5 ns before layout by
+28.1 ps in the loop engine's CORDIC.
 
 What was run on the release RTL:
 
-- `bash .ci/run` on a clean clone: CI_RESULT
-- `make pnr UNIT=<unit> SIZE=<build>` for each of the 14 layouts, with the
-  figures below: 13 pass every check.
+- `bash .ci/run` on a clean clone (`make ci`): every step passed in 57.9
+  minutes, with 466 test runs passed and none failed on the two simulators.
+- `make pnr UNIT=<unit> SIZE=<build>` for each of the 14 layouts below, of
+  which 13 pass every check.
 - `make synth` of both tops, and `make gate-xstart` and `make gate-e2e` on
   the small top's netlist.
 
-The large top misses 2.5 ns before layout by 28.1 ps in the loop engine's
-CORDIC (see the known issues). What was not run for the release: layouts of the other units at the large build's sizes and of
-the tops whole, and gate-level runs of the large top. The equivalence proofs of the
-mutant table (`dv/mutants/reprove.sh`) were run during the release work but
-are not part of `make ci`.
+What was not run for the release: layouts of the other units at the large
+build's sizes and of the tops whole, and gate-level runs of the large top.
+The equivalence proofs of the mutant table (`dv/mutants/reprove.sh`) were
+run during the release work and are not part of `make ci`.
 
 ## Results
 
@@ -134,8 +135,9 @@ are not part of `make ci`.
 | Gate level, `top_e2e` on the synthesized small top | passes, 67 dump records checked, 198,677 core cycles (seed 1) | `make gate-e2e` |
 | Layout of the units at WC and BC | 13 of 14 layouts pass every check; `grd_meas_merge` at the large size leaves 9 router DRC violations (see below) | `make pnr UNIT=<unit> SIZE=<build>` |
 | Formal proofs at small sizes | 25 tasks pass: 13 full proofs (among them the asynchronous FIFO at two entries, the scheduler on two ports and the token merge's passage at two channels on two engines), 2 bounded (the four-entry asynchronous FIFO to 44 steps, the closing record's 64-cycle bound at three channels to 36 steps), 10 cover tasks | `make formal` |
-| Line and branch coverage of the Verilator runs | 97.3% of lines, 97.6% of branches (goal 90%), all 40 cover points hit, without the three DMA unit runs (see the verification plan) | `make coverage` |
-| Mutants (deliberate test bugs) | 92 rows: 74 killed, 8 proved equivalent, 2 waived, 8 known survivors | `make mutants` |
+| Line and branch coverage of the Verilator runs | 97.6% of lines, 97.8% of branches (goal 90%), all 40 cover points hit | `make coverage` |
+| Mutants (deliberate test bugs) | 92 rows: 77 killed, 13 proved equivalent, 2 waived, none surviving | `make mutants` |
+| CI time, eight cores, seven jobs | 57.9 minutes (aim 30), every step passing | `make ci` |
 
 ### Layout of the units
 
