@@ -1811,8 +1811,9 @@ busy is refused at once, and its write is answered in the next cycle.
 A request is checked in this order, and the first check that fails gives the
 status. A refused ``GO`` write is answered with SLVERR, writes no record,
 leaves ``REFUSE`` in ``ACQ_STATUS`` and is counted in ``ACQ_REFUSED``. A
-refused reacquisition request writes a record with the status and raises
-``IRQ_ACQ_DONE``.
+refused reacquisition request writes a record with the status, raises
+``IRQ_ACQ_DONE`` and is counted in ``ACQ_REFUSED`` too. Neither searches or
+issues a START.
 
 .. list-table::
    :header-rows: 1
@@ -1829,6 +1830,12 @@ refused reacquisition request writes a record with the status and raises
      - ``PORT`` not below ``NUM_PORTS``, ``LEN`` outside 256 to 16,384,
        ``SPC_LOG2`` above 2, ``COH`` 0, ``NONCOH`` 0 or above 32,
        ``DOP_BINS`` 0, or ``DOP_MIN + DOP_BINS - 1`` above 127.
+   * - ``BOC``
+     - 8
+     - A BOC code with fewer than two samples a sub-chip: ``BOC_RATIO`` is
+       not 0 and ``SPC < 2 BOC_RATIO``. BOC(1,1) (``BOC_RATIO = 2``) must
+       be searched at ``SPC_LOG2 = 2``, and a ``BOC_RATIO`` above 2 is always
+       refused.
    * - ``LONG``
      - 3
      - The code is longer than half the capture: ``S > CAP / 2``.
@@ -2100,10 +2107,15 @@ peak's power. For a clean BOC(1,1) main peak the side cells hold about a
 quarter of its power, and for a peak on a side lobe one of them holds about
 four times as much.
 
-Search a BOC code at ``SPC`` of at least ``4 BOC_RATIO``. At ``SPC = 2
-BOC_RATIO`` a code period that falls midway between two samples gives the
-nearest sample and the side lag equal power, so the best peak can sit on a
-side lobe and the test can fail on the main peak.
+A BOC code is searched with at least two samples a sub-chip (four a
+subcarrier cycle), and a request below that is refused with status ``BOC``.
+At one sample a sub-chip (``SPC = BOC_RATIO``) a code period that falls
+midway between two samples gives the nearest sample and the side lag equal
+power. The best peak could then sit on a side lobe, and the hand-off would
+start the channel one sub-chip off, which is worse than no start. With two
+samples a sub-chip, an ideal BOC(1,1) correlation keeps at least 0.39 of the
+peak power on the main peak's nearest sample against at most 0.14 on either
+side lag.
 
 The search detects a signal (``DETECT``) when the list is not empty and
 ``16 P0 >= THRESH NF``.
@@ -2179,6 +2191,13 @@ fields from the entry and the others from the registers, with
 ``START = W[p] + 16`` at the check and the hand-off to the entry's channel
 under the same ``HANDOFF_EN`` rule. In ``grd_gnss`` the requests come from
 the lock supervisor (see Lock supervisor).
+
+The entry is checked like a ``GO``. Because ``SPC_LOG2`` comes from the
+registers, an entry for a BOC channel is refused with status ``BOC`` while
+``SPC_LOG2`` gives fewer than two samples a sub-chip for the entry's
+``BOC_RATIO``. Its record carries the reacquisition flag and the status, it
+is counted in ``ACQ_REFUSED``, and the channel stays stopped until the host
+starts it again, for example after a ``GO`` with ``SPC_LOG2 = 2``.
 
 Record and interrupt
 ~~~~~~~~~~~~~~~~~~~~
@@ -2819,7 +2838,8 @@ transform scales itself.
      - ``ACQ_REFUSED``
      - RO
      - 0
-     - Refused ``GO`` and ``FLUSH`` writes, wraps
+     - Refused ``GO`` and ``FLUSH`` writes and refused reacquisition
+       requests, wraps
    * - 0xA4C
      - ``ACQ_REACQ_DROPS``
      - RO
@@ -3450,10 +3470,11 @@ Errors
      - Ring stopped, ``ERROR`` (and ``WPTR_ERROR``), ``IRQ_AXI_ERROR``
    * - False lock, loss of lock
      - Re-jump, or stop with ``LOCK`` and ``IRQ_REACQ`` (see Lock supervisor)
-   * - Acquisition request invalid, too long for the capture, late, on a down
-       port, or while busy
+   * - Acquisition request invalid, a BOC code below two samples a sub-chip,
+       too long for the capture, late, on a down port, or while busy
      - ``GO`` refused with SLVERR and counted in ``ACQ_REFUSED``, no record; a
-       reacquisition request writes a record with the status
+       reacquisition request writes a record with the status and is counted
+       in ``ACQ_REFUSED``
    * - Port down while the acquisition engine waits for its start index or
        captures
      - Search ended, record with status ``PORT``, ``IRQ_ACQ_DONE``

@@ -58,13 +58,13 @@ reason. A test that is known to fail is listed here and in
        sends no slips, so a slip discarded for its version, or one
        meeting an epoch-crossing code step at the same pass start, is
        checked only by the assertions of ``grd_pass_setup``.
-   * - BOC(1,1) at two decimated samples a chip
-     - The specification asks for BOC codes to be searched at SPC of at least 4
-       BOC_RATIO (Acquisition, Peaks, noise floor and side-peak test). A
-       BOC(1,1) search at two decimated samples a chip, outside that rule, can
-       put its best peak on a side lobe and fail the side-peak test on the main
-       peak, and the hand-off does not refuse it. The strong-signal tests
-       search at four samples a chip.
+   * - BOC ratios above 2 in acquisition
+     - The engine searches at most four decimated samples a chip, and a BOC
+       code needs two samples a sub-chip, so it refuses every request with
+       ``BOC_RATIO`` above 2 with status ``BOC``. Such signals must be handed
+       over from another signal. A reacquisition entry for a BOC(1,1) channel
+       is refused in the same way while ``ACQ_CODE`` gives ``SPC_LOG2`` below
+       2, and the channel then waits for the host's ``GO``.
    * - Noise floor with a strong signal
      - The bands leave out only each peak's own row. Code self-noise
        (about ``P0 / LEN`` per cell) and Doppler leakage into other rows

@@ -328,6 +328,7 @@
 #define GRD_ACQ_PORT 5u
 #define GRD_ACQ_LATE 6u
 #define GRD_ACQ_ABORT 7u
+#define GRD_ACQ_BOC 8u
 
 /* Channel status */
 #define GRD_CH_BASE(c) (0x1000u + 0x10u * (c))

@@ -9,7 +9,8 @@ typedef enum int {
   ACQ_SPAN   = 4,
   ACQ_PORT   = 5,
   ACQ_LATE   = 6,
-  ACQ_ABORT  = 7
+  ACQ_ABORT  = 7,
+  ACQ_BOC    = 8
 } grd_acq_status_e;
 
 // Record flag bits
@@ -605,6 +606,7 @@ class grd_acq_model;
         r.noncoh == 0 || r.noncoh > 32 || r.dop_bins == 0 || r.dop_min + int'(r.dop_bins) - 1 > 127 ||
         r.fine_log2 > 3)
       return ACQ_PARAM;
+    if (r.boc_ratio != 0 && (1 << r.spc_log2) < 2 * r.boc_ratio) return ACQ_BOC;
     if (r.period() > capture_size / 2) return ACQ_LONG;
     if (need(r) > capture_size) return ACQ_SPAN;
     if (!port_up) return ACQ_PORT;

@@ -56,7 +56,8 @@ package grd_acq_pkg;
     ACQ_SPAN  = 4'd4,
     ACQ_PORT  = 4'd5,
     ACQ_LATE  = 4'd6,
-    ACQ_ABORT = 4'd7
+    ACQ_ABORT = 4'd7,
+    ACQ_BOC   = 4'd8
   } acq_status_e;
 
   // Transform types of the FFT pipeline

@@ -123,6 +123,7 @@ module grd_acq_regs
   acq_req_t                                req0;
   acq_req_t    [               STAGES-1:0] req_r;
   logic        [               STAGES-1:0] param_bad_r;
+  logic        [               STAGES-1:0] boc_bad_r;
   logic        [ACQ_CS_W+ACQ_NONCOH_W-1:0] period_span_r;
   logic                                    long_r;
   logic        [         ACQ_NONCOH_W-1:0] later_periods_r;
@@ -133,6 +134,7 @@ module grd_acq_regs
   logic                                    go_refused;
   logic                                    take_reacq;
   logic                                    param_bad;
+  logic                                    boc_bad;
   logic                                    late;
   logic                                    port_down;
   acq_status_e                             verdict;
@@ -141,6 +143,8 @@ module grd_acq_regs
   acq_req_t                                req_out_r;
   acq_status_e                             status_r;
   logic                                    busy_now;
+  logic                                    refuse_check;
+  logic                                    refuse_write;
 
   // Response
   logic                                    rsp_valid_r;
@@ -295,10 +299,17 @@ module grd_acq_regs
       || req0.code_len > CODE_LEN_W'(CODE_LEN_MAX) || req0.spc_log2 > 2'd2 || req0.coh == '0
       || req0.noncoh == '0 || req0.noncoh > ACQ_NONCOH_W'(ACQ_NONCOH_MAX) || req0.dop_bins == '0 || dop_top > 10'sd127;
 
+  // A BOC code needs two samples a sub-chip. With fewer, a code period midway
+  // between two samples gives the main and side lags equal power, and the
+  // hand-off could start one sub-chip off.
+  assign boc_bad = req0.boc_ratio != '0
+      && (BOC_W + 2)'(1 << req0.spc_log2) < (BOC_W + 2)'({req0.boc_ratio, 1'b0});
+
   always_ff @(posedge i_clk) begin
     req_r[0]       <= req0;
     req_r[0].s_len <= ACQ_S_W'(req0.code_len) << req0.spc_log2;
     param_bad_r[0] <= param_bad;
+    boc_bad_r[0]   <= boc_bad;
   end
 
   // Stage 1: coherent length, windows, segments and hypotheses
@@ -314,6 +325,7 @@ module grd_acq_regs
         >> SEG_LOG2);
     req_r[1].nd <= ACQ_ND_W'(req_r[0].dop_bins) << req_r[0].fine_log2;
     param_bad_r[1] <= param_bad_r[0];
+    boc_bad_r[1] <= boc_bad_r[0];
     later_periods_r <= req_r[0].noncoh - 1'b1;
   end
 
@@ -321,6 +333,7 @@ module grd_acq_regs
   always_ff @(posedge i_clk) begin
     req_r[2] <= req_r[1];
     param_bad_r[2] <= param_bad_r[1];
+    boc_bad_r[2] <= boc_bad_r[1];
     period_span_r  <= (ACQ_CS_W + ACQ_NONCOH_W)'(req_r[1].cs_len)
         * (ACQ_CS_W + ACQ_NONCOH_W)'(later_periods_r);
     long_r <= 32'(req_r[1].s_len) > CAP / 2;
@@ -332,6 +345,7 @@ module grd_acq_regs
     req_r[3].need  <= ACQ_NEED_W'((ACQ_NEED_W'(req_r[2].windows) + ACQ_NEED_W'(req_r[2].segments))
         << SEG_LOG2) + ACQ_NEED_W'(period_span_r);
     param_bad_r[3] <= param_bad_r[2];
+    boc_bad_r[3] <= boc_bad_r[2];
     long2_r <= long_r;
   end
 
@@ -339,6 +353,7 @@ module grd_acq_regs
   always_ff @(posedge i_clk) begin
     req_r[4]       <= req_r[3];
     param_bad_r[4] <= param_bad_r[3];
+    boc_bad_r[4]   <= boc_bad_r[3];
     span_r         <= 32'(req_r[3].need) > CAP;
     long3_r        <= long2_r;
   end
@@ -358,6 +373,8 @@ module grd_acq_regs
   always_comb begin
     if (param_bad_r[4]) begin
       verdict = ACQ_PARAM;
+    end else if (boc_bad_r[4]) begin
+      verdict = ACQ_BOC;
     end else if (long3_r) begin
       verdict = ACQ_LONG;
     end else if (span_r) begin
@@ -397,7 +414,11 @@ module grd_acq_regs
   assign o_abort      = abort_write;
   assign o_flush      = flush_write && !busy_now;
 
-  // Counters and status
+  // Counters and status. A refused reacquisition request is counted too, and
+  // its verdict can meet a FLUSH refused in the same cycle.
+  assign refuse_check = verdict_valid && verdict != ACQ_DONE;
+  assign refuse_write = flush_refused || go_refused;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       refused_r     <= '0;
@@ -406,12 +427,15 @@ module grd_acq_regs
       refuse_r      <= ACQ_DONE;
       last_status_r <= ACQ_DONE;
     end else begin
-      if (verdict_valid && check_go_r[STAGES-1] && verdict != ACQ_DONE) begin
+      if (refuse_check && refuse_write) begin
+        refused_r <= refused_r + 32'd2;
+      end else if (refuse_check || refuse_write) begin
         refused_r <= refused_r + 1'b1;
-        refuse_r  <= verdict;
-      end else if (flush_refused || go_refused) begin
-        refused_r <= refused_r + 1'b1;
-        refuse_r  <= ACQ_BUSY;
+      end
+      if (refuse_check && check_go_r[STAGES-1]) begin
+        refuse_r <= verdict;
+      end else if (refuse_write) begin
+        refuse_r <= ACQ_BUSY;
       end
       if (queue_push && !queue_ready) begin
         drops_r <= drops_r + 1'b1;
@@ -504,6 +528,10 @@ module grd_acq_regs
   a_no_request_while_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_request |-> !i_busy)
     else $error("%m: request accepted while a search runs");
+  a_boc_sampling: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_request && o_req_status == ACQ_DONE && o_req.boc_ratio != '0
+      |-> (BOC_W + 2)'(1 << o_req.spc_log2) >= (BOC_W + 2)'({o_req.boc_ratio, 1'b0}))
+    else $error("%m: BOC request accepted below two samples a sub-chip");
   // verilog_format: on
 
 endmodule
