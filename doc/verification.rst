@@ -131,7 +131,10 @@ throughput, ``grd_gnss_large``.
        the hand-off START and the search time, with no clipping in the
        model's data transforms, coherent sums or inverse transforms.
        ``acq_band`` puts two peaks in one row, so that their noise-floor
-       bands overlap.
+       bands overlap. ``acq_boc_rule`` and ``acq_boc_rule_large`` refuse BOC
+       requests below two samples a sub-chip, by ``GO`` and by a
+       reacquisition entry, with status ``BOC`` ahead of ``LONG`` and behind
+       ``PARAM``, and search an allowed request right after each refusal.
 
 .. list-table::
    :header-rows: 1
@@ -268,8 +271,15 @@ throughput, ``grd_gnss_large``.
        formula. BPSK and BOC(1,1) satellites at 45, 55 and 60 dB-Hz are
        searched and handed off to channels in both builds
        (``top_acq_strong_*``), and the 55 and 60 dB-Hz channels pull in and
-       track. ``top_acq_reacq_rejump`` serves a stop after failed re-jumps
-       from the queue, ``top_acq_reacq_reset`` cuts three queued entries with
+       track. In ``top_acq_reacq_rejump`` a BOCs(1,1) channel stops after
+       failed re-jumps and its queued request is refused with status
+       ``BOC``, because the registers give two samples a chip: a record,
+       ``ACQ_REFUSED`` 1, no search and no START. The host's ``GO`` at four
+       samples a chip then hands the channel back. ``top_acq_boc_rule`` and
+       ``top_acq_boc_rule_large`` refuse a BOC(1,1) ``GO`` at two samples a
+       chip (SLVERR, ``REFUSE``, ``ACQ_REFUSED``, and no record, interrupt,
+       search or START) and search the same code at four samples a chip
+       right after it. ``top_acq_reacq_reset`` cuts three queued entries with
        a core reset, and ``top_acq_reacq_go`` moves a ``GO`` one cycle at a
        time across the cycle in which an entry is taken.
        ``top_acq_coherent`` runs a C/A-like code with ``COH`` 2 (eight
@@ -910,8 +920,7 @@ M47, M58, M68, M75, M76, M77, M78, M91 and M94) and two waived (M07 and M23).
 ``engine_commit_ovl_long`` kills M82. It commits between overlays of 300 to
 5,000 bits, so the old and the new offset read an epoch's bit from different
 code RAM words. ``acq_spc`` kills M92. It searches BPSK codes at two and one
-decimated samples a chip and a BOC code whose subcarrier changes sign every
-sample. ``code_ram`` kills M89. Its clients all ask in the first cycle after a
+decimated samples a chip. ``code_ram`` kills M89. Its clients all ask in the first cycle after a
 reset, where the changed reset value of the round-robin pointer gives a
 different first grant.
 

@@ -780,12 +780,10 @@ class grd_acq_cases extends grd_acq_checks;
     check(model.band_overlaps > 0, "testbench: the bands of the two peaks do not overlap");
   endtask
 
-  // Codes at 2.046 and 4.092 Mchip/s, so two and one decimated samples per chip: BPSK at both rates
-  // and a BOC code whose subcarrier changes sign every sample
+  // BPSK codes at 2.046 and 4.092 Mchip/s, so two and one decimated samples per chip
   task case_spc();
     grd_sat sat0;
     grd_sat sat1;
-    grd_sat sat2;
     grd_acq_req r;
     grd_acq_result res;
     bit large_build;
@@ -796,8 +794,6 @@ class grd_acq_cases extends grd_acq_checks;
     sat0.chip_rate = 2.046e6 * (1.0 + 1.5 * BIN_HZ / 1575.42e6);
     sat1 = add_signal(1, 13, base_len * 4, 0.5, -2.25 * BIN_HZ);
     sat1.chip_rate = 4.092e6 * (1.0 - 2.25 * BIN_HZ / 1575.42e6);
-    sat2 = add_signal(1, 14, base_len * 2, 0.35, 0.5 * BIN_HZ, 2, 0);
-    sat2.chip_rate = 2.046e6 * (1.0 + 0.5 * BIN_HZ / 1575.42e6);
     start_ports();
 
     r = base_request(0, sat0, 1, 1, 1, 1, 2, 1, soon(0));
@@ -806,9 +802,131 @@ class grd_acq_cases extends grd_acq_checks;
 
     r = base_request(1, sat1, 0, 1, 1, -3, 2, 2, soon(1));
     search(r, "BPSK at 4.092 Mchip/s", sat1, res, 1);
+  endtask
 
-    r = base_request(1, sat2, 1, 1, 1, 0, 2, 1, soon(1));
-    search(r, "BOC at 2.046 Mchip/s", sat2, res, 1);
+  // BOC codes below two samples a sub-chip, by GO and by a reacquisition entry: refused with status
+  // BOC, counted, no search and no hand-off. PARAM goes ahead of BOC, and BOC ahead of LONG. A
+  // BOC(1,1) search at four samples a chip right after each refusal runs to its end.
+  task case_boc_rule();
+    grd_sat sat0;
+    grd_sat sat1;
+    grd_acq_req r;
+    grd_acq_req good;
+    grd_acq_result res;
+    bit [31:0] value;
+    int unsigned handoffs_before;
+    int unsigned done_before;
+    bit large_build;
+    int len;
+    large_build = POINTS == LARGE_FFT_POINTS;
+    len = large_build ? 2046 : 1023;
+    sat0 = add_signal(0, 16, len, 0.35, 1.5 * BIN_HZ, 2, 0);
+    sat1 = add_signal(1, 17, large_build ? 1024 : 512, 0.5, -1.0 * BIN_HZ);
+    sat1.chip_rate = 2.046e6 * (1.0 - 1.0 * BIN_HZ / 1575.42e6);
+    stream_period[0] = 400.0 / 32.736;
+    start_ports();
+
+    good = base_request(0, sat0, 2, 1, 1, 1, 2, 1, soon(0));
+    good.handoff_en = 1;
+
+    // Refused GO writes leave no record and no hand-off
+    check(got_recs.size() == 0, "testbench: records left before the refusals");
+    handoffs_before = handoff_got.size();
+    r = good.copy();
+    r.spc_log2 = 1;
+    refuse(r, ACQ_BOC, "BOC(1,1) at two samples a chip");
+    r = good.copy();
+    r.spc_log2 = 0;
+    refuse(r, ACQ_BOC, "BOC(1,1) at one sample a chip");
+    r = good.copy();
+    r.boc_ratio = 1;
+    r.spc_log2 = 0;
+    refuse(r, ACQ_BOC, "BOC_RATIO 1 at one sample a chip");
+    r = good.copy();
+    r.boc_ratio = 4;
+    refuse(r, ACQ_BOC, "BOC_RATIO 4 at four samples a chip");
+    r = good.copy();
+    r.boc_ratio = 31;
+    refuse(r, ACQ_BOC, "BOC_RATIO 31");
+    r = good.copy();
+    r.spc_log2 = 3;
+    refuse(r, ACQ_PARAM, "BOC(1,1) with SPC_LOG2 3");
+    r = good.copy();
+    r.boc_ratio = 4;
+    r.len = model.capture_size / 8 + 1;
+    refuse(r, ACQ_BOC, "BOC_RATIO 4 with a code over half the capture");
+
+    // The boundary is accepted: BOC_RATIO 1 at two samples a chip
+    r = good.copy();
+    r.boc_ratio = 1;
+    r.spc_log2 = 1;
+    r.start = soon(0);
+    abort_at_once(r, "BOC_RATIO 1 at two samples a chip");
+    repeat (2000) @(posedge clk);
+    check(got_recs.size() == 0 && handoff_got.size() == handoffs_before,
+          $sformatf("refused BOC requests left %0d records and %0d hand-offs", got_recs.size(),
+                    handoff_got.size() - handoffs_before));
+
+    // Allowed request right after the refusals
+    r = good.copy();
+    r.start = soon(0);
+    search(r, "BOC(1,1) at four samples a chip after the refusals", sat0, res, 1);
+    check(res != null && res.side_made && res.side_ok, "BOC(1,1) after the refusals: side-peak test not made or failed");
+
+    // A reacquisition entry for a BOC(1,1) channel while the registers give two samples a chip
+    r = base_request(1, sat1, 1, 1, 1, -2, 3, 1, 0);
+    r.handoff_en = 1;
+    write_request(r);
+    reg_write(ACQ_CTRL, 32'h3);
+    begin
+      acq_reacq_t e;
+      search_t s;
+      grd_acq_req q;
+      e = '0;
+      e.ch = 9;
+      e.port = 0;
+      e.code_slot = CODE_SLOT_W'(sat0.code_slot);
+      e.code_len = CODE_LEN_W'(sat0.len);
+      e.boc_ratio = 2;
+      e.boc_cos = 0;
+      q = regs.request();
+      q.reacq = 1;
+      q.port = 0;
+      q.code_slot = sat0.code_slot;
+      q.len = sat0.len;
+      q.boc_ratio = 2;
+      q.boc_cos = 0;
+      q.handoff_ch = 9;
+      s = new();
+      s.req = q;
+      s.what = "reacquisition of a BOC(1,1) channel at two samples a chip";
+      s.reacq_first_w = w_of(0);
+      s.end_status = ACQ_BOC;
+      s.check_detect = 0;
+      s.hit = 0;
+      check(model.check(q, 1, 0) == ACQ_BOC, "testbench: the reacquisition entry is not a BOC refusal");
+      done_before = done_events;
+      @(negedge clk);
+      reacq_valid = 1'b1;
+      reacq = e;
+      @(negedge clk);
+      reacq_valid = 1'b0;
+      finish(s, res);
+      refused_total++;
+      check(done_events == done_before + 1, $sformatf("%0d done events for the refused entry", done_events - done_before));
+    end
+    reg_write(ACQ_CTRL, 32'h1);
+    reg_read(ACQ_STATUS, value);
+    check(value[7:4] == 4'(ACQ_BOC), $sformatf("ACQ_STATUS last status %0d after the refused entry", value[7:4]));
+    check(value[0] == 1'b0, "ACQ_STATUS busy after the refused entry");
+    reg_read(ACQ_REFUSED, value);
+    check(value == refused_total, $sformatf("ACQ_REFUSED %0d after the refused entry, expected %0d", value,
+                                            refused_total));
+
+    // Allowed request right after the refused entry
+    r = base_request(1, sat1, 1, 1, 1, -2, 3, 1, soon(1));
+    r.handoff_en = 1;
+    search(r, "BPSK at two samples a chip after the refused entry", sat1, res, 1);
   endtask
 
   task run(string case_name);
@@ -827,6 +945,7 @@ class grd_acq_cases extends grd_acq_checks;
       "strong": case_strong();
       "band": case_band();
       "spc": case_spc();
+      "boc_rule": case_boc_rule();
       default: begin
         $display("TEST FAILED: unknown case '%s'", case_name);
         $fatal(1, "unknown case");

@@ -583,7 +583,9 @@ class grd_top_acq_cases extends grd_top_acq_checks;
   // A bump-jumping channel started off its BOCs(1,1) satellite sees noise, its counters reach
   // BJ_THR and it jumps. With RJ_LIMIT 1 the next false lock is a failed re-jump, and the
   // channel stops with LOCK (LOSS_LIMIT is 0, so no loss of lock can stop it first). With
-  // REACQ_EN set its request starts a search at once, which hands off to the channel with the
+  // REACQ_EN set its request is taken at once, but the registers still give two samples a chip,
+  // so it is refused with status BOC: a record, a refusal count, no search and no START. The host
+  // then searches at four samples a chip by GO, which hands off to the channel with the
   // conventional shadow that the host wrote after the first START.
   task case_reacq_rejump();
     localparam int CH = 6;
@@ -608,13 +610,13 @@ class grd_top_acq_cases extends grd_top_acq_checks;
     bit rejump_stop;
     real samples;
 
-    add_loop_sat(0, '{port: 0, slot: 0, len: 256, boc_ratio: 2, boc_cos: 0, rho: 0.0625, doppler: 1.37 * BIN_HZ,
+    add_loop_sat(0, '{port: 0, slot: 0, len: 256, boc_ratio: 2, boc_cos: 0, rho: 0.03125, doppler: 1.37 * BIN_HZ,
                        doppler_dot: 0.0, data_epochs: 0}, 1.0);
     decoy_code = new[300];
     foreach (decoy_code[b]) decoy_code[b] = test_rng.chance(50);
     load_code(7, decoy_code, image);
 
-    samples = 256.0 / 0.0625;
+    samples = 256.0 / 0.03125;
     d = default_design(samples, sample_rate());
     d.pll_bw = 0.1 * sample_rate() / samples;
     d.bj_thr = 2;
@@ -657,7 +659,7 @@ class grd_top_acq_cases extends grd_top_acq_checks;
 
     // The stop, as the model has it
     start_lo = port_index(0);
-    wait_cause(IRQ_REACQ, 6_000_000, "stop after failed re-jumps");
+    wait_cause(IRQ_REACQ, 12_000_000, "stop after failed re-jumps");
     check_all_records();
     jumps = 0;
     rejump_stop = 0;
@@ -678,10 +680,8 @@ class grd_top_acq_cases extends grd_top_acq_checks;
     check(!value[0] && value[3:1] == 3'(STOP_LOCK), $sformatf("CH_STATE 0x%h, expected stopped with LOCK", value));
     stop_index = runners[CH].dumps[runners[CH].dumps.size()-1].index;
     rd(REG_IRQ_STATUS, value);
-    check(value[IRQ_REACQ] && !value[IRQ_ACQ_DONE], $sformatf("IRQ_STATUS 0x%h at the stop", value));
+    check(value[IRQ_REACQ], $sformatf("IRQ_STATUS 0x%h at the stop", value));
     wr(REG_IRQ_STATUS, 32'(1) << IRQ_REACQ);
-    rd(REG_ACQ_STATUS, value);
-    check(value[0] && value[18:16] == 0, $sformatf("ACQ_STATUS 0x%h: the request did not start a search", value));
     e = '0;
     e.ch = CH_W'(CH);
     e.port = lost.port;
@@ -694,32 +694,68 @@ class grd_top_acq_cases extends grd_top_acq_checks;
     cmds.queue[CH].delete();
     cmds.newest_valid[CH] = 0;
 
-    // The search of the entry and its hand-off
-    acq_wait_done(4_000_000, "reacquisition after failed re-jumps", done_cycle);
+    // The entry is refused: its record, the refusal count, and the channel left stopped
+    // The refusal takes a few cycles, so IRQ_ACQ_DONE can come while IRQ_REACQ still holds the
+    // interrupt line, and is read from IRQ_STATUS
+    wait_cause(IRQ_ACQ_DONE, 200_000, "refused reacquisition after failed re-jumps");
+    wr(REG_IRQ_STATUS, 32'(1) << IRQ_ACQ_DONE);
+    acq_records++;
     acq_wait_record();
     if (acq_got.size() == 0) begin
-      fail("reacquisition after failed re-jumps: no record");
+      fail("refused reacquisition after failed re-jumps: no record");
       return;
     end
-    note($sformatf("record START %0d, dump of the stop at %0d", acq_got[0].start, stop_index));
-    check(acq_got[0].start >= stop_index && acq_got[0].start <= port_index(0) + 16,
-          $sformatf("record START %0d outside %0d to %0d", acq_got[0].start, stop_index, port_index(0) + 16));
-    r = grd_acq_reacq_queue::serve(acq_regs, e, acq_got[0].start - 16);
-    check(acq_model.check(r, 1, r.start - 16) == ACQ_DONE, "testbench: the model refuses the reacquisition");
-    hit = acq_model.lookup(r);
-    acq_expect(r, lgen[0].code, hit, "reacquisition after failed re-jumps", res);
+    begin
+      grd_acq_rec got_rec;
+      grd_acq_rec expected;
+      string difference;
+      got_rec = acq_got.pop_front();
+      note($sformatf("record START %0d, status %0d, dump of the stop at %0d", got_rec.start, got_rec.status,
+                     stop_index));
+      check(got_rec.start >= stop_index && got_rec.start <= port_index(0) + 16,
+            $sformatf("record START %0d outside %0d to %0d", got_rec.start, stop_index, port_index(0) + 16));
+      r = grd_acq_reacq_queue::serve(acq_regs, e, got_rec.start - 16);
+      check(acq_model.check(r, 1, r.start - 16) == ACQ_BOC, "testbench: the model does not refuse the entry as BOC");
+      res = new();
+      res.status = ACQ_BOC;
+      expected = acq_model.record(r, res, 0, 0, REJ_NONE);
+      difference = got_rec.diff(expected);
+      if (difference != "") fail($sformatf("refused reacquisition: record (got/expected):%s", difference));
+    end
+    rd(REG_ACQ_STATUS, value);
+    check(!value[0] && value[7:4] == 4'(ACQ_BOC) && value[11:8] == 4'(ACQ_DONE),
+          $sformatf("ACQ_STATUS 0x%h after the refused entry", value));
+    rd(REG_ACQ_REFUSED, value);
+    check(value == 1, $sformatf("ACQ_REFUSED %0d after the refused entry, expected 1", value));
+    wait_samples(0, 40_000);
+    check_all_records();
+    rd(ch_reg(CH, REG_CH_STATE), value);
+    check(!value[0] && !runners[CH].running, $sformatf("CH_STATE 0x%h after the refused entry", value));
+    rd(REG_ACQ_RECORDS, value);
+    check(value == 1, $sformatf("ACQ_RECORDS %0d after the refused entry, expected 1", value));
+
+    // The host's search at four samples a chip and its hand-off
+    r = acq_request(0, 0, 256, 2, 2, 0, 3, 2, port_index(0) + 300);
+    r.boc_ratio = 2;
+    r.boc_cos = 0;
+    r.handoff_en = 1;
+    r.handoff_ch = CH;
+    acq_write_request(r);
+    acq_go(r, "search after the refused entry", hit);
+    acq_wait_done(4_000_000, "search after the refused entry", done_cycle);
+    acq_expect(r, lgen[0].code, hit, "search after the refused entry", res);
     if (res == null) return;
-    check(res.detect, "testbench: the model detects no signal in the reacquisition");
-    acq_check_record(r, res, "reacquisition after failed re-jumps", started, words);
+    check(res.detect, "testbench: the model detects no signal in the search after the refused entry");
+    acq_check_record(r, res, "search after the refused entry", started, words);
     if (!started) begin
-      fail("reacquisition after failed re-jumps: no START accepted");
+      fail("search after the refused entry: no START accepted");
       return;
     end
     runners[CH].add_cmd(words, to_chan_cfg(cfgs[CH]));
     cmds.running[CH] = 1;
 
     // The channel runs again on the satellite, and no further request comes
-    wait_samples(0, 60_000);
+    wait_samples(0, 120_000);
     check_all_records();
     rd(ch_reg(CH, REG_CH_STATE), value);
     check(value[0] && runners[CH].running, $sformatf("CH_STATE 0x%h after the hand-off, the model running %0d", value,
@@ -727,7 +763,7 @@ class grd_top_acq_cases extends grd_top_acq_checks;
     rd(REG_IRQ_STATUS, value);
     check(!value[IRQ_REACQ], $sformatf("IRQ_STATUS 0x%h: a second request", value));
     rd(REG_ACQ_RECORDS, value);
-    check(value == 1, $sformatf("ACQ_RECORDS %0d, expected 1", value));
+    check(value == 2, $sformatf("ACQ_RECORDS %0d, expected 2", value));
   endtask
 
   // BPSK or BOC(1,1) satellites at 45, 55 and 60 dB-Hz on port 0, each searched with the register
@@ -1191,6 +1227,76 @@ class grd_top_acq_cases extends grd_top_acq_checks;
     acq_check_time(r, done_cycle, "COH 3 and NONCOH 2");
   endtask
 
+  // A BOC(1,1) GO at two samples a chip, with hand-off to channel 5: SLVERR, REFUSE and ACQ_REFUSED
+  // give BOC, and no search, record, interrupt or START follows. The same code at four samples a chip
+  // right after it is searched and recorded as the model says.
+  task case_boc_rule();
+    grd_sat sat;
+    grd_acq_req r;
+    grd_acq_result res;
+    grd_cmd_words_t words;
+    bit [1:0] resp;
+    bit [31:0] value;
+    bit [31:0] wptr;
+    bit started;
+    bit hit;
+    longint unsigned done_cycle;
+    int unsigned irqs;
+    sat = gen.add_sat(0, 4, 1023, 0.25, 1.5 * BIN_HZ, 2, 0);
+    load_code(4, sat.code, image);
+    anchor_loop_ports();
+
+    r = acq_request(0, 4, 1023, 1, 1, 1, 2, 1, port_index(0) + 300);
+    r.boc_ratio = 2;
+    r.handoff_en = 1;
+    r.handoff_ch = 5;
+    acq_write_request(r);
+    wr(REG_ACQ_CTRL, 32'h1);
+    check(acq_model.check(r, 1, port_index(0)) == ACQ_BOC, "testbench: the model does not refuse BOC(1,1) at two samples a chip");
+    rd(ring_reg(RING_ACQ, REG_RING_WPTR), wptr);
+    irqs = irq_rise.size();
+    axil_write(REG_ACQ_CMD, 32'h1, resp);
+    check(resp == AXI_RESP_SLVERR, $sformatf("BOC(1,1) at two samples a chip: GO answered %0d", resp));
+    rd(REG_ACQ_STATUS, value);
+    check(!value[0] && value[11:8] == 4'(ACQ_BOC),
+          $sformatf("BOC(1,1) at two samples a chip: ACQ_STATUS 0x%h, expected idle with REFUSE %0d", value, ACQ_BOC));
+    rd(REG_ACQ_REFUSED, value);
+    check(value == 1, $sformatf("BOC(1,1) at two samples a chip: ACQ_REFUSED %0d", value));
+
+    // Long enough for a search's capture, so a search that had started would show
+    wait_samples(0, 8 * acq_model.capture_span(r) + 2000);
+    rd(REG_ACQ_STATUS, value);
+    check(!value[0], $sformatf("ACQ_STATUS 0x%h after the refused GO", value));
+    rd(REG_ACQ_RECORDS, value);
+    check(value == 0, $sformatf("ACQ_RECORDS %0d after the refused GO", value));
+    rd(REG_ACQ_CYCLES, value);
+    check(value == 0, $sformatf("ACQ_CYCLES %0d after the refused GO", value));
+    rd(ring_reg(RING_ACQ, REG_RING_WPTR), value);
+    check(value == wptr, $sformatf("acquisition ring WPTR moved from 0x%h to 0x%h", wptr, value));
+    check(irq_rise.size() == irqs, "an interrupt after the refused GO");
+    rd(REG_IRQ_STATUS, value);
+    check(!value[IRQ_ACQ_DONE], $sformatf("IRQ_STATUS 0x%h after the refused GO", value));
+    rd(ch_reg(5, REG_CH_STATE), value);
+    check(!value[0], $sformatf("channel 5 running after the refused GO (CH_STATE 0x%h)", value));
+
+    // The same code at four samples a chip, without hand-off
+    r = acq_request(0, 4, 1023, 2, 1, 1, 2, 1, port_index(0) + 300);
+    r.boc_ratio = 2;
+    acq_write_request(r);
+    wr(REG_ACQ_CTRL, 32'h0);
+    acq_go(r, "BOC(1,1) at four samples a chip", hit);
+    acq_wait_done(3_000_000, "BOC(1,1) at four samples a chip", done_cycle);
+    acq_expect(r, sat.code, hit, "BOC(1,1) at four samples a chip", res);
+    if (res == null) return;
+    check(res.detect && res.side_made, $sformatf("testbench: the model gives detect %0d, side-peak test made %0d",
+                                                 res.detect, res.side_made));
+    acq_check_record(r, res, "BOC(1,1) at four samples a chip", started, words);
+    acq_check_time(r, done_cycle, "BOC(1,1) at four samples a chip");
+    rd(REG_ACQ_STATUS, value);
+    check(value[7:4] == 4'(ACQ_DONE) && value[11:8] == 4'(ACQ_BOC),
+          $sformatf("ACQ_STATUS 0x%h after the search", value));
+  endtask
+
   task run(string case_name);
     case (case_name)
       "handoff": case_handoff(0);
@@ -1206,6 +1312,7 @@ class grd_top_acq_cases extends grd_top_acq_checks;
       "reacq_go": case_reacq_go();
       "strong_bpsk": case_strong(0);
       "strong_boc": case_strong(1);
+      "boc_rule": case_boc_rule();
       default: fail($sformatf("unknown case '%s'", case_name));
     endcase
   endtask

@@ -27,6 +27,7 @@ module tb_top_acq;
   string         case_name;
 
   localparam bit [15:0] REG_ACQ_CTRL = 16'h0A00;
+  localparam bit [15:0] REG_ACQ_REFUSED = 16'h0A48;
   localparam bit [15:0] REG_ACQ_REACQ_DROPS = 16'h0A4C;
   localparam int        ACQ_REC_BYTES = 16 * ACQ_BEATS;
   localparam int        WRAP_RECORDS = 200;
@@ -74,7 +75,7 @@ module tb_top_acq;
       $display("TEST FAILED: no case given, run with +CASE=<name>");
       $fatal(1, "no case");
     end
-    if (case_name == "ring_wrap") watchdog_cycles = 20_000_000;
+    if (case_name == "ring_wrap" || case_name == "reacq_rejump") watchdog_cycles = 20_000_000;
     acq_init();
     cases = new();
     cases.run(case_name);
