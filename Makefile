@@ -102,12 +102,14 @@ loop-accuracy:
 	  grep -q '^PASS|' $(TEST_OUT)/loop_accuracy/seed_1.result
 
 # False-lock recovery of BOCs(1,1) under static multipath from a large initial
-# code error, over seeded trials in double-estimator and bump-jumping mode;
-# every miss and every dump with a wrong ambiguity-valid flag is printed
+# code error, over seeded trials in double-estimator and bump-jumping mode, and
+# the same double-estimator trials with four-point discriminators; every miss
+# and every dump with a wrong ambiguity-valid flag is printed
 false-lock:
-	@$(MAKE) --no-print-directory test T=false_lock; \
-	  cat $(TEST_OUT)/false_lock/seed_1.log; \
-	  grep -q '^PASS|' $(TEST_OUT)/false_lock/seed_1.result
+	@$(MAKE) --no-print-directory test T=false_lock,false_lock_four_point; \
+	  cat $(TEST_OUT)/false_lock/seed_1.log $(TEST_OUT)/false_lock_four_point/seed_1.log; \
+	  grep -q '^PASS|' $(TEST_OUT)/false_lock/seed_1.result && \
+	  grep -q '^PASS|' $(TEST_OUT)/false_lock_four_point/seed_1.result
 
 # SymbiYosys proofs of the properties in dv/formal, one line per proof
 formal:

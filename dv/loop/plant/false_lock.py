@@ -16,6 +16,10 @@ TARGET_TRIALS = 200
 TRACK_DE = 1
 TRACK_BJ = 2
 MODES = ((TRACK_DE, "double estimator"), (TRACK_BJ, "bump-jumping"))
+# The four-point trials check the ambiguity-valid flag. Their recovery share is
+# printed, but the requirement's target applies to the two tracking modes, and
+# the monitor settings were tuned on those.
+FOUR_POINT_MODES = ((TRACK_DE, "double estimator, four-point"),)
 
 
 def recovery(good, total):
@@ -27,17 +31,19 @@ def recovery(good, total):
 
 
 def main():
-    if len(sys.argv) != 2:
-        print("usage: false_lock.py FOLDER")
+    if len(sys.argv) not in (2, 3) or (len(sys.argv) == 3 and sys.argv[2] != "--four-point"):
+        print("usage: false_lock.py FOLDER [--four-point]")
         return 2
     folder = sys.argv[1]
+    four_point = len(sys.argv) == 3
+    modes = FOUR_POINT_MODES if four_point else MODES
     try:
         cases = Cases(os.path.join(folder, "cases.txt"))
     except (OSError, ValueError) as exc:
         fail(f"cannot read the cases in {folder}: {exc}")
     errors, events = read_logs(folder)
 
-    results = {TRACK_DE: [], TRACK_BJ: []}
+    results = {track: [] for track, _ in modes}
     for row, case in enumerate(cases.channels):
         track = int(cases.track[row])
         if track not in results:
@@ -63,7 +69,7 @@ def main():
           f"sub-chip of the truth with the ambiguity valid, to the trial's end ({int(np.max(cases.updates))} "
           f"updates). Target: within {TARGET_UPDATES} updates in {100 * TARGET_SHARE:.0f}% of the trials.")
     shares = {}
-    for track, label in MODES:
+    for track, label in modes:
         trials = results[track]
         passed = [t for t in trials if t["took"] is not None and t["took"] <= TARGET_UPDATES]
         took = np.array([t["took"] for t in passed] or [0])
@@ -89,10 +95,10 @@ def main():
     flagged = check_flag(cases, errors, events, "false-lock trials")
 
     failures = []
-    for track, label in MODES:
+    for track, label in modes:
         if len(results[track]) != TARGET_TRIALS:
             failures.append(f"{len(results[track])} {label} trials, the target needs {TARGET_TRIALS}")
-        elif shares[track] < TARGET_SHARE:
+        elif shares[track] < TARGET_SHARE and not four_point:
             failures.append(f"{label}: {100 * shares[track]:.1f}% of the trials corrected within "
                             f"{TARGET_UPDATES} updates, the target is {100 * TARGET_SHARE:.0f}%")
     if flagged:
@@ -103,7 +109,7 @@ def main():
     if failures:
         return 1
     print("false-lock recovery: " + ", ".join(
-        f"{label} {100 * shares[track]:.1f}%" for track, label in MODES)
+        f"{label} {100 * shares[track]:.1f}%" for track, label in modes)
         + f" of the trials corrected within {TARGET_UPDATES} updates, no dump with a wrong ambiguity-valid flag")
     return 0
 

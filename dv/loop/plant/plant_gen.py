@@ -197,6 +197,12 @@ FALSE_LOCK_TAPS = {
     TRACK_BJ: [(0, 0), (32, 64), (-32, -64), (128, 256), (-128, -256), (256, 512), (-256, -512), (768, 0)],
 }
 
+# Double-estimator trials with FOUR_POINT: taps 1 to 4 are the corners a
+# quarter chip and a quarter sub-chip out, and the monitor's taps are those of
+# the double estimator
+FOUR_POINT_TAPS = [(0, 0), (64, 64), (64, -64), (-64, 64), (-64, -64), (208, 416), (-208, -416), (768, 0)]
+FOUR_POINT = 1 << 5
+
 # Static one-path multipath of "Advanced Receiver Design for Modernised GNSS
 # Signals", sections 5.5 and 6.9: relative amplitude +0.5 at the delays in
 # chips where the DET code loop locks falsely from a large initial error
@@ -246,20 +252,29 @@ def rate_gain(bandwidth, disc_slope):
     return 4 * bandwidth * 2.0 ** 34 / (SAMPLE_RATE * disc_slope)
 
 
-def profile(kind, track, assist, adapt, table, taps=None, code_bw=CODE_BW, sc_bw=SC_BW):
+def profile(kind, track, assist, adapt, table, taps=None, code_bw=CODE_BW, sc_bw=SC_BW, four_point=False):
     """Gains of one profile from the discriminator slopes at the origin."""
     taps = taps or TAPS[(kind, track)]
     d = (NARROW if adapt else taps[1][0]) / 256
     ratio = max(BOC_RATIO[kind], 1)
     joint = 1.0 if track == TRACK_BJ else 0.0
+    x = taps[3][1] / 256
 
     def code_disc(e):
+        if four_point:
+            # Sums over both subcarrier offsets, over twice the prompt
+            early = sum(interpolate(table, e - d, v / ratio) for v in (-x, x))
+            late = sum(interpolate(table, e + d, v / ratio) for v in (-x, x))
+            return (early - late) / (2 * interpolate(table, e, 0.0))
         early = interpolate(table, e - d, joint * (e - d))
         late = interpolate(table, e + d, joint * (e + d))
         return (early - late) / interpolate(table, e, joint * e)
 
     def sc_disc(e):
-        x = taps[3][1] / 256
+        if four_point:
+            early = sum(interpolate(table, c, (e - x) / ratio) for c in (-d, d))
+            late = sum(interpolate(table, c, (e + x) / ratio) for c in (-d, d))
+            return (early - late) / (2 * interpolate(table, 0.0, e / ratio))
         early, late = interpolate(table, 0.0, (e - x) / ratio), interpolate(table, 0.0, (e + x) / ratio)
         return (early - late) / interpolate(table, 0.0, e / ratio)
 
@@ -380,9 +395,11 @@ def build(out_dir, seed, updates, warmup):
     return report
 
 
-def build_false_lock(out_dir, seed, trials):
+def build_false_lock(out_dir, seed, trials, four_point=False):
     """Seeded trials of BOCs(1,1) in double-estimator and bump-jumping mode,
-    each on one multipath case from a large initial code error."""
+    each on one multipath case from a large initial code error. With
+    four_point, the same trials in double-estimator mode with FOUR_POINT
+    discriminators instead."""
     os.makedirs(out_dir, exist_ok=True)
     tables = {kind: surface_table(kind) for kind in KINDS}
     for kind, table in tables.items():
@@ -391,25 +408,29 @@ def build_false_lock(out_dir, seed, trials):
     ratio = BOC_RATIO[kind]
     lines, report = [], []
     loop0 = {}
-    for number, track in enumerate((TRACK_DE, TRACK_BJ)):
-        taps = FALSE_LOCK_TAPS[track]
-        gains, code_slope, sc_slope = profile(kind, track, False, False, tables[kind], taps, FL_CODE_BW, FL_SC_BW)
+    tracks = (TRACK_DE,) if four_point else (TRACK_DE, TRACK_BJ)
+    tap_table = {TRACK_DE: FOUR_POINT_TAPS} if four_point else FALSE_LOCK_TAPS
+    for number, track in enumerate(tracks):
+        taps = tap_table[track]
+        gains, code_slope, sc_slope = profile(kind, track, False, False, tables[kind], taps, FL_CODE_BW, FL_SC_BW,
+                                              four_point)
         words = [gain_word(gains[f]) for f in PROFILE_FIELDS]
         fields = [((e & 0x1F) << 16) | (m & 0xFFFF) for m, e in words]
         lock0 = FL_CONFIRM << 24
         lock1 = (FL_RJ_LIMIT << 24) | (FL_THR << 16)
         fields += [(FLL_COUNT << 16) | FLL_THR, FL_ALPHA, 0, BJ_THR if track == TRACK_BJ else 0, lock0, lock1]
         lines.append(f"profile {number} " + " ".join(f"{w:08x}" for w in fields))
-        loop0[track] = number | (1 << 7) | ((1 << 9) if track == TRACK_DE else 0)
-        report.append(f"false-lock profile {number} ({'DE' if track == TRACK_DE else 'BJ'}): slopes {code_slope:.4f} "
+        loop0[track] = number | (1 << 7) | ((1 << 9) if track == TRACK_DE else 0) | (FOUR_POINT if four_point else 0)
+        report.append(f"false-lock profile {number} ({'DE' if track == TRACK_DE else 'BJ'}"
+                      f"{', four-point' if four_point else ''}): slopes {code_slope:.4f} "
                       f"per chip, {sc_slope:.4f} per sub-chip")
     loop1 = (AID_SHIFT << 16) | AID_CODE
     loop3 = FL_RATIO
-    for track in (TRACK_DE, TRACK_BJ):
-        taps = FALSE_LOCK_TAPS[track]
+    for track in tracks:
+        taps = tap_table[track]
         factor = noise_factor(tap_covariance(kind, [(code / 256, sc / 256) for code, sc in taps]))
         chol = " ".join(f"{factor[i, j]:.17g}" for i in range(8) for j in range(i + 1))
-        label = "de" if track == TRACK_DE else "bj"
+        label = ("de4" if four_point else "de") if track == TRACK_DE else "bj"
         for trial in range(trials):
             case_id = trial + (0 if track == TRACK_DE else trials)
             rng = np.random.default_rng([seed, trial])
@@ -437,10 +458,11 @@ def main():
     parser.add_argument("--warmup", type=int, default=WARMUP)
     parser.add_argument("--false-lock", action="store_true")
     parser.add_argument("--trials", type=int, default=FALSE_LOCK_TRIALS)
+    parser.add_argument("--four-point", action="store_true")
     args = parser.parse_args()
     try:
         if args.false_lock:
-            report = build_false_lock(args.out_dir, args.seed, args.trials)
+            report = build_false_lock(args.out_dir, args.seed, args.trials, args.four_point)
         else:
             report = build(args.out_dir, args.seed, args.updates, args.warmup)
     except (OSError, ValueError, np.linalg.LinAlgError) as err:

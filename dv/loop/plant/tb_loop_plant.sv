@@ -73,6 +73,7 @@ module tb_loop_plant;
   // Cases still to run on each channel, one trial after the other
   grd_plant_case    waiting               [NC] [$];
   bit               false_lock = 0;
+  bit               four_point = 0;
   // Diagnostic only: close the loops on the model's updates instead of the design's
   bit               model_loop = 0;
 
@@ -369,6 +370,7 @@ module tb_loop_plant;
     int count;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     false_lock = $test$plusargs("false_lock");
+    four_point = false_lock && $test$plusargs("four_point");
     model_loop = $test$plusargs("model_loop");
     if (model_loop)
       $display("loop plant: loops closed on the model's updates, which is a diagnostic run");
@@ -377,14 +379,16 @@ module tb_loop_plant;
 `else
     simulator = "sim";
 `endif
-    folder = $sformatf("%s/%s/%s_%0d", build_dir(), false_lock ? "false_lock" : "loop_plant",
-                       simulator, seed);
+    folder = $sformatf("%s/%s/%s_%0d", build_dir(),
+                       four_point ? "false_lock_four_point" : false_lock ? "false_lock" : "loop_plant", simulator,
+                       seed);
     void'($value$plusargs("plant_dir=%s", folder));
     $display("loop plant: seed %0d, folder %s", seed, folder);
 
     // Tables and cases, written for this run
     command = $sformatf("python3 dv/loop/plant/plant_gen.py '%s' --seed %0d", folder, seed);
     if (false_lock) command = {command, " --false-lock"};
+    if (four_point) command = {command, " --four-point"};
     if ($value$plusargs("updates=%d", count))
       command = {command, $sformatf(" --updates %0d", count)};
     if ($value$plusargs("warmup=%d", count)) command = {command, $sformatf(" --warmup %0d", count)};
@@ -449,7 +453,8 @@ module tb_loop_plant;
         update_mismatches, lock_mismatches);
     if (mismatches > 0) fail($sformatf("%0d updates or records differ from the model", mismatches));
     if (all_done()) begin
-      if (false_lock) command = $sformatf("python3 dv/loop/plant/false_lock.py '%s'", folder);
+      if (false_lock)
+        command = $sformatf("python3 dv/loop/plant/false_lock.py '%s'%s", folder, four_point ? " --four-point" : "");
       else command = $sformatf("python3 dv/loop/plant/loop_accuracy.py '%s'", folder);
       if ($system(command) != 0) fail("target figures missed or not measured");
     end
