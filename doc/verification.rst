@@ -113,10 +113,11 @@ throughput, ``grd_gnss_large``.
        (see Symbol synchronization in noise below).
    * - Correlation-level plant (``dv/loop/plant``)
      - ``grd_loop`` in closed loop
-     - ``loop_accuracy``, ``false_lock``
+     - ``loop_accuracy``, ``false_lock``, ``false_lock_four_point``
      - The loop accuracy and false-lock targets, with every update checked
-       against the model, and the ambiguity-valid flag of every dump of both
-       against the plant's true delay.
+       against the model, and the ambiguity-valid flag of every dump of all
+       three against the plant's true delay. ``false_lock_four_point`` runs
+       the double-estimator trials with ``FOUR_POINT`` discriminators.
    * - Acquisition (``dv/acq``)
      - ``grd_acq`` and its FFT
      - ``acq_*``
@@ -230,7 +231,13 @@ throughput, ``grd_gnss_large``.
        detect it and force a re-jump, the ambiguity must be confirmed on the
        right peak, and on no record of the device or the model may the flag
        be set with the combined range half a sub-chip or more off the
-       generator's direct path. ``top_track_switch`` and
+       generator's direct path. In ``top_track_bj_code_step`` the same
+       channel starts on the direct path, and once the ambiguity is
+       confirmed a RATE with a code step of one chip back puts the replica
+       about a chip late, in the false-lock region of the delayed path. The
+       monitor must detect the false lock and re-jump, the ambiguity must be
+       confirmed again on the right peak, and the flag is checked on every
+       record of the device and the model as above. ``top_track_switch`` and
        ``top_track_switch_blended`` switch a channel from bump-jumping to the
        double estimator and back by commits in mid-track, in scalar and in
        blended control (RATE commands every 4,000 samples), with a
@@ -875,6 +882,18 @@ figures are those without the monitor. In ``make false-lock`` it is set on
 126,367 of 159,681 dumps, none of them half a sub-chip or more off.
 Before the side-tap monitor ran in bump-jumping mode, three bump-jumping
 trials held the flag set about a chip off and the check failed.
+
+``false_lock_four_point``, which ``make false-lock`` also runs, repeats the 200
+double-estimator trials with ``FOUR_POINT`` discriminators. Taps 1 to 4 sit at
+the corners a quarter chip and a quarter sub-chip out, the DLL and SLL gains
+come from the four-point discriminator slopes, and the monitor and its side
+taps are those of the double-estimator trials. The flag is checked on every
+dump as above. We print the share of trials corrected within 200 updates but
+do not hold it to the target, because the requirement sets the target for the
+tracking modes and the monitor settings were chosen on the two-point trials.
+On seed 1 the flag is set on 62,014 of 79,902 dumps, none of them half a
+sub-chip or more off, and 195 of 200 trials (97.5%) are corrected within 200
+updates.
 
 Symbol synchronization in noise
 -------------------------------

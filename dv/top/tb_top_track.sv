@@ -252,6 +252,118 @@ module tb_top_track;
     check_lock(0, 20, 0.05, 0.06, "bump-jumping after the re-jump");
   endtask
 
+  // BOCs(1,1) in bump-jumping mode under the multipath of the false-lock case, started on the
+  // direct path. Once the ambiguity is confirmed, a RATE with a code step of one chip back moves
+  // the replica about a chip late, into the false-lock region of the delayed path. The monitor
+  // must find it, re-jump and confirm the right peak again, and the ambiguity flag must never be
+  // set on a record half a sub-chip or more off.
+  task automatic case_bj_code_step();
+    loop_design_t d;
+    grd_tb_cfg_t c;
+    grd_cmd_words_t start;
+    longint unsigned base;
+    longint unsigned now;
+    longint unsigned step_index;
+    real samples;
+    real start_off;
+    int detected;
+    int rejumps;
+    int forced;
+    int off;
+    int off_after;
+    int last_off;
+    int n;
+    int first_after;
+    int first_valid;
+
+    add_loop_sat(0, boc_sat(-300.0), 2.5);
+    lgen[0].mp_amp = 0.5;
+    lgen[0].mp_delay_chips = 0.6;
+    lgen[0].mp_phase = 0.0;
+    samples = real'(SAT_LEN) / SAT_RHO;
+    d = boc_design(samples, sample_rate());
+    d.code_slope = 6.0;
+    d.bj_thr = 4;
+    lock_profile(0, d, samples, lock0_word(3, 2, 60, 90, 4), lock1_word(30, 25, 8, 0));
+    c = bj_cfg(0, 0, CTRL_SCALAR, loop_word0(0, 1, 0, 0, 0, 0, 0, 0));
+    c.loop[2] = loop2_word(cn0_offset(samples), 0, 0, 0);
+    c.loop[3] = 32'd48;
+    setup_loop_channel_cfg(0, 0, c);
+
+    // Start on the direct path and track until the ambiguity is confirmed
+    anchor_loop_ports();
+    base = (anchor_w[0] + 1000) & ~64'd3;
+    start_off = 0.1 * real'(test_rng.range(0, 100)) / 100.0 - 0.05;
+    note($sformatf("start %0.3f chip off, second path 0.6 chip late at half amplitude", start_off));
+    start = loop_start(0, base, 200.0, start_off, 0.0);
+    send(start, "START channel 0");
+    cmds.running[0] = 1;
+    consume_loop();
+    run_for(80_000);
+    check_all_records();
+    n = got[0].size();
+    check(n > 0 && got[0][n-1].loop_word0[13] && real_abs(range_error(0, got[0][n-1])) < 0.25,
+          "testbench: the channel has not confirmed the direct path before the code step");
+
+    // Code step of one chip back, with the command rates of the START
+    read_tb_now(now);
+    step_index = (now + 400) & ~64'd3;
+    send(make_cmd(OP_RATE, 0, step_index, {start[5], start[4]}, {start[7], start[6]}, 0, 0, -64'sh1_0000_0000_0000,
+                  0, 4'b0010), "RATE with a code step of one chip back");
+    run_for(160_000);
+    check_all_records();
+
+    detected = 0;
+    rejumps = 0;
+    forced = 0;
+    off_after = 0;
+    last_off = -1;
+    first_after = -1;
+    first_valid = -1;
+    n = got[0].size();
+    for (int k = 0; k < n; k++) begin
+      if (got[0][k].index < step_index) continue;
+      if (first_after < 0) first_after = k;
+      if (got[0][k].loop.lock_beat[66]) detected++;
+      if (got[0][k].loop.lock_beat[67]) rejumps++;
+      if (got[0][k].loop.lock_beat[70]) forced++;
+      if (real_abs(range_error(0, got[0][k])) >= 0.5) begin
+        off_after++;
+        last_off = k;
+      end
+    end
+    for (int k = last_off + 1; k < n; k++)
+    if (got[0][k].loop_word0[13]) begin
+      first_valid = k;
+      break;
+    end
+    for (int k = (first_after > 0) ? first_after - 1 : 0; k >= 0 && k < n && k <= first_after + 4; k++)
+      note($sformatf("record %0d at index %0d: ambiguity valid %0d, suspect %0d, combined range %0.3f sub-chip off",
+                     k, got[0][k].index, got[0][k].loop_word0[13], got[0][k].loop_word0[14],
+                     range_error(0, got[0][k])));
+    off = check_flag(0, "bump-jumping code step");
+    note($sformatf(
+         "code step at index %0d, record %0d of %0d: %0d records after it a sub-chip or more off (the last is %0d), %0d false locks detected, %0d re-jumps (%0d forced by the side taps), ambiguity confirmed again at record %0d",
+         step_index,
+         first_after,
+         n,
+         off_after,
+         last_off,
+         detected,
+         rejumps,
+         forced,
+         first_valid
+         ));
+    check(first_after >= 0 && off_after >= 5, $sformatf(
+          "testbench: only %0d records after the code step were a sub-chip or more off", off_after));
+    check(detected >= 1 && rejumps >= 1, "the false lock after the code step was never detected and re-jumped");
+    check(last_off >= 0 && last_off < n - 40, $sformatf(
+          "the combined range is still a sub-chip or more off at record %0d of %0d", last_off, n));
+    check(first_valid > last_off, "the ambiguity was never confirmed again on the right peak");
+    check(n > 0 && got[0][n-1].loop_word0[13], "the ambiguity is not valid at the end");
+    check_lock(0, 20, 0.05, 0.06, "bump-jumping after the code step");
+  endtask
+
   // Bump-jumping to the double estimator and back in mid-track, with a subcarrier command rate
   // of zero throughout. On entry to the double estimator the subcarrier must start at BOC_RATIO
   // times the code phase and rate, so that the combined range runs on without a jump and no
@@ -441,6 +553,7 @@ module tb_top_track;
     loop_init();
     case (case_name)
       "bj_false_lock": case_bj_false_lock();
+      "bj_code_step": case_bj_code_step();
       "switch": case_switch(0);
       "switch_blended": case_switch(1);
       default: fail($sformatf("unknown case %s", case_name));
