@@ -505,7 +505,10 @@ by twice the exponent before the non-coherent sum, which keeps every cell on
 one scale. The engine keeps the four strongest peaks and a noise floor that
 leaves out the cells within a chip of each peak in its own row, tests the best
 peak for a BOC side peak, writes a result record to the acquisition ring, and
-can start a channel through the command path's hand-off source.
+can start a channel through the command path's hand-off source. The request
+checks refuse a BOC code at fewer than two samples a sub-chip, from the host
+or from the reacquisition queue, because there the best peak can sit on a side
+lobe and the hand-off would start the channel one sub-chip off.
 
 Measurements
 ------------
