@@ -1812,7 +1812,7 @@ A request is checked in this order, and the first check that fails gives the
 status. A refused ``GO`` write is answered with SLVERR, writes no record,
 leaves ``REFUSE`` in ``ACQ_STATUS`` and is counted in ``ACQ_REFUSED``. A
 refused reacquisition request writes a record with the status, raises
-``IRQ_ACQ_DONE`` and is counted in ``ACQ_REFUSED`` too. Neither searches or
+``IRQ_ACQ_DONE`` and is counted in ``ACQ_REFUSED`` too. Neither searches nor
 issues a START.
 
 .. list-table::
