@@ -136,6 +136,8 @@ throughput, ``grd_gnss_large``.
        requests below two samples a sub-chip, by ``GO`` and by a
        reacquisition entry, with status ``BOC`` ahead of ``LONG`` and behind
        ``PARAM``, and search an allowed request right after each refusal.
+       FLUSH writes swept across a refused entry's checks must each be
+       counted with it in ``ACQ_REFUSED``, also in the cycle of its verdict.
 
 .. list-table::
    :header-rows: 1

@@ -816,6 +816,7 @@ class grd_acq_cases extends grd_acq_checks;
     bit [31:0] value;
     int unsigned handoffs_before;
     int unsigned done_before;
+    int flushes_refused;
     bit large_build;
     int len;
     large_build = POINTS == LARGE_FFT_POINTS;
@@ -914,6 +915,40 @@ class grd_acq_cases extends grd_acq_checks;
       finish(s, res);
       refused_total++;
       check(done_events == done_before + 1, $sformatf("%0d done events for the refused entry", done_events - done_before));
+
+      // FLUSH writes swept across the entry's checks, so that a refused FLUSH meets the entry's
+      // verdict in one cycle and both are counted
+      flushes_refused = 0;
+      for (int delay = 0; delay < 12; delay++) begin
+        bit error;
+        bit [31:0] unused;
+        s = new();
+        s.req = q;
+        s.what = $sformatf("refused entry with a FLUSH %0d cycles later", delay);
+        s.reacq_first_w = w_of(0);
+        s.end_status = ACQ_BOC;
+        s.check_detect = 0;
+        s.hit = 0;
+        fork
+          begin
+            @(negedge clk);
+            reacq_valid = 1'b1;
+            reacq = e;
+            @(negedge clk);
+            reacq_valid = 1'b0;
+          end
+          begin
+            repeat (delay) @(negedge clk);
+            reg_access(1, ACQ_CMD, 32'h4, unused, error);
+          end
+        join
+        if (error) flushes_refused++;
+        else model.flush();
+        refused_total += error ? 2 : 1;
+        finish(s, res);
+      end
+      note($sformatf("%0d of 12 FLUSH writes refused while the entry was under check", flushes_refused));
+      check(flushes_refused > 0, "testbench: no FLUSH met the entry's checks");
     end
     reg_write(ACQ_CTRL, 32'h1);
     reg_read(ACQ_STATUS, value);
