@@ -453,10 +453,19 @@ class grd_top_acq_cases extends grd_top_acq_checks;
     wr(REG_ACQ_CTRL, 32'h2);
     void'(acq_regs.write(12'hA00, 32'h2));
     reacq_queue.set_enable(1);
+    // The host search is BPSK, because BOC decoys at one sample a chip would be refused, and the
+    // decoys go back into ACQ_CODE once it has been taken
     go_req = regs_req.copy();
+    go_req.boc_ratio = 0;
+    go_req.boc_cos = 0;
     go_req.start = port_index(1) + 150_000;
     acq_write_request(go_req);
     acq_go(go_req, "host search", hit);
+    void'(acq_regs.read(12'hA0C, value));
+    value[20:16] = 5'(regs_req.boc_ratio);
+    value[21] = regs_req.boc_cos;
+    wr(16'h0A0C, value);
+    void'(acq_regs.write(12'hA0C, value));
     base = (port_index(0) + 1000) & ~64'd3;
     for (int k = 0; k < 5; k++) start_lost(QUEUE_CHANNELS[k], base + 64'(k * STAGGER));
     wait_samples(0, 1000 + 4 * STAGGER + 4096);
