@@ -35,7 +35,7 @@ ci:
 # the top and three other long top-level runs, whose logic the other tests
 # reach too: each takes 10 to 17 minutes under Verilator with coverage.
 VERILATOR_SKIP = perf_large perf_large_10ms perf_loop perf_loop_10ms top_commit_race_large \
-	top_large_range top_acq_time_large top_acq_strong_bpsk_large top_acq_strong_boc_large top_meas_large \
+	top_large_range top_acq_time_large top_acq_boc_rule_large top_acq_strong_bpsk_large top_acq_strong_boc_large top_meas_large \
 	top_dump_burst_large top_meas_write_hold_large top_port_reset_large top_core_reset_large \
 	top_e2e_reset_large top_meas_hold_period_large props_top_meas_large \
 	top_vector_filter top_vector_blended top_lock_reacq top_acq_strong_bpsk top_acq_strong_boc
@@ -102,12 +102,14 @@ loop-accuracy:
 	  grep -q '^PASS|' $(TEST_OUT)/loop_accuracy/seed_1.result
 
 # False-lock recovery of BOCs(1,1) under static multipath from a large initial
-# code error, over seeded trials in double-estimator and bump-jumping mode;
-# every miss and every dump with a wrong ambiguity-valid flag is printed
+# code error, over seeded trials in double-estimator and bump-jumping mode, and
+# the same double-estimator trials with four-point discriminators; every miss
+# and every dump with a wrong ambiguity-valid flag is printed
 false-lock:
-	@$(MAKE) --no-print-directory test T=false_lock; \
-	  cat $(TEST_OUT)/false_lock/seed_1.log; \
-	  grep -q '^PASS|' $(TEST_OUT)/false_lock/seed_1.result
+	@$(MAKE) --no-print-directory test T=false_lock,false_lock_four_point; \
+	  cat $(TEST_OUT)/false_lock/seed_1.log $(TEST_OUT)/false_lock_four_point/seed_1.log; \
+	  grep -q '^PASS|' $(TEST_OUT)/false_lock/seed_1.result && \
+	  grep -q '^PASS|' $(TEST_OUT)/false_lock_four_point/seed_1.result
 
 # SymbiYosys proofs of the properties in dv/formal, one line per proof
 formal:

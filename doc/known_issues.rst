@@ -35,9 +35,17 @@ reason. A test that is known to fail is listed here and in
      - The flag is watched in ``TRACK_DE`` and ``TRACK_BJ`` only while
        ``FL_THR`` is not 0, so software that turns the side-tap monitor
        off gets no flag there. In ``TRACK_CONV`` with ``BOC_RATIO`` 0 the
-       flag says only that there is no subcarrier ambiguity. The
-       agreement test of the double estimator has not been tried with
-       ``FOUR_POINT``.
+       flag says only that there is no subcarrier ambiguity.
+   * - Ambiguity-valid flag across a host code step
+     - ``top_track_bj_code_step`` fails. A RATE with a code step of one chip
+       back, given to a bump-jumping channel whose ambiguity is confirmed,
+       leaves ``AV`` set on the dump that spans the step, with the combined
+       range about two sub-chips off (1.96 and 1.95 on seeds 1 and 2). The
+       next dump makes the channel suspect and clears the flag, and the
+       monitor then re-jumps and confirms the right peak. The device and the
+       model agree, because the specification clears the flag on a jump, a
+       correction, a re-jump or a suspect channel but not on a host code
+       step.
    * - Dump records with slow write responses
      - The record FIFO rides out a 1 us write hold at the densest dump
        pattern only while write responses return within 128 cycles of
@@ -58,13 +66,13 @@ reason. A test that is known to fail is listed here and in
        sends no slips, so a slip discarded for its version, or one
        meeting an epoch-crossing code step at the same pass start, is
        checked only by the assertions of ``grd_pass_setup``.
-   * - BOC(1,1) at two decimated samples a chip
-     - The specification asks for BOC codes to be searched at SPC of at least 4
-       BOC_RATIO (Acquisition, Peaks, noise floor and side-peak test). A
-       BOC(1,1) search at two decimated samples a chip, outside that rule, can
-       put its best peak on a side lobe and fail the side-peak test on the main
-       peak, and the hand-off does not refuse it. The strong-signal tests
-       search at four samples a chip.
+   * - BOC ratios above 2 in acquisition
+     - The engine searches at most four decimated samples a chip, and a BOC
+       code needs two samples a sub-chip, so it refuses every request with
+       ``BOC_RATIO`` above 2 with status ``BOC``. Such signals must be handed
+       over from another signal. A reacquisition entry for a BOC(1,1) channel
+       is refused in the same way while ``ACQ_CODE`` gives ``SPC_LOG2`` below
+       2, and the channel then waits for the host's ``GO``.
    * - Noise floor with a strong signal
      - The bands leave out only each peak's own row. Code self-noise
        (about ``P0 / LEN`` per cell) and Doppler leakage into other rows

@@ -113,10 +113,11 @@ throughput, ``grd_gnss_large``.
        (see Symbol synchronization in noise below).
    * - Correlation-level plant (``dv/loop/plant``)
      - ``grd_loop`` in closed loop
-     - ``loop_accuracy``, ``false_lock``
+     - ``loop_accuracy``, ``false_lock``, ``false_lock_four_point``
      - The loop accuracy and false-lock targets, with every update checked
-       against the model, and the ambiguity-valid flag of every dump of both
-       against the plant's true delay.
+       against the model, and the ambiguity-valid flag of every dump of all
+       three against the plant's true delay. ``false_lock_four_point`` runs
+       the double-estimator trials with ``FOUR_POINT`` discriminators.
    * - Acquisition (``dv/acq``)
      - ``grd_acq`` and its FFT
      - ``acq_*``
@@ -131,7 +132,12 @@ throughput, ``grd_gnss_large``.
        the hand-off START and the search time, with no clipping in the
        model's data transforms, coherent sums or inverse transforms.
        ``acq_band`` puts two peaks in one row, so that their noise-floor
-       bands overlap.
+       bands overlap. ``acq_boc_rule`` and ``acq_boc_rule_large`` refuse BOC
+       requests below two samples a sub-chip, by ``GO`` and by a
+       reacquisition entry, with status ``BOC`` ahead of ``LONG`` and behind
+       ``PARAM``, and search an allowed request right after each refusal.
+       FLUSH writes swept across a refused entry's checks must each be
+       counted with it in ``ACQ_REFUSED``, also in the cycle of its verdict.
 
 .. list-table::
    :header-rows: 1
@@ -227,7 +233,13 @@ throughput, ``grd_gnss_large``.
        detect it and force a re-jump, the ambiguity must be confirmed on the
        right peak, and on no record of the device or the model may the flag
        be set with the combined range half a sub-chip or more off the
-       generator's direct path. ``top_track_switch`` and
+       generator's direct path. In ``top_track_bj_code_step`` the same
+       channel starts on the direct path, and once the ambiguity is
+       confirmed a RATE with a code step of one chip back puts the replica
+       about a chip late, in the false-lock region of the delayed path. The
+       monitor must detect the false lock and re-jump, the ambiguity must be
+       confirmed again on the right peak, and the flag is checked on every
+       record of the device and the model as above. ``top_track_switch`` and
        ``top_track_switch_blended`` switch a channel from bump-jumping to the
        double estimator and back by commits in mid-track, in scalar and in
        blended control (RATE commands every 4,000 samples), with a
@@ -268,8 +280,15 @@ throughput, ``grd_gnss_large``.
        formula. BPSK and BOC(1,1) satellites at 45, 55 and 60 dB-Hz are
        searched and handed off to channels in both builds
        (``top_acq_strong_*``), and the 55 and 60 dB-Hz channels pull in and
-       track. ``top_acq_reacq_rejump`` serves a stop after failed re-jumps
-       from the queue, ``top_acq_reacq_reset`` cuts three queued entries with
+       track. In ``top_acq_reacq_rejump`` a BOCs(1,1) channel stops after
+       failed re-jumps and its queued request is refused with status
+       ``BOC``, because the registers give two samples a chip: a record,
+       ``ACQ_REFUSED`` 1, no search and no START. The host's ``GO`` at four
+       samples a chip then hands the channel back. ``top_acq_boc_rule`` and
+       ``top_acq_boc_rule_large`` refuse a BOC(1,1) ``GO`` at two samples a
+       chip (SLVERR, ``REFUSE``, ``ACQ_REFUSED``, and no record, interrupt,
+       search or START) and search the same code at four samples a chip
+       right after it. ``top_acq_reacq_reset`` cuts three queued entries with
        a core reset, and ``top_acq_reacq_go`` moves a ``GO`` one cycle at a
        time across the cycle in which an entry is taken.
        ``top_acq_coherent`` runs a C/A-like code with ``COH`` 2 (eight
@@ -866,6 +885,18 @@ figures are those without the monitor. In ``make false-lock`` it is set on
 Before the side-tap monitor ran in bump-jumping mode, three bump-jumping
 trials held the flag set about a chip off and the check failed.
 
+``false_lock_four_point``, which ``make false-lock`` also runs, repeats the 200
+double-estimator trials with ``FOUR_POINT`` discriminators. Taps 1 to 4 sit at
+the corners a quarter chip and a quarter sub-chip out, the DLL and SLL gains
+come from the four-point discriminator slopes, and the monitor and its side
+taps are those of the double-estimator trials. The flag is checked on every
+dump as above. We print the share of trials corrected within 200 updates but
+do not hold it to the target, because the requirement sets the target for the
+tracking modes and the monitor settings were chosen on the two-point trials.
+On seed 1 the flag is set on 62,014 of 79,902 dumps, none of them half a
+sub-chip or more off, and 195 of 200 trials (97.5%) are corrected within 200
+updates.
+
 Symbol synchronization in noise
 -------------------------------
 
@@ -910,8 +941,7 @@ M47, M58, M68, M75, M76, M77, M78, M91 and M94) and two waived (M07 and M23).
 ``engine_commit_ovl_long`` kills M82. It commits between overlays of 300 to
 5,000 bits, so the old and the new offset read an epoch's bit from different
 code RAM words. ``acq_spc`` kills M92. It searches BPSK codes at two and one
-decimated samples a chip and a BOC code whose subcarrier changes sign every
-sample. ``code_ram`` kills M89. Its clients all ask in the first cycle after a
+decimated samples a chip. ``code_ram`` kills M89. Its clients all ask in the first cycle after a
 reset, where the changed reset value of the round-robin pointer gives a
 different first grant.
 
