@@ -5,7 +5,9 @@
 // records fill in turn. A lookup for tic block b_K returns the newer entry
 // that closed before b_K. A START clears the channel, and from then on only a
 // record with FIRST opens the new run, so a late record of the old run is
-// never taken for it.
+// never taken for it. Each bank is split by channel into groups small enough
+// to stay in flops, and the group's registered word is selected after the
+// read.
 module grd_meas_loop
   import grd_pkg::*;
 #(
@@ -37,6 +39,16 @@ module grd_meas_loop
   localparam int ENTRY_BLK_W = 32;
   localparam int ENTRY_W = ENTRY_BLK_W + 16 + 64;
 
+  // Channel groups of a bank. A whole bank of the large build would be RAM
+  // macros, and the router could not reach their pins cleanly beside the
+  // supply straps, so we keep every group at or under the RAM wrapper's flop
+  // limit (32 channels of 112 bits).
+  localparam int GROUP_ADDR_W = $clog2(grd_ram_pkg::FLOP_MAX_BITS / ENTRY_W + 1) - 1;
+  localparam int GROUP_CHANNELS = 1 << GROUP_ADDR_W;
+  localparam int GROUPS = (NUM_CHANNELS + GROUP_CHANNELS - 1) / GROUP_CHANNELS;
+  localparam int GROUP_W = GROUPS > 1 ? $clog2(GROUPS) : 1;
+  localparam int LOCAL_W = ADDR_W < GROUP_ADDR_W ? ADDR_W : GROUP_ADDR_W;
+
   typedef struct packed {
     logic [ENTRY_BLK_W-1:0] block;
     logic [15:0]            word0;
@@ -57,6 +69,11 @@ module grd_meas_loop
 
   // Lookup
   logic   [      ADDR_W-1:0]      look_addr;
+  logic   [     GROUP_W-1:0]      rec_group;
+  logic   [     LOCAL_W-1:0]      rec_local;
+  logic   [     GROUP_W-1:0]      look_group;
+  logic   [     LOCAL_W-1:0]      look_local;
+  logic   [     GROUP_W-1:0]      look_group_r;
   logic                           rec_wait;
   logic                           rec_start;
   logic                           rec_newest;
@@ -67,6 +84,7 @@ module grd_meas_loop
   logic   [             1:0]      look_filled_r;
   logic                           look_newest_r;
   entry_t [             1:0]      look_entry;
+  entry_t                         group_entry   [2][GROUPS];
   logic   [             1:0]      older;
   logic                           pick;
 
@@ -124,21 +142,31 @@ module grd_meas_loop
   end
 
   // Entry banks; a lookup in the cycle of a write sees the state before it
-  assign look_addr = ADDR_W'(i_look_ch);
+  assign look_addr  = ADDR_W'(i_look_ch);
+  assign rec_group  = GROUP_W'(32'(rec_addr) >> GROUP_ADDR_W);
+  assign rec_local  = LOCAL_W'(rec_addr);
+  assign look_group = GROUP_W'(32'(look_addr) >> GROUP_ADDR_W);
+  assign look_local = LOCAL_W'(look_addr);
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    grd_ram_1r1w #(
-        .WIDTH(ENTRY_W),
-        .DEPTH(NUM_CHANNELS)
-    ) u_entries (
-        .i_clk  (i_clk),
-        .i_re   (i_look_valid),
-        .i_raddr(look_addr),
-        .o_rdata(look_entry[b]),
-        .i_we   (rec_take && rec_bank == 1'(b)),
-        .i_waddr(rec_addr),
-        .i_wdata(rec_entry)
-    );
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      localparam int REST = NUM_CHANNELS - g * GROUP_CHANNELS;
+      localparam int DEPTH = REST < GROUP_CHANNELS ? REST : GROUP_CHANNELS;
+      localparam int DEPTH_W = DEPTH > 1 ? $clog2(DEPTH) : 1;
+
+      grd_ram_1r1w #(
+          .WIDTH(ENTRY_W),
+          .DEPTH(DEPTH)
+      ) u_entries (
+          .i_clk  (i_clk),
+          .i_re   (i_look_valid && look_group == GROUP_W'(g)),
+          .i_raddr(DEPTH_W'(look_local)),
+          .o_rdata(group_entry[b][g]),
+          .i_we   (rec_take && rec_bank == 1'(b) && rec_group == GROUP_W'(g)),
+          .i_waddr(DEPTH_W'(rec_local)),
+          .i_wdata(rec_entry)
+      );
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -154,6 +182,17 @@ module grd_meas_loop
       look_block_r  <= i_look_block[ENTRY_BLK_W-1:0];
       look_filled_r <= look_filled;
       look_newest_r <= look_newest;
+      look_group_r  <= look_group;
+    end
+  end
+
+  // Word of the looked-up group
+  always_comb begin
+    look_entry = '0;
+    for (int b = 0; b < 2; b++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        look_entry[b] |= group_entry[b][g] & {ENTRY_W{look_group_r == GROUP_W'(g)}};
+      end
     end
   end
 
