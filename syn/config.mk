@@ -40,15 +40,6 @@ export GDS_ALLOW_EMPTY = fake.*
 export SYNTH_MEMORY_MAX_BITS = 4096
 
 # Floorplan and placement
-# grd_meas_merge at its large size left 352 router DRC violations at 40%, and
-# 677 once its loop-field select was re-written, nearly all on M4 where signal
-# wires meet the landing pads of the supply straps in a few crowded columns, so
-# it gets a larger die and a lower placement density. With a timing mode per
-# corner it left 260 at 30% and 9 at 25%.
-ifeq ($(UNIT):$(SIZE),grd_meas_merge:large)
-export CORE_UTILIZATION ?= 25
-export PLACE_DENSITY ?= 0.40
-endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
