@@ -239,9 +239,14 @@ Memories
 
 Every memory sits behind ``grd_ram_1rw`` or ``grd_ram_1r1w``. Arrays up to
 4,096 bits are built from flops, and larger ones are tiled from the ASAP7
-fakeram and fakeregfile macros with the smallest footprint. No logic relies on
-RAM contents after reset. START writes a channel's whole context, and the code
-RAM keeps its contents through a core reset.
+fakeram and fakeregfile macros with the smallest footprint. The loop fields of
+the measurements are kept in flops all the same. In the large build each of
+their two banks would take two register files of 128 x 64, and the router could
+not reach the pins of those four macros cleanly beside the supply straps, so
+each bank is split by channel into arrays of 32 entries that stay under the
+limit, and the group is selected after the read. No logic relies on RAM
+contents after reset. START writes a channel's whole context, and the code RAM
+keeps its contents through a core reset.
 
 .. list-table::
    :header-rows: 1
@@ -272,6 +277,9 @@ RAM keeps its contents through a core reset.
      - 1R1W
    * - Measurement record buffer
      - 194 x 512 bits, 16 register files of 128 x 64
+     - 1R1W
+   * - Measurement loop fields
+     - 2 banks x 96 x 112 bits, flops in groups of 32 channels
      - 1R1W
    * - Acquisition capture, spectrum cache, accumulators, FFT delay lines
      - about 2.30 Mbit
@@ -547,9 +555,8 @@ leaves no DRC violation, setup and hold slack are zero or more at both corners,
 and the routed netlist is proved equal to the unit's RTL. The README lists the
 units laid out, with their figures. Hold is repaired to a margin of 20 ps,
 because the routed wires take back a few picoseconds of what repair sees on
-its estimates. Units are placed at 40% utilization, except ``grd_meas_merge``
-at its large size, which gets 30% and a lower placement density because the
-router left spacing violations on M4 beside the supply straps at 40%.
+its estimates. Every unit is placed at 40% utilization with a placement
+density of 0.55.
 
 A unit's ports face other units rather than the pins of the chip. Input and
 output delays are shares of the core period (up to 20% and at least 2%), given

@@ -180,16 +180,13 @@ reason. A test that is known to fail is listed here and in
        member could queue more than 64 records ahead of one, past the
        specification's bound. Tics are at least a block (about 3,100 cycles)
        apart, so this cannot arise in operation, and no proof covers that size.
-   * - Router violations in the large merge
-     - ``make pnr UNIT=grd_meas_merge SIZE=large`` leaves router DRC violations
-       on M4, where signal wires meet the landing pads of the supply straps in
-       a few crowded columns: 260 at 30% utilization and 9 (5 spacing, 3
-       end-of-line spacing, 1 short) at 25% with a placement density of 0.40,
-       after two attempts with the per-corner timing modes. Extraction then
-       refuses the layout, so it has no timing or equivalence result. The same
-       unit passed at 30% with the earlier constraints, and it passes at the
-       small build's size. Until it routes clean, ``make pnr`` does not pass as
-       a whole.
+   * - Register files at the large size
+     - The router could not reach the pins of the four 128 x 64 register
+       files that held the measurement loop fields of ``grd_meas_merge`` at
+       the large size cleanly, so those fields are now kept in flops.
+       ``grd_meas`` is laid out at the small build's size only, where its
+       record buffer takes 8 register files. At the large size it takes 16
+       of 128 x 64, which were not laid out and may meet the same problem.
    * - Large top timing before layout
      - ``make synth UNIT=grd_gnss_large SIZE=large`` on the release RTL misses
        2.5 ns by 28.1 ps at three endpoints of the loop engine's CORDIC, from
