@@ -78,13 +78,13 @@ echo "$ids" | xargs -P "$jobs" -I{} "$0" --row "$out" {}
 # A survivor passes only if the table proves it equivalent (dv/mutants/equiv.sh)
 # or waives it with a reason, and at most two rows may be waived. A survivor
 # marked "known:" is listed in doc/known_issues.rst and still fails the run.
-killed=0 proved=0 waived=0 bad=0
+killed=0 proved=0 waived=0 survived=0 not_run=0
 for id in $ids; do
   IFS='|' read -r verdict unit where test waiver < "$out/$id.result"
   if [[ $verdict == killed ]]; then
     killed=$((killed + 1))
   elif [[ $verdict == survived && $waiver == known:* ]]; then
-    bad=$((bad + 1))
+    survived=$((survived + 1))
     verdict="survived, $waiver"
   elif [[ $verdict == survived && $waiver == "proved equivalent"* ]]; then
     proved=$((proved + 1))
@@ -92,10 +92,15 @@ for id in $ids; do
   elif [[ $verdict == survived && -n $waiver ]]; then
     waived=$((waived + 1))
     verdict="survived, waived: $waiver"
+  elif [[ $verdict == survived ]]; then
+    survived=$((survived + 1))
   else
-    bad=$((bad + 1))
+    not_run=$((not_run + 1))
   fi
   printf '%-4s %-10s %-40s %-20s %s\n' "$id" "$unit" "$where" "$test" "$verdict"
 done
-echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $bad survived or not run"
-((bad == 0 && waived <= 2))
+rows=$(awk -F'\t' '!/^#/ && NF' "$TABLE" | wc -l)
+left=$((rows - $(echo "$ids" | wc -l)))
+echo "mutants: $rows rows in $TABLE, $left of them in units not enabled"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $survived survived, $not_run not run"
+((survived == 0 && not_run == 0 && waived <= 2))
