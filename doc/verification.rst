@@ -897,23 +897,133 @@ Mutants
 The mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs, one-line
 faults applied to a copy of the RTL and run against the test named for each
 by ``make mutants``. Rows are drawn with ``dv/mutants/draw.sh`` and only ever
-added. A row leaves the table only if it does not build or its line is gone,
-and seven rows left it when the engine, the scheduler and the DMA were
-restructured. A row whose line has moved, but whose text still appears
-exactly once in its file, is given the new line number by
-``dv/mutants/rebase.sh``. A survivor passes only when the table proves it
-equivalent (a proof by ``dv/mutants/equiv.sh``) or waives it, at most two
-rows. A survivor marked known fails the run.
+added. A row leaves the table only if it does not build or its line is gone.
+A row whose line has moved, but whose text still appears exactly once in its
+file, is given the new line number by ``dv/mutants/rebase.sh``. A survivor
+passes only when the table proves it equivalent (a proof by
+``dv/mutants/equiv.sh``) or waives it, at most two rows. A survivor marked
+known fails the run.
 
-The table stands at 77 rows killed, 13 proved equivalent (M12, M15, M34, M37,
-M47, M58, M68, M75, M76, M77, M78, M91 and M94) and two waived (M07 and M23).
-``engine_commit_ovl_long`` kills M82. It commits between overlays of 300 to
-5,000 bits, so the old and the new offset read an epoch's bit from different
-code RAM words. ``acq_spc`` kills M92. It searches BPSK codes at two and one
-decimated samples a chip and a BOC code whose subcarrier changes sign every
-sample. ``code_ram`` kills M89. Its clients all ask in the first cycle after a
-reset, where the changed reset value of the round-robin pointer gives a
-different first grant.
+``make mutants``, and so ``make ci``, runs every row of the units listed in
+``dv/mutants/units.enabled``, which holds all nine units, so the whole table
+runs. It prints each row's verdict and ends with the number of rows in the
+table, those left out because their unit is not enabled, and the counts of
+rows killed, proved equivalent, waived, surviving and not run. A row whose
+copy does not build, whose line is gone or whose test runs out of time counts
+as not run, and the run fails on it as on a survivor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Rows
+     - Count
+     - Rows proved or waived
+   * - In the table
+     - 99
+     -
+   * - Killed by their test
+     - 83
+     -
+   * - Proved equivalent
+     - 15
+     - M07, M12, M15, M23, M34, M37, M47, M58, M68, M75, M76, M77, M78, M91
+       and M94
+   * - Waived
+     - 1
+     - M104
+   * - Surviving or not run
+     - 0
+     -
+
+These counts were measured by ``make mutants J=2`` on the whole table, which
+took 45 minutes on a machine shared with other work.
+
+Rows that left the table
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Eleven ids are missing from M01 to M103. Three rows were dropped because
+their copies do not build, which the rule allows, and they stay out: M02 (the
+sample-domain reset synchronizer of ``grd_ingest`` at one stage), M72 (a
+repeated case label in ``grd_ram_macro_1r1w``) and M99 (the inverted size
+check of ``grd_acq_fft``, which stops elaboration). M23 was drawn to replace
+M02.
+
+Seven rows left when the engine, the scheduler and the DMA were restructured,
+and M45 left without a stated reason. Their lines had moved or been
+rewritten, but the logic they broke was still in the design. Each of them was
+added back as a new row at the end of the table, with the same fault on the
+line that now does the same job. A row shown as killed when it left had an
+empty last column while its unit ran in CI, which fails on a survivor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 18 10 22
+
+   * - Old row
+     - Fault
+     - When it left
+     - New row
+     - Now
+   * - M11
+     - Commit of the pass header inverted (moved unchanged to
+       ``grd_sched_build``)
+     - killed
+     - M106
+     - killed by ``top_e2e``
+   * - M18
+     - Dump record's loop word 1 written to beat 8
+     - killed by ``dma``
+     - M107
+     - killed by ``dma``
+   * - M22
+     - Dump record's sample index written to beat 1
+     - killed
+     - M108
+     - killed by ``top_e2e``
+   * - M24
+     - Subcarrier phase loop started at sample 1 (now the high stage of
+       the subcarrier NCO in ``grd_replica``)
+     - killed
+     - M109
+     - killed by ``engine_random``
+   * - M25
+     - Reset of the NCO's first header register inverted
+     - killed
+     - M110
+     - killed by ``engine_reset``
+   * - M29
+     - Reset value of the NCO's carrier base changed
+     - surviving, listed as known
+     - M104
+     - waived
+   * - M30
+     - Update step left out of the pass's code phase add
+     - killed
+     - M111
+     - killed by ``engine_random``
+   * - M45
+     - Stage 2 of the parameter check in ``grd_acq_regs`` written to
+       stage 3
+     - no verdict recorded
+     - M105
+     - does not build, dropped again
+
+The code phase add of ``grd_pass_setup`` is now split into a low and a high
+half, so M111 drops the update step from the low half. ``engine_steps``, the
+test of M30, steps only by multiples of the rate, whose low half is zero, and
+M111 survives it, so its row names ``engine_random``, whose random loop steps
+kill it. M105 gives ``param_bad_r`` a second writer in another
+``always_ff`` block, which the simulator refuses, so it left the table again.
+
+No fault was redrawn or rewritten in the table's history. The old and new
+text of M43, M59 and M60 followed renamed signals (``i_best_lag`` to
+``best_lag`` and ``token`` to ``i_token``). The test of M08, M18, M26, M43,
+M46, M56, M75, M82, M85, M87, M89, M92 and M111 was changed to a test that
+kills the row.
+
+Proofs
+~~~~~~
 
 ``equiv.sh`` runs eqy on the row's module, or on an enclosing module given
 with ``-t``. With ``-b`` every other unit is a black box, the same module on
@@ -922,27 +1032,57 @@ extra, undriven element in the top's engine arrays) and M77 (a register that
 feeds only an assertion) are proved that way on ``grd_gnss`` in seconds.
 M75 is proved with ``grd_acq`` and ``grd_acq_regs`` kept, because the
 acquisition engine passes the lock supervisor's reacquisition request straight
-through, so the mutated OR has two names of one signal. A changed reset value
-needs a sequential proof (``-s``). SymbiYosys proves by a one-step induction
-that a miter of two copies, reset in the first cycle and started in one state,
-keeps every output, box input and register equal. For M91 ``side_plus_r`` may
-differ while ``side_tested_r`` is low, and ``grd_acq_finish`` reads it only
-while that is high, which the proof shows too. Both methods were shown to fail
-on observable rows (M21 and M79 with ``-b``, M89 and M43 with ``-s``). The
-``-s`` miter compares outputs in every cycle, also data whose valid signal is
-low, so it can report a difference that no consumer sees.
-``dv/mutants/reprove.sh`` runs the proof of every row again. All 12 proofs of
-the rows other than M75 passed in about 30 minutes at two jobs, and the M75
-proof took about 11 minutes, so the proofs are not part of ``make ci``.
+through, so the mutated OR has two names of one signal. M12 and M15 are proved
+on their current lines at the small build's sizes. At the large build's sizes
+the proof of M15 has 1,159 partitions and had closed 56 of them after five
+minutes, so it was stopped, and neither row was proved at those sizes.
+
+A changed reset value needs a sequential proof (``-s``). SymbiYosys proves by
+a one-step induction that a miter of two copies, reset in the first cycle and
+started in one state, keeps every output, box input and register equal. A
+register given with ``-d`` may differ while a condition on the gold copy's
+registers holds. For M07 ``pps_end_r`` may differ while the PPS hold is at
+its reset value of six and ``pps_end_cmp_r`` while the hold is five or more,
+and for M23 ``pps_start_cmp_r`` while the hold is six. The hold gates
+``o_pps`` and the PPS advance, so both rows are proved, and neither needs its
+former waiver. For M91 ``side_plus_r`` may differ while ``side_tested_r`` is
+low, and ``grd_acq_finish`` reads it only while that is high. Both methods
+were shown to fail on observable rows (M21 and M79 with ``-b``, M89 and M43
+with ``-s``), and the M07 proof fails without its conditions or with the
+hold condition on ``pps_end_cmp_r`` widened to every value.
+
+The ``-s`` miter compares outputs in every cycle, also data whose valid
+signal is low, so it can report a difference that no consumer sees. That is
+why M104 is waived. ``carr_r`` is read only for a vector that is not the
+first of its pass, and the engine marks the first vector of every pass, which
+reloads the register, so its reset value never reaches a valid vector. Before
+that vector the changed value runs through the NCO pipeline in vectors whose
+valid bit is low. ``equiv.sh M104 -t grd_engine -b -k grd_nco -s -d
+'u_nco.carr_r:!issue_active_r || issue_first_r'`` does not close the
+induction, and its search finds the NCO's output to ``grd_dump_detect``
+different five cycles after reset.
+
+``make ci`` does not run the proofs again. It trusts the command in each
+proved row, and ``dv/mutants/reprove.sh`` runs every one of them. The
+proofs take most of an hour at two jobs, so they are left out of CI.
+
+Drawing and shares
+~~~~~~~~~~~~~~~~~~
 
 The measurement unit's rows M57 to M60 were drawn once its tests passed, and
 M58 only opens the loop of an assertion. M61 to M64 come from the symbol
 search (``grd_loop_sync``) and M65 and M66 from the scheduler's token
 bookkeeping (``grd_sched_tokens``). M65 survives ``top_meas_snap``, so its row
-names ``top_meas_port_notes``, which kills it. Besides M74 (below), two
-rows needed a test of their own. ``acq_side_edge`` puts the best peak on the last
-lag of its window that still has a side lag (M43), and ``top_cmd_ring_axi``
-sends ring commands whose targets have bit 63 set (M55). 
+names ``top_meas_port_notes``, which kills it. ``engine_commit_ovl_long``
+kills M82. It commits between overlays of 300 to 5,000 bits, so the old and
+the new offset read an epoch's bit from different code RAM words.
+``acq_spc`` kills M92. It searches BPSK codes at two and one decimated
+samples a chip and a BOC code whose subcarrier changes sign every sample.
+``code_ram`` kills M89. Its clients all ask in the first cycle after a reset,
+where the changed reset value of the round-robin pointer gives a different
+first grant. ``acq_side_edge`` puts the best peak on the last lag of its
+window that still has a side lag (M43), and ``top_cmd_ring_axi`` sends ring
+commands whose targets have bit 63 set (M55).
 
 Rows M67 to M103 give each unit a share of the table that follows its share
 of the RTL. Lines are counted as the non-blank lines that are not comments in
@@ -955,11 +1095,11 @@ lines, chan 2,743, common 856, engine 3,031, frontend 1,853, host 1,946, loop
 one row more than their share. Channel control, the common blocks, the top and
 the engine were drawn first, and the acquisition engine, the loop engine and
 one more common row after the other units' last changes were merged. Of the 35
-new rows 17 are control faults and 18 datapath faults. M72 and M99 left the
-table because their copies do not build. M74 (two synchronizer flops instead
-of three) survived ``async_fifo`` at first, so its testbench now checks that no
-entry is read before its write pointer has crossed the three flops, which
-kills it.
+new rows 17 are control faults and 18 datapath faults. M74 (two synchronizer
+flops instead of three) survived ``async_fifo`` at first, so its testbench now
+checks that no entry is read before its write pointer has crossed the three
+flops, which kills it. The restored rows M104 and M106 to M111 were not drawn
+and add one row to chan, two to host and four to engine.
 
 Not run in CI
 -------------
