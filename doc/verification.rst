@@ -943,7 +943,7 @@ Rows that left the table
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Eleven ids are missing from M01 to M103. Three rows were dropped because
-their copies do not build, which the rule allows, and they stay out: M02 (the
+their copies do not build, which the table's rules allow, and they stay out: M02 (the
 sample-domain reset synchronizer of ``grd_ingest`` at one stage), M72 (a
 repeated case label in ``grd_ram_macro_1r1w``) and M99 (the inverted size
 check of ``grd_acq_fft``, which stops elaboration). M23 was drawn to replace
@@ -1035,7 +1035,7 @@ acquisition engine passes the lock supervisor's reacquisition request straight
 through, so the mutated OR has two names of one signal. M12 and M15 are proved
 on their current lines at the small build's sizes. At the large build's sizes
 the proof of M15 has 1,159 partitions and had closed 56 of them after five
-minutes, so it was stopped, and neither row was proved at those sizes.
+minutes, so it was stopped. M12 was not tried at those sizes.
 
 A changed reset value needs a sequential proof (``-s``). SymbiYosys proves by
 a one-step induction that a miter of two copies, reset in the first cycle and
@@ -1063,8 +1063,10 @@ induction, and its search finds the NCO's output to ``grd_dump_detect``
 different five cycles after reset.
 
 ``make ci`` does not run the proofs again. It trusts the command in each
-proved row, and ``dv/mutants/reprove.sh`` runs every one of them. The
-proofs take most of an hour at two jobs, so they are left out of CI.
+proved row, and ``dv/mutants/reprove.sh`` runs every one of them. All 15
+passed when it was last run, in 61 minutes at two jobs on a machine shared
+with other work (M12 took 19 minutes and M15 13), so the proofs are left out
+of CI.
 
 Drawing and shares
 ~~~~~~~~~~~~~~~~~~
