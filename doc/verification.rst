@@ -1110,7 +1110,7 @@ names ``top_meas_port_notes``, which kills it. ``engine_commit_ovl_long``
 kills M82. It commits between overlays of 300 to 5,000 bits, so the old and
 the new offset read an epoch's bit from different code RAM words.
 ``acq_spc`` kills M92. It searches BPSK codes at two and one decimated
-samples a chip and a BOC code whose subcarrier changes sign every sample.
+samples a chip.
 ``code_ram`` kills M89. Its clients all ask in the first cycle after a reset,
 where the changed reset value of the round-robin pointer gives a different
 first grant. ``acq_side_edge`` puts the best peak on the last lag of its
