@@ -2,12 +2,12 @@
 //
 // The issue stage keeps the 48-bit carrier and code fractions and adds the
 // precomputed rate multiples, which the engine picks from the bank a cycle
-// ahead, to get every sample of the vector exactly. Each 52-bit add is split:
-// the issue stage adds the low halves and the next stage the high halves with
-// the registered carries, so each half runs its own recurrence. The chip,
-// epoch, overlay and carrier-cycle counters follow on registered carries, and
-// a last stage resolves the per-sample chip wraps.
-// The subcarrier is derived further down, once the dump decision is known.
+// ahead, to get every sample of the vector exactly. Each 52-bit add is split,
+// the low halves in the issue stage and the high halves with the registered
+// carries in the next, so each half runs its own recurrence. The chip, epoch,
+// overlay and carrier-cycle counters follow on registered carries, and a last
+// stage resolves the per-sample chip wraps. The subcarrier is derived further
+// down, once the dump decision is known.
 module grd_nco
   import grd_pkg::*;
   import grd_engine_pkg::*;

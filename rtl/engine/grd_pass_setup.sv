@@ -2,9 +2,9 @@
 //
 // A pass is taken through ten fixed steps, with every add split so that the
 // setup never sets the engine's clock. We decode the pass and its commands in
-// the first step, the rate and phase units then fold the loop update and a
-// RATE due at the first sample into the starting state, and the window fetch
-// starts from the second step.
+// the first step, and the code window fetch starts from the second. The rate
+// and phase units then fold the loop update and a RATE due at the first
+// sample into the starting state.
 module grd_pass_setup
   import grd_pkg::*;
   import grd_engine_pkg::*;

@@ -1,14 +1,14 @@
 // Command ring reader on the AXI4 master's read channels
 //
-// We fetch each 64-byte command as one INCR burst of four beats and keep up
-// to four bursts in flight. A burst is issued only when a buffer slot is free
-// for it, so the read data channel is never held back, and a command goes on
-// to the command checks once its four beats have arrived with OKAY. RPTR
-// advances when a command's verdict comes back. An error response, a cleared
-// ENABLE or CLEAR stops the fetch, and bursts still in flight are then
-// collected and their data thrown away. IDLE tells software that nothing is
-// in flight, buffered or awaiting a verdict, and, while the ring runs, that
-// RPTR has reached WPTR.
+// We fetch each 64-byte command as one INCR burst of four beats, with up to
+// four bursts in flight, and issue a burst only when a buffer slot is free
+// for it, so the read data channel is never held back. A command goes on to
+// the command checks once its four beats have arrived with OKAY, and RPTR
+// advances when its verdict comes back. An error response, a cleared ENABLE
+// or CLEAR stops the fetch, and bursts still in flight are then collected and
+// their data thrown away. IDLE tells software that nothing is in flight,
+// buffered or awaiting a verdict, and, while the ring runs, that RPTR has
+// reached WPTR.
 module grd_cmd_reader
   import grd_pkg::*;
 #(
