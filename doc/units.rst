@@ -76,7 +76,9 @@ Engine (``grd_engine``)
 
 One engine runs one pass at a time and can hold the next pass while it
 streams. Its parameters are ``ENGINE`` (its number, which selects its read
-slot) and ``NUM_ENGINES``.
+slot) and ``NUM_ENGINES``. The held pass is prepared by ``grd_pass_setup``,
+which contains ``grd_pass_setup_rate`` (rates, subcarrier hand-over and rate
+multiples) and ``grd_pass_setup_phase`` (NCO state at the first sample).
 
 .. list-table::
    :header-rows: 1
@@ -330,3 +332,15 @@ writes them to their rings and counts the records dropped before it
 command it has fetched to ``grd_cmd_src``. That arbiter sits in front of
 ``grd_chan``'s external command port, gives the acquisition hand-off priority
 over the ring, and routes each verdict back to its source.
+
+The register file ``grd_regs`` decodes every address window in one place. The
+groups held in the host are modules of their own: ``grd_regs_global`` (global,
+interrupt and time base pages), ``grd_regs_port`` (port and histogram pages)
+and ``grd_regs_ring`` (the four rings and the command ring's WPTR check). The
+windows of other units (channel status, configuration, commands and commit,
+loop engine, acquisition and the code RAM data word) go through
+``grd_regs_forward``, which registers the access on the unit's ``reg_req_t``
+port and waits for its ``reg_rsp_t`` answer. A new group takes a window in
+that decode, and then either a module whose read data joins the read
+multiplexer of ``grd_regs`` or, when another unit holds its registers, a bit
+of the forwarded windows with a request and an answer port of its own.
