@@ -67,7 +67,7 @@ module grd_regs
     output logic [IRQ_W-1:0] o_irq_enable
 );
 
-  // Address windows, one select each
+  // Windows held by other units
   localparam int FWD_CHAN = 0;
   localparam int FWD_CODE = 1;
   localparam int FWD_LOOP = 2;
@@ -185,7 +185,8 @@ module grd_regs
       .o_cmd_wptr_stop(o_cmd_wptr_stop)
   );
 
-  // Partial writes are refused everywhere, before any window sees them
+  // Refused writes: partial strobes at every address, and a tic period out
+  // of range
   logic refused;
   assign refused = i_req_write && (!i_req_strb_full || global_refuse);
 
