@@ -78,7 +78,8 @@ One engine runs one pass at a time and can hold the next pass while it
 streams. Its parameters are ``ENGINE`` (its number, which selects its read
 slot) and ``NUM_ENGINES``. The held pass is prepared by ``grd_pass_setup``,
 which contains ``grd_pass_setup_rate`` (rates, subcarrier hand-over and rate
-multiples) and ``grd_pass_setup_phase`` (NCO state at the first sample).
+multiples), ``grd_pass_setup_phase`` (NCO state at the first sample) and
+``grd_pass_setup_epoch`` (closing epoch, commit vector and overlay picks).
 
 .. list-table::
    :header-rows: 1

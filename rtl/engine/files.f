@@ -1,6 +1,7 @@
 rtl/engine/grd_engine_pkg.sv
 rtl/engine/grd_pass_setup_rate.sv
 rtl/engine/grd_pass_setup_phase.sv
+rtl/engine/grd_pass_setup_epoch.sv
 rtl/engine/grd_pass_setup.sv
 rtl/engine/grd_code_window.sv
 rtl/engine/grd_nco.sv

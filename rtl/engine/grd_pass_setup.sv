@@ -4,7 +4,8 @@
 // setup never sets the engine's clock. We decode the pass and its commands in
 // the first step, and the code window fetch starts from the second. The rate
 // and phase units then fold the loop update and a RATE due at the first
-// sample into the starting state.
+// sample into the starting state, while the epoch unit takes the closing
+// epoch, the commit vector and the overlay picks.
 module grd_pass_setup
   import grd_pkg::*;
   import grd_engine_pkg::*;
@@ -28,57 +29,69 @@ module grd_pass_setup
 );
 
   localparam int STEPS = 10;
-  localparam int COUNT_LO = EPOCH_W / 2;
 
   // The commit distance is taken in four parts, one a step
   localparam int DIFF_PARTS = 4;
-  localparam int DIFF_W = SMP_IDX_W / DIFF_PARTS;
+
+  // Bank fields set here; the rate, phase and epoch units set the others
+  typedef struct packed {
+    logic [CH_W-1:0]                      ch;
+    logic [BLK_IDX_W-1:0]                 block;
+    logic [VEC_IDX_W-1:0]                 first_vec;
+    logic                                 is_start;
+    logic                                 cmd_applied;
+    logic                                 commit_valid;
+    logic [VEC_W-1:0]                     rate_vec;
+    logic [VEC_W-1:0]                     stop_vec;
+    logic                                 sc_step_en;
+    logic                                 snap_en;
+    logic                                 snap_slot;
+    logic [VEC_IDX_W-1:0]                 snap_vec;
+    chan_cfg_t                            cfg_old;
+    chan_cfg_t                            cfg_new;
+    logic [SPACING_W-1:0]                 spacing;
+    logic [TAPS-1:0][TAP_OFS_W-1:0]       code_ofs;
+    logic [EPOCH_W-1:0]                   dump_epoch;
+    logic [PHASE_W-1:0]                   carr_cmd_a;
+    logic [PHASE_W-1:0]                   carr_cmd_b;
+    logic [PHASE_W-1:0]                   carr_loop;
+    logic [PHASE_W-1:0]                   code_cmd_a;
+    logic [PHASE_W-1:0]                   code_cmd_b;
+    logic [PHASE_W-1:0]                   code_loop;
+    logic [PHASE_W-1:0]                   sc_cmd_a;
+    logic [PHASE_W-1:0]                   sc_cmd_b;
+    logic [PHASE_W-1:0]                   sc_loop;
+    logic [TAPS-1:0][1:0][ACC_FULL_W-1:0] acc;
+    logic                                 sat;
+    logic                                 first;
+    logic [1:0]                           cfg_ver;
+  } setup_bank_t;
 
   // One bit per step, bit 0 while idle
-  logic      [       STEPS:0]             step_r;
-  pass_in_t                               pass_r;
-  eng_bank_t                              bank_r;
+  logic        [       STEPS:0] step_r;
+  pass_in_t                     pass_r;
+  setup_bank_t                  bank_r;
 
   // Pass decode
-  logic                                   is_start;
-  logic                                   is_rate;
-  logic                                   rate_first;
-  logic                                   ver_ok;
-  logic                                   upd_rate;
-  logic                                   upd_step;
-  logic                                   upd_slip;
-  logic                                   vector_ctrl;
-  logic                                   de;
-  logic      [   PHASE_W-1:0]             code_cmd_a;
-  logic      [   PHASE_W-1:0]             code_cmd_b;
-  logic      [   PHASE_W-1:0]             code_loop;
-  logic                                   is_start_r;
-  logic                                   rate_first_r;
+  logic                         is_start;
+  logic                         is_rate;
+  logic                         rate_first;
+  logic                         ver_ok;
+  logic                         upd_rate;
+  logic                         upd_step;
+  logic                         upd_slip;
+  logic                         vector_ctrl;
+  logic                         de;
+  logic        [   PHASE_W-1:0] code_cmd_a;
+  logic        [   PHASE_W-1:0] code_cmd_b;
+  logic        [   PHASE_W-1:0] code_loop;
+  logic                         is_start_r;
+  logic                         rate_first_r;
 
-  // Epoch that closes the open integration
-  logic      [    COUNT_LO:0]             due_lo;
-  logic      [  COUNT_LO-1:0]             due_hi;
-  logic                                   due_carry_r;
-
-  // Distance from the pass's first sample to the commit tic
-  logic      [DIFF_PARTS-1:0][DIFF_W-1:0] tic_part;
-  logic      [DIFF_PARTS-1:0][DIFF_W-1:0] base_part;
-  logic      [DIFF_PARTS-1:0][DIFF_W-1:0] diff_r;
-  logic      [DIFF_PARTS-1:0][  DIFF_W:0] diff_part;
-  logic      [DIFF_PARTS-1:0]             diff_borrow_r;
-  logic      [DIFF_PARTS-1:0]             diff_step;
-
-  // Epoch term of the slaved subcarrier
-  logic      [ SUBCHIP_W-1:0]             ext_epoch_r;
-  logic      [ SUBCHIP_W-1:0]             ext_step_old_r;
-  logic      [ SUBCHIP_W-1:0]             ext_step_new_r;
-  logic      [ SUBCHIP_W-1:0]             ext_old_r;
-  logic      [ SUBCHIP_W-1:0]             ext_new_r;
-
-  logic      [CODE_LEN_W-1:0]             len;
-  logic                                   slip_r;
-  logic                                   hold_a;
-  logic                                   hold_b;
+  logic        [CODE_LEN_W-1:0] len;
+  logic                         slip_r;
+  logic                         hold_a;
+  logic                         hold_b;
 
   assign len = bank_r.cfg_old.code_len;
 
@@ -156,24 +169,6 @@ module grd_pass_setup
   assign first_code = rate_first && pass_r.cmd.code_step_en ? pass_r.cmd.code_phase[MUL_W-1:0] : '0;
   assign first_sc = rate_first && de && pass_r.cmd.sc_step_en ? pass_r.cmd.sc_phase : '0;
 
-  // Epoch that closes the integration
-  assign due_lo = {1'b0, bank_r.dump_epoch[COUNT_LO-1:0]} +
-      (COUNT_LO + 1)'(bank_r.cfg_old.int_epochs);
-  assign due_hi = bank_r.dump_epoch[EPOCH_W-1:COUNT_LO] + COUNT_LO'(due_carry_r);
-
-  // Commit distance: the tic index less the block's first sample, one part a
-  // step from the first step on
-  assign tic_part = pass_r.commit_tic;
-  assign base_part = {pass_r.block, OFS_W'(0)};
-  assign diff_step = step_r[DIFF_PARTS:1];
-
-  always_comb begin
-    diff_part[0] = {1'b0, tic_part[0]} - {1'b0, base_part[0]};
-    for (int p = 1; p < DIFF_PARTS; p++) begin
-      diff_part[p] = {1'b0, tic_part[p]} - {1'b0, base_part[p]} - (DIFF_W + 1)'(diff_borrow_r[p-1]);
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_r <= (STEPS + 1)'(1);
@@ -194,15 +189,6 @@ module grd_pass_setup
     end
   end
 
-  // Commit distance parts
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < DIFF_PARTS; p++) begin
-      if (diff_step[p]) begin
-        {diff_borrow_r[p], diff_r[p]} <= diff_part[p];
-      end
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     case (1'b1)
       // Commands, loop update and the window
@@ -213,7 +199,6 @@ module grd_pass_setup
         is_start_r <= is_start;
         rate_first_r <= rate_first;
 
-        bank_r <= '0;
         bank_r.ch <= pass_r.ch;
         bank_r.block <= pass_r.block;
         bank_r.first_vec <= is_start ? vec_of(pass_r.start_ofs) : '0;
@@ -290,20 +275,10 @@ module grd_pass_setup
         end else begin
           o_win_ovl_idx <= pass_r.ctx.ovl_idx;
         end
-        ext_epoch_r <= is_start ? '0 : pass_r.ctx.epoch[SUBCHIP_W-1:0];
       end
 
-      // Integration's closing epoch, tap offsets and overlay picks, low halves
+      // Tap offsets
       step_r[2]: begin
-        logic [ OVL_IDX_W-1:0] ovl_start;
-        logic [CODE_LEN_W-1:0] ovl_len;
-        {due_carry_r, bank_r.due_epoch[COUNT_LO-1:0]} <= due_lo;
-
-        // Epoch step of the slaved sub-chip count, R LEN, for both ratios.
-        // The code length stays the old one until the next pass.
-        ext_step_old_r <= SUBCHIP_W'(bank_r.cfg_old.boc_ratio * len);
-        ext_step_new_r <= SUBCHIP_W'(bank_r.cfg_new.boc_ratio * len);
-
         // Taps 1 to 4 take the spacing, with their configured sign, in
         // double-estimator mode
         for (int j = 0; j < TAPS; j++) begin
@@ -315,57 +290,10 @@ module grd_pass_setup
           end
           bank_r.code_ofs[j] <= ofs;
         end
-
-        // Overlay indexes one epoch either side of the start. A commit keeps
-        // the old overlay length until the next pass, so both configurations
-        // count with it.
-        ovl_start = o_win_ovl_idx;
-        ovl_len   = bank_r.cfg_old.ovl_len;
-        if (ovl_len == '0) begin
-          bank_r.ovl_picks <= '0;
-        end else begin
-          bank_r.ovl_picks[1] <= ovl_start;
-          bank_r.ovl_picks[0] <= ovl_start == '0 ? OVL_IDX_W'(ovl_len - 1'b1) : ovl_start - 1'b1;
-          bank_r.ovl_picks[2] <= CODE_LEN_W'(ovl_start) + 1'b1 >= ovl_len ? '0 : ovl_start + 1'b1;
-        end
       end
 
-      // High halves
-      step_r[3]: begin
-        bank_r.due_epoch[EPOCH_W-1:COUNT_LO] <= due_hi;
-
-        // Epoch term at the stored epoch
-        ext_old_r <= SUBCHIP_W'(ext_epoch_r * ext_step_old_r);
-        ext_new_r <= SUBCHIP_W'(ext_epoch_r * ext_step_new_r);
-
-        // Aligned commit test of each overlay pick
-        for (int k = 0; k < OVL_PICKS; k++) begin
-          bank_r.align_match[k] <= bank_r.ovl_picks[k] == bank_r.cfg_new.align_res;
-        end
-      end
-
-      // Epoch terms one epoch either side of the stored epoch
-      step_r[4]: begin
-        bank_r.sc_ext_old[0] <= ext_old_r - ext_step_old_r;
-        bank_r.sc_ext_old[1] <= ext_old_r;
-        bank_r.sc_ext_old[2] <= ext_old_r + ext_step_old_r;
-        bank_r.sc_ext_new[0] <= ext_new_r - ext_step_new_r;
-        bank_r.sc_ext_new[1] <= ext_new_r;
-        bank_r.sc_ext_new[2] <= ext_new_r + ext_step_new_r;
-      end
-
-      // Commit and stop vectors
+      // Stop vector
       step_r[5]: begin
-        // Commit switch not before the tic's vector
-        if (!bank_r.commit_valid || !diff_r[DIFF_PARTS-1][DIFF_W-1] &&
-            SMP_IDX_W'(diff_r) >= SMP_IDX_W'(BLOCK_SAMPLES)) begin
-          bank_r.commit_vec <= VEC_NONE;
-        end else if (diff_r[DIFF_PARTS-1][DIFF_W-1]) begin
-          bank_r.commit_vec <= '0;
-        end else begin
-          bank_r.commit_vec <= {1'b0, vec_of(diff_r[0][OFS_W-1:0])};
-        end
-
         // Vector the channel stops at
         if (hold_a) begin
           bank_r.stop_vec <= '0;
@@ -386,10 +314,43 @@ module grd_pass_setup
     endcase
   end
 
+  // Closing epoch, commit vector, overlay picks and slaved epoch terms
+  logic [EPOCH_W-1:0] due_epoch;
+  logic [VEC_W-1:0] commit_vec;
+  logic [OVL_PICKS-1:0][OVL_IDX_W-1:0] ovl_picks;
+  logic [OVL_PICKS-1:0] align_match;
+  logic [OVL_PICKS-1:0][SUBCHIP_W-1:0] sc_ext_old;
+  logic [OVL_PICKS-1:0][SUBCHIP_W-1:0] sc_ext_new;
+
+  grd_pass_setup_epoch #(
+      .DIFF_PARTS(DIFF_PARTS)
+  ) u_epoch (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_step        (step_r[DIFF_PARTS+1:1]),
+      .i_commit_tic  (pass_r.commit_tic),
+      .i_block       (pass_r.block),
+      .i_ext_epoch   (is_start ? '0 : pass_r.ctx.epoch[SUBCHIP_W-1:0]),
+      .i_commit_valid(bank_r.commit_valid),
+      .i_dump_epoch  (bank_r.dump_epoch),
+      .i_int_epochs  (bank_r.cfg_old.int_epochs),
+      .i_len         (len),
+      .i_ratio_old   (bank_r.cfg_old.boc_ratio),
+      .i_ratio_new   (bank_r.cfg_new.boc_ratio),
+      .i_ovl_idx     (o_win_ovl_idx),
+      .i_ovl_len     (bank_r.cfg_old.ovl_len),
+      .i_align_res   (bank_r.cfg_new.align_res),
+      .o_due_epoch   (due_epoch),
+      .o_commit_vec  (commit_vec),
+      .o_ovl_picks   (ovl_picks),
+      .o_align_match (align_match),
+      .o_sc_ext_old  (sc_ext_old),
+      .o_sc_ext_new  (sc_ext_new)
+  );
+
   // Rates, subcarrier hand-over and multiples
-  logic [PHASE_W-1:0] sc_cmd_a;
-  logic [PHASE_W-1:0] sc_cmd_b;
-  logic [PHASE_W-1:0] sc_loop;
+  logic sc_cmd_hand;
+  logic sc_loop_hand;
   logic sc_hand;
   logic [PHASE_W-1:0] sc_hand_cmd;
   logic [PHASE_W-1:0] sc_hand_loop;
@@ -434,9 +395,8 @@ module grd_pass_setup
       .i_sc_cmd_a    (bank_r.sc_cmd_a),
       .i_sc_cmd_b    (bank_r.sc_cmd_b),
       .i_sc_loop     (bank_r.sc_loop),
-      .o_sc_cmd_a    (sc_cmd_a),
-      .o_sc_cmd_b    (sc_cmd_b),
-      .o_sc_loop     (sc_loop),
+      .o_sc_cmd_hand (sc_cmd_hand),
+      .o_sc_loop_hand(sc_loop_hand),
       .o_sc_hand     (sc_hand),
       .o_sc_hand_cmd (sc_hand_cmd),
       .o_sc_hand_loop(sc_hand_loop),
@@ -508,35 +468,75 @@ module grd_pass_setup
 
   // The bank as the engine takes it
   always_comb begin
-    o_bank              = bank_r;
-    o_bank.sc_cmd_a     = sc_cmd_a;
-    o_bank.sc_cmd_b     = sc_cmd_b;
-    o_bank.sc_loop      = sc_loop;
-    o_bank.sc_hand      = sc_hand;
-    o_bank.sc_hand_cmd  = sc_hand_cmd;
+    o_bank = '0;
+    o_bank.ch = bank_r.ch;
+    o_bank.block = bank_r.block;
+    o_bank.first_vec = bank_r.first_vec;
+    o_bank.is_start = bank_r.is_start;
+    o_bank.cmd_applied = bank_r.cmd_applied;
+    o_bank.commit_valid = bank_r.commit_valid;
+    o_bank.commit_vec = commit_vec;
+    o_bank.rate_vec = bank_r.rate_vec;
+    o_bank.stop_vec = bank_r.stop_vec;
+    o_bank.sc_step_en = bank_r.sc_step_en;
+    o_bank.snap_en = bank_r.snap_en;
+    o_bank.snap_slot = bank_r.snap_slot;
+    o_bank.snap_vec = bank_r.snap_vec;
+    o_bank.cfg_old = bank_r.cfg_old;
+    o_bank.cfg_new = bank_r.cfg_new;
+    o_bank.spacing = bank_r.spacing;
+    o_bank.code_ofs = bank_r.code_ofs;
+    o_bank.dump_epoch = bank_r.dump_epoch;
+    o_bank.due_epoch = due_epoch;
+    o_bank.align_match = align_match;
+    o_bank.carr_cmd_a = bank_r.carr_cmd_a;
+    o_bank.carr_cmd_b = bank_r.carr_cmd_b;
+    o_bank.carr_loop = bank_r.carr_loop;
+    o_bank.code_cmd_a = bank_r.code_cmd_a;
+    o_bank.code_cmd_b = bank_r.code_cmd_b;
+    o_bank.code_loop = bank_r.code_loop;
+    o_bank.ovl_picks = ovl_picks;
+    o_bank.sc_ext_old = sc_ext_old;
+    o_bank.sc_ext_new = sc_ext_new;
+    o_bank.acc = bank_r.acc;
+    o_bank.sat = bank_r.sat;
+    o_bank.first = bank_r.first;
+    o_bank.cfg_ver = bank_r.cfg_ver;
+
+    // Subcarrier terms, handed over for a START without a subcarrier rate of
+    // its own and for a stale update in double-estimator mode
+    o_bank.sc_cmd_a = sc_cmd_hand ? sc_hand_cmd : bank_r.sc_cmd_a;
+    o_bank.sc_cmd_b = sc_cmd_hand ? sc_hand_cmd : bank_r.sc_cmd_b;
+    o_bank.sc_loop = sc_loop_hand ? sc_hand_loop : bank_r.sc_loop;
+    o_bank.sc_hand = sc_hand;
+    o_bank.sc_hand_cmd = sc_hand_cmd;
     o_bank.sc_hand_loop = sc_hand_loop;
-    o_bank.carr_rate_a  = carr_rate_a;
-    o_bank.carr_rate_b  = carr_rate_b;
-    o_bank.code_rate_a  = code_rate_a;
-    o_bank.code_rate_b  = code_rate_b;
-    o_bank.carr_mul_a   = carr_mul_a;
-    o_bank.carr_mul_b   = carr_mul_b;
-    o_bank.carr_spec    = carr_spec;
-    o_bank.code_mul_a   = code_mul_a;
-    o_bank.code_mul_b   = code_mul_b;
-    o_bank.code_spec    = code_spec;
-    o_bank.sc_mul_a     = sc_mul_a;
-    o_bank.sc_mul_b     = sc_mul_b;
-    o_bank.sc_spec      = sc_spec;
-    o_bank.carr_cycles  = carr_cycles;
-    o_bank.carr_phase   = carr_phase;
-    o_bank.code_chip    = code_chip;
-    o_bank.code_phase   = code_phase;
-    o_bank.epoch        = epoch;
-    o_bank.rel_chip     = rel_chip;
-    o_bank.ovl_delta    = ovl_delta;
-    o_bank.epoch_first  = epoch_first;
-    o_bank.sc           = sc;
+
+    // Rates and multiples
+    o_bank.carr_rate_a = carr_rate_a;
+    o_bank.carr_rate_b = carr_rate_b;
+    o_bank.code_rate_a = code_rate_a;
+    o_bank.code_rate_b = code_rate_b;
+    o_bank.carr_mul_a = carr_mul_a;
+    o_bank.carr_mul_b = carr_mul_b;
+    o_bank.carr_spec = carr_spec;
+    o_bank.code_mul_a = code_mul_a;
+    o_bank.code_mul_b = code_mul_b;
+    o_bank.code_spec = code_spec;
+    o_bank.sc_mul_a = sc_mul_a;
+    o_bank.sc_mul_b = sc_mul_b;
+    o_bank.sc_spec = sc_spec;
+
+    // NCO state at the first sample
+    o_bank.carr_cycles = carr_cycles;
+    o_bank.carr_phase = carr_phase;
+    o_bank.code_chip = code_chip;
+    o_bank.code_phase = code_phase;
+    o_bank.epoch = epoch;
+    o_bank.rel_chip = rel_chip;
+    o_bank.ovl_delta = ovl_delta;
+    o_bank.epoch_first = epoch_first;
+    o_bank.sc = sc;
   end
 
   // Window request

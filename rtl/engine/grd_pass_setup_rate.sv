@@ -40,10 +40,10 @@ module grd_pass_setup_rate
     input logic [PHASE_W-1:0] i_sc_cmd_b,
     input logic [PHASE_W-1:0] i_sc_loop,
 
-    // Subcarrier terms after the hand-over
-    output logic [PHASE_W-1:0] o_sc_cmd_a,
-    output logic [PHASE_W-1:0] o_sc_cmd_b,
-    output logic [PHASE_W-1:0] o_sc_loop,
+    // Subcarrier terms handed over in place of the command terms or the loop
+    // term, and the hand-over of a pass that may enter double-estimator mode
+    output logic               o_sc_cmd_hand,
+    output logic               o_sc_loop_hand,
     output logic               o_sc_hand,
     output logic [PHASE_W-1:0] o_sc_hand_cmd,
     output logic [PHASE_W-1:0] o_sc_hand_loop,
@@ -91,9 +91,6 @@ module grd_pass_setup_rate
   assign step_r = i_step;
 
   // Results
-  logic [PHASE_W-1:0] sc_cmd_a_r;
-  logic [PHASE_W-1:0] sc_cmd_b_r;
-  logic [PHASE_W-1:0] sc_loop_r;
   logic [PHASE_W-1:0] carr_rate_a_r;
   logic [PHASE_W-1:0] carr_rate_b_r;
   logic [PHASE_W-1:0] code_rate_a_r;
@@ -257,9 +254,6 @@ module grd_pass_setup_rate
         o_sc_hand                                          <= hand_entry_r;
         o_sc_hand_cmd                                      <= hand_cmd_b;
         o_sc_hand_loop                                     <= hand_loop;
-        sc_cmd_a_r                                         <= i_sc_cmd_a;
-        sc_cmd_b_r                                         <= i_sc_cmd_b;
-        sc_loop_r                                          <= i_sc_loop;
         if (hand_entry_r) begin
           sc_cmd_a_op_r <= rate_first_r ? hand_cmd_b : hand_cmd_a;
           sc_cmd_b_op_r <= hand_cmd_b;
@@ -268,13 +262,10 @@ module grd_pass_setup_rate
           sc_cmd_a_op_r <= rate_first_r ? i_sc_cmd_b : i_sc_cmd_a;
           sc_cmd_b_op_r <= i_sc_cmd_b;
           sc_loop_op_r  <= hand_loop;
-          sc_loop_r     <= hand_loop;
         end else if (hand_start_r && !hand_rate_en_r) begin
           sc_cmd_a_op_r <= hand_cmd_b;
           sc_cmd_b_op_r <= hand_cmd_b;
           sc_loop_op_r  <= i_sc_loop;
-          sc_cmd_a_r    <= hand_cmd_b;
-          sc_cmd_b_r    <= hand_cmd_b;
         end else begin
           sc_cmd_a_op_r <= rate_first_r ? i_sc_cmd_b : i_sc_cmd_a;
           sc_cmd_b_op_r <= i_sc_cmd_b;
@@ -348,9 +339,8 @@ module grd_pass_setup_rate
     endcase
   end
 
-  assign o_sc_cmd_a    = sc_cmd_a_r;
-  assign o_sc_cmd_b    = sc_cmd_b_r;
-  assign o_sc_loop     = sc_loop_r;
+  assign o_sc_cmd_hand = hand_start_r && !hand_rate_en_r;
+  assign o_sc_loop_hand = hand_follow_r;
   assign o_carr_rate_a = carr_rate_a_r;
   assign o_carr_rate_b = carr_rate_b_r;
   assign o_code_rate_a = code_rate_a_r;
@@ -374,7 +364,7 @@ module grd_pass_setup_rate
     else $error("%m: hand-over taken for a START, a commit or a stale update at once");
   a_hand_follow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       step_r[5] && hand_follow_r |->
-        sc_loop_r == PHASE_W'(64'(hand_ratio_r) * 64'(i_code_loop)))
+        o_sc_hand_loop == PHASE_W'(64'(hand_ratio_r) * 64'(i_code_loop)))
     else $error("%m: stale update's subcarrier loop term is not the ratio times its code term");
   a_hand_rates: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       step_r[5] && (hand_entry_r || hand_start_r && !hand_rate_en_r) |->
