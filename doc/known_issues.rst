@@ -190,12 +190,3 @@ reason. A test that is known to fail is listed here and in
        unit passed at 30% with the earlier constraints, and it passes at the
        small build's size. Until it routes clean, ``make pnr`` does not pass as
        a whole.
-   * - Large top timing before layout
-     - ``make synth UNIT=grd_gnss_large SIZE=large`` on the release RTL misses
-       2.5 ns by 28.1 ps at three endpoints of the loop engine's CORDIC, from
-       the sign of one stage's y register through the next stage's add and
-       select. The CORDIC's RTL is unchanged since a run of the large top that
-       met the clock by 87.9 ps, and ``grd_loop`` laid out at the small build's
-       size meets WC setup by 454.0 ps. The miss shows only in the synthesis of
-       the whole top, and it was found at the end of the release work and has
-       not been fixed in the RTL. The small top meets the clock by 134.1 ps.

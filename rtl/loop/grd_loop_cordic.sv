@@ -29,20 +29,24 @@ module grd_loop_cordic
   localparam int LAST = CORDIC_STAGES + 1;
 
   logic        [         LAST:0] valid_r;
-  logic signed [   CORDIC_W-1:0] x_r     [CORDIC_STAGES+1];
-  logic signed [   CORDIC_W-1:0] y_r     [CORDIC_STAGES+1];
+  logic signed [   CORDIC_W-1:0] x_r      [CORDIC_STAGES+1];
+  logic signed [   CORDIC_W-1:0] y_r      [CORDIC_STAGES+1];
   logic        [CORDIC_STAGES:1] turn_r;
-  logic        [     HALF_W-1:0] z_low_r [         LAST+1];
-  logic        [     HALF_W-1:0] z_high_r[         LAST+1];
-  logic        [            1:0] carry_r [         LAST+1];
+  logic        [CORDIC_STAGES:0] down_x_r;
+  logic        [CORDIC_STAGES:0] down_y_r;
+  logic        [     HALF_W-1:0] z_low_r  [         LAST+1];
+  logic        [     HALF_W-1:0] z_high_r [         LAST+1];
+  logic        [            1:0] carry_r  [         LAST+1];
   logic        [   CORDIC_W-1:0] mag_r;
 
   // Start vector
   logic signed [   CORDIC_W-1:0] x_start;
   logic signed [   CORDIC_W-1:0] y_start;
+  logic signed [   CORDIC_W-1:0] y_fold;
 
   assign x_start = CORDIC_W'(i_i) <<< 2;
   assign y_start = CORDIC_W'(i_q) <<< 2;
+  assign y_fold  = i_i < 0 ? -y_start : y_start;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -56,37 +60,66 @@ module grd_loop_cordic
     if (i_valid) begin
       z_low_r[0] <= '0;
       carry_r[0] <= '0;
+      y_r[0]     <= y_fold;
       if (i_i < 0) begin
         x_r[0]      <= -x_start;
-        y_r[0]      <= -y_start;
         z_high_r[0] <= HALF_CYCLE;
       end else begin
         x_r[0]      <= x_start;
-        y_r[0]      <= y_start;
         z_high_r[0] <= '0;
       end
     end
   end
 
+  // Rotation directions
+  // Each stage keeps the sign of its y in two registers of its own, one for the
+  // x adders and one for the y adders, taken from the sign bits of the two
+  // candidate sums. Driven from the sign bit of the y register itself, or from
+  // one register, all 2 x CORDIC_W selects hang on one net in front of the
+  // next stage's carry chain, and that path missed the clock in both tops. The
+  // two copies reset to different values only so that synthesis cannot join
+  // them, or join them with the y register. The reset values are never read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      down_x_r[0] <= 1'b0;
+      down_y_r[0] <= 1'b1;
+    end else if (i_valid) begin
+      down_x_r[0] <= y_fold[CORDIC_W-1];
+      down_y_r[0] <= y_fold[CORDIC_W-1];
+    end
+  end
+
   // Rotation stages of x and y. Both directions are added in parallel and the
-  // sign of y picks one. The sign is also kept for the angle, which follows
-  // one stage behind so that the sign drives only the x and y selects.
+  // direction registers pick one. The sign is also kept for the angle, which
+  // follows one stage behind.
   for (genvar s = 0; s < CORDIC_STAGES; s++) begin : g_stage
     logic signed [CORDIC_W-1:0] x_up;
     logic signed [CORDIC_W-1:0] x_down;
     logic signed [CORDIC_W-1:0] y_up;
     logic signed [CORDIC_W-1:0] y_down;
+    logic                       down_nxt;
 
-    assign x_up   = x_r[s] + (y_r[s] >>> s);
-    assign y_up   = y_r[s] - (x_r[s] >>> s);
-    assign x_down = x_r[s] - (y_r[s] >>> s);
-    assign y_down = y_r[s] + (x_r[s] >>> s);
+    assign x_up     = x_r[s] + (y_r[s] >>> s);
+    assign y_up     = y_r[s] - (x_r[s] >>> s);
+    assign x_down   = x_r[s] - (y_r[s] >>> s);
+    assign y_down   = y_r[s] + (x_r[s] >>> s);
+    assign down_nxt = down_y_r[s] ? y_down[CORDIC_W-1] : y_up[CORDIC_W-1];
 
     always_ff @(posedge i_clk) begin
       if (valid_r[s]) begin
-        x_r[s+1]    <= y_r[s][CORDIC_W-1] ? x_down : x_up;
-        y_r[s+1]    <= y_r[s][CORDIC_W-1] ? y_down : y_up;
+        x_r[s+1]    <= down_x_r[s] ? x_down : x_up;
+        y_r[s+1]    <= down_y_r[s] ? y_down : y_up;
         turn_r[s+1] <= y_r[s][CORDIC_W-1];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        down_x_r[s+1] <= 1'b0;
+        down_y_r[s+1] <= 1'b1;
+      end else if (valid_r[s]) begin
+        down_x_r[s+1] <= down_nxt;
+        down_y_r[s+1] <= down_nxt;
       end
     end
   end
@@ -145,6 +178,12 @@ module grd_loop_cordic
 
   // Range checks
   // verilog_format: off
+  for (genvar s = 0; s <= CORDIC_STAGES; s++) begin : g_direction_check
+    a_direction: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[s] |-> down_x_r[s] == y_r[s][CORDIC_W-1] && down_y_r[s] == y_r[s][CORDIC_W-1])
+      else $error("%m: rotation direction differs from the sign of y");
+  end
+
   a_mag_positive: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid |-> !o_mag[CORDIC_W-1])
     else $error("%m: CORDIC magnitude negative, the coordinates overflowed");
