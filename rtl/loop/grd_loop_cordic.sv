@@ -2,11 +2,11 @@
 //
 // One tap enters per cycle. The first stage folds the left half-plane onto the
 // right by negating the vector and starting the angle at half a cycle, and 24
-// rotation stages follow, one add per coordinate each. The magnitude keeps the
-// CORDIC gain of about 1.647 and the factor of 4 of the start. The angle is
-// kept as two 16-bit halves: the carry out of the low half reaches the high
-// half one stage later, and the output folds in the last one. The angle runs
-// one stage behind x and y, so the output comes 26 cycles after the input.
+// rotation stages follow, one add per coordinate each, so the magnitude keeps
+// the CORDIC gain of about 1.647 and the factor of 4 of the start. The angle is
+// kept as two 16-bit halves, the carry of the low half reaching the high half
+// one stage later and the last one folded in at the output. The angle runs one
+// stage behind x and y, so the output comes 26 cycles after the input.
 module grd_loop_cordic
   import grd_pkg::*;
   import grd_loop_angles_pkg::*;
