@@ -13,4 +13,7 @@ rtl/loop/grd_loop_code.sv
 rtl/loop/grd_loop_sync.sv
 rtl/loop/grd_loop_lock.sv
 rtl/loop/grd_loop_rec_fifo.sv
+rtl/loop/grd_loop_admit.sv
+rtl/loop/grd_loop_context.sv
+rtl/loop/grd_loop_update.sv
 rtl/loop/grd_loop.sv
