@@ -414,7 +414,12 @@ are dropped and counted, but updates never wait, so a slow memory costs
 records and never tracking.
 
 All eight taps go through one 24-stage CORDIC in vectoring mode, eight of the
-16 slots of a dump, for their magnitudes and the prompt's angle. The Costas
+16 slots of a dump, for their magnitudes and the prompt's angle. Each stage
+keeps its rotation direction in two registers of its own, one for the selects
+of x and one for those of y, set from the sign bits of the two candidate sums
+of y. We keep them apart from the y register and from each other because one
+net that drives all 56 selects in front of the next stage's carry chain misses
+the clock in the synthesis of the tops. The Costas
 discriminator folds the prompt angle by half a cycle, and the FLL
 discriminator is the folded difference of consecutive prompt angles, which is
 the cross and dot arctangent without its two products. Dot-product and

@@ -266,6 +266,14 @@ Parameters ``NUM_ENGINES`` and ``NUM_CHANNELS``.
      - Loop profile window 0x0800 to 0x09FF and the ``LOCK_STATUS`` and
        ``LOCK_SYNC`` windows 0x0C00 to 0x0FFF, as for ``grd_chan``
 
+Inside the loop engine, ``grd_loop_admit`` takes the dumps in round robin and
+carries each one's stage and slot through the schedule, and ``grd_loop`` keeps
+the slots and feeds the CORDIC, the discriminators and the filters from them.
+``grd_loop_context`` holds the loop state RAM and loads the state and the
+profile of a dump just before the late stages start, and ``grd_loop_update``
+forms the update, the state write-back, the lock status and the record when
+the dump is done.
+
 The lock supervisor (``grd_loop_lock``) starts at the context window with the
 other late stages and makes its decisions in the cycle in which the carrier
 filter's frequency lock is out. Bit and symbol synchronization sit in
