@@ -121,8 +121,9 @@ reason. A test that is known to fail is listed here and in
    * - Layouts not run
      - Only ``grd_meas_merge``, ``grd_code_ram`` and ``grd_frontend`` are laid
        out at the large build's sizes. ``grd_host`` at the large size has more
-       pins than fit the die that 40% utilization gives, and ``grd_chan``,
-       ``grd_loop``, ``grd_acq`` and ``grd_engine`` at their large sizes were
+       pins than fit the die that 40% utilization gives, ``grd_loop`` at its
+       large size was laid out alone and does not route clean (below), and
+       ``grd_chan``, ``grd_acq`` and ``grd_engine`` at their large sizes were
        left out for time. The tops are laid out unit by unit, so paths between
        units are covered only by the port budgets of 20% of the period. The
        late latency of each corner's port virtual clock is the latest early
@@ -190,3 +191,11 @@ reason. A test that is known to fail is listed here and in
        unit passed at 30% with the earlier constraints, and it passes at the
        small build's size. Until it routes clean, ``make pnr`` does not pass as
        a whole.
+   * - Loop engine layout at the large size
+     - ``make pnr UNIT=grd_loop SIZE=large`` leaves 3,417 router DRC
+       violations at 40% utilization, 3,015 of them on M4 and 2,209 against a
+       supply net, in a few columns (412 shorts, 1,314 metal spacing, 1,273
+       end-of-line and 418 corner and cut spacing). Extraction then refuses the layout, so it
+       has no timing or equivalence result. The unit's synthesis at that size
+       meets 2.5 ns by 83.8 ps, and it routes clean at the small build's size.
+       A lower utilization, as for ``grd_meas_merge``, has not been tried.
