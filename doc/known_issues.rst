@@ -139,8 +139,9 @@ reason. A test that is known to fail is listed here and in
    * - Layouts not run
      - Only ``grd_meas_merge``, ``grd_code_ram`` and ``grd_frontend`` are laid
        out at the large build's sizes. ``grd_host`` at the large size has more
-       pins than fit the die that 40% utilization gives, and ``grd_chan``,
-       ``grd_loop``, ``grd_acq`` and ``grd_engine`` at their large sizes were
+       pins than fit the die that 40% utilization gives, ``grd_loop`` at its
+       large size was laid out alone and does not route clean (below), and
+       ``grd_chan``, ``grd_acq`` and ``grd_engine`` at their large sizes were
        left out for time. The tops are laid out unit by unit, so paths between
        units are covered only by the port budgets of 20% of the period. The
        late latency of each corner's port virtual clock is the latest early
@@ -205,12 +206,13 @@ reason. A test that is known to fail is listed here and in
        ``grd_meas`` is laid out at the small build's size only, where its
        record buffer takes 8 register files. At the large size it takes 16
        of 128 x 64, which were not laid out and may meet the same problem.
-   * - Large top timing before layout
-     - ``make synth UNIT=grd_gnss_large SIZE=large`` on the release RTL misses
-       2.5 ns by 28.1 ps at three endpoints of the loop engine's CORDIC, from
-       the sign of one stage's y register through the next stage's add and
-       select. The CORDIC's RTL is unchanged since a run of the large top that
-       met the clock by 87.9 ps, and ``grd_loop`` laid out at the small build's
-       size meets WC setup by 454.0 ps. The miss shows only in the synthesis of
-       the whole top, and it was found at the end of the release work and has
-       not been fixed in the RTL. The small top meets the clock by 134.1 ps.
+   * - Loop engine layout at the large size
+     - ``make pnr UNIT=grd_loop SIZE=large`` leaves 3,417 router DRC
+       violations at 40% utilization, 3,015 of them on M4 and 2,209 against a
+       supply net, in a few columns (412 shorts, 1,314 metal spacing, 1,273
+       end-of-line and 418 corner and cut spacing). Extraction then refuses the layout, so it
+       has no timing or equivalence result. The unit's synthesis at that size
+       meets 2.5 ns by 83.8 ps, and it routes clean at the small build's size.
+       A lower utilization has not been tried, and we have not checked
+       whether the violations sit at the pins of the unit's RAM macros, as
+       they did in ``grd_meas_merge`` before its loop fields moved to flops.
