@@ -179,6 +179,7 @@ package grd_pkg;
   localparam int DFLAG_FIRST = 1;
   localparam int DFLAG_SHORT = 2;
   localparam int DFLAG_COMMIT = 3;
+  localparam int DFLAG_HOST_STEP = 5;
   localparam int DFLAG_W = 8;
 
   // Buffer sample: erased flag, then I and Q codes
@@ -290,6 +291,7 @@ package grd_pkg;
     logic [SPACING_W-1:0]                   spacing;
     logic [1:0]                             cfg_ver;
     logic                                   sat;
+    logic                                   host_step;
     logic                                   first;
     logic [TAPS-1:0][1:0][ACC_FULL_W-1:0]   acc;
   } chan_ctx_t;

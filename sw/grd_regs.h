@@ -515,6 +515,7 @@ typedef struct {
 #define GRD_DUMP_FLAG_FIRST (1u << 1)
 #define GRD_DUMP_FLAG_SHORT (1u << 2)
 #define GRD_DUMP_FLAG_COMMIT (1u << 3)
+#define GRD_DUMP_FLAG_HOST_STEP (1u << 5)
 
 /* Loop words */
 #define GRD_LOOP0_CN0_MASK 0x000003FFu

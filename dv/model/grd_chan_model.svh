@@ -101,6 +101,7 @@ class grd_chan_model;
   bit [1:0] cfg_ver;
   bit [SPACING_W-1:0] spacing;
   bit sat;
+  bit host_step;
   bit first;
   int acc[TAPS][2];
   chan_cfg_t cfg;
@@ -311,6 +312,7 @@ class grd_chan_model;
     cfg_ver = ctx.cfg_ver;
     spacing = ctx.spacing;
     sat = ctx.sat;
+    host_step = ctx.host_step;
     first = ctx.first;
     for (int j = 0; j < TAPS; j++)
       for (int c = 0; c < 2; c++) acc[j][c] = int'($signed(ctx.acc[j][c]));
@@ -337,6 +339,7 @@ class grd_chan_model;
     ctx.cfg_ver = cfg_ver;
     ctx.spacing = spacing;
     ctx.sat = sat;
+    ctx.host_step = host_step;
     ctx.first = first;
     for (int j = 0; j < TAPS; j++)
       for (int c = 0; c < 2; c++) ctx.acc[j][c] = ACC_FULL_W'(acc[j][c]);
@@ -366,6 +369,7 @@ class grd_chan_model;
     cfg_ver = old_ver + 2'd1;
     spacing = 0;
     sat = 0;
+    host_step = 0;
     first = 1;
     foreach (acc[j, c]) acc[j][c] = 0;
   endfunction
@@ -424,6 +428,7 @@ class grd_chan_model;
     dump.flags[DFLAG_FIRST] = first;
     dump.flags[DFLAG_SHORT] = short_flag;
     dump.flags[DFLAG_COMMIT] = commit_flag;
+    dump.flags[DFLAG_HOST_STEP] = host_step;
     dump.cfg_ver = cfg_ver;
     dump.track = cfg.track;
     dump.ctrl = cfg.ctrl;
@@ -443,6 +448,7 @@ class grd_chan_model;
         acc[j][c] = 0;
       end
     sat = 0;
+    host_step = 0;
     first = 0;
     return dump;
   endfunction
@@ -575,6 +581,11 @@ class grd_chan_model;
         end
         dump_state(dump);
         pass_dumps.push_back(dump);
+      end
+
+      // A RATE step belongs to the integration that its target sample opens or continues
+      if (is_rate && n == pin.cmd.target && (pin.cmd.code_step_en || pin.cmd.sc_step_en)) begin
+        host_step = 1;
       end
 
       word_index = offset / WORD_SAMPLES;

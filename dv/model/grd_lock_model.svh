@@ -236,11 +236,13 @@ class grd_lock_model;
     bit sign;
     int unsigned boc_ratio;
     bit commit;
+    bit host_step;
     bit short_dump;
 
     ch = d.ch;
     first = d.flags[DFLAG_FIRST];
     commit = d.flags[DFLAG_COMMIT];
+    host_step = d.flags[DFLAG_HOST_STEP];
     short_dump = d.flags[DFLAG_SHORT];
     boc_ratio = d.boc_ratio;
     unknown_state = ch >= num_channels || (!first && !known[ch]);
@@ -392,7 +394,7 @@ class grd_lock_model;
     // Ambiguity, watched on side-tap evidence in the BOC tracking modes and on BPSK
     watched = ((d.track == TRACK_DE || d.track == TRACK_BJ) && fl_thr != 0) ||
         (d.track == TRACK_CONV && boc_ratio == 0);
-    cleared = first || handover || lo.jump || lo.correction || rejump || suspect;
+    cleared = first || handover || host_step || lo.jump || lo.correction || rejump || suspect;
     av_set  = 0;
     if (cleared || !watched) begin
       s.av = 0;

@@ -28,6 +28,9 @@ module grd_dump_detect
   logic        [    EPOCH_W-1:0]                dump_epoch;
   logic                                         switched;
   logic                                         closed;
+  logic                                         step_pending_r;
+  logic                                         step_pending;
+  logic                                         step_here;
   logic        [VEC_SAMPLES-1:0][OVL_IDX_W-1:0] ovl_idx;
   logic        [VEC_SAMPLES-1:0][  EPOCH_W-1:0] margin;
   logic        [VEC_SAMPLES-1:0]                due;
@@ -52,6 +55,13 @@ module grd_dump_detect
   assign switched = i_vec.hdr.first ? 1'b0 : switched_r;
   assign closed = i_vec.hdr.first ? 1'b0 : closed_r;
   assign commit_armed = i_vec.commit_ok && !closed;
+
+  // A RATE step lands on the first sample of its vector after that sample's
+  // close test, so an integration closed there ends before the step and the
+  // step goes to the next one.
+  assign step_pending = i_vec.hdr.first ? bank.host_step : step_pending_r;
+  assign step_here = bank.rate_step && !i_vec.hdr.tail && bank.stop_vec == VEC_NONE
+      && {1'b0, i_vec.hdr.vec} == bank.rate_vec;
 
   // Close and switch tests of each sample
   always_comb begin
@@ -89,13 +99,15 @@ module grd_dump_detect
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dump_epoch_r <= '0;
-      switched_r   <= 1'b0;
-      closed_r     <= 1'b0;
+      dump_epoch_r   <= '0;
+      switched_r     <= 1'b0;
+      closed_r       <= 1'b0;
+      step_pending_r <= 1'b0;
     end else if (i_run && i_vec.hdr.valid) begin
-      dump_epoch_r <= any_close ? i_vec.epoch[pos] : dump_epoch;
-      switched_r   <= switched || close.commit;
-      closed_r     <= closed || any_close;
+      dump_epoch_r   <= any_close ? i_vec.epoch[pos] : dump_epoch;
+      switched_r     <= switched || close.commit;
+      closed_r       <= closed || any_close;
+      step_pending_r <= any_close ? step_here && pos == '0 : step_pending || step_here;
     end
   end
 
@@ -170,6 +182,7 @@ module grd_dump_detect
     end
     dump_nxt.short_dump = close.commit && !due[pos];
     dump_nxt.commit     = close.commit;
+    dump_nxt.host_step  = step_pending || (step_here && pos != '0);
   end
 
   // NCO state after the last sample, carried by the tail vector
@@ -185,6 +198,7 @@ module grd_dump_detect
     end_nxt.switched     = switched;
     end_nxt.dumped       = closed && bank.stop_vec == VEC_NONE;
     end_nxt.config_error = bank.stop_vec != VEC_NONE;
+    end_nxt.host_step    = step_pending;
   end
 
   always_ff @(posedge i_clk) begin

@@ -462,6 +462,7 @@ module grd_engine
     dump_rec.flags[DFLAG_FIRST]  = end_pass.first;
     dump_rec.flags[DFLAG_SHORT]  = state.short_dump;
     dump_rec.flags[DFLAG_COMMIT] = state.commit;
+    dump_rec.flags[DFLAG_HOST_STEP] = state.host_step;
     dump_rec.cfg_ver             = end_pass.cfg_ver;
     dump_rec.track               = end_pass.cfg_old.track;
     dump_rec.ctrl                = end_pass.cfg_old.ctrl;
@@ -531,6 +532,7 @@ module grd_engine
     o_done.ctx.spacing        = state.switched ? '0 : end_pass.spacing;
     o_done.ctx.cfg_ver        = end_pass.cfg_ver + 2'(state.switched);
     o_done.ctx.sat            = end_sat[end_bank];
+    o_done.ctx.host_step      = state.host_step;
     o_done.ctx.first          = end_pass.first && !state.dumped;
     o_done.ctx.acc            = end_acc[end_bank];
     o_done.dumped             = end_state[end_bank].dumped && !stale_r[end_bank];

@@ -159,8 +159,12 @@ package grd_engine_pkg;
     // Accumulators and flags of the open integration
     logic [TAPS-1:0][1:0][ACC_FULL_W-1:0] acc;
     logic                                 sat;
+    logic                                 host_step;
     logic                                 first;
     logic [1:0]                           cfg_ver;
+
+    // RATE of the pass carries a code or subcarrier step
+    logic                                 rate_step;
   } eng_bank_t;
 
   // Code window and overlay bits of a pass
@@ -259,6 +263,7 @@ package grd_engine_pkg;
     logic [PHASE_W-1:0]   code_rate;
     logic                 short_dump;
     logic                 commit;
+    logic                 host_step;
   } dump_state_t;
 
   // Code and carrier state at the tic's sample, and the configuration there
@@ -285,6 +290,7 @@ package grd_engine_pkg;
     logic                 switched;
     logic                 dumped;
     logic                 config_error;
+    logic                 host_step;
   } end_state_t;
 
   // Overlay pick of an epoch offset of -1, 0 or +1 from the pass start

@@ -63,8 +63,10 @@ module grd_pass_setup
     logic [PHASE_W-1:0]                   sc_loop;
     logic [TAPS-1:0][1:0][ACC_FULL_W-1:0] acc;
     logic                                 sat;
+    logic                                 host_step;
     logic                                 first;
     logic [1:0]                           cfg_ver;
+    logic                                 rate_step;
   } setup_bank_t;
 
   // One bit per step, bit 0 while idle
@@ -207,6 +209,7 @@ module grd_pass_setup
         bank_r.commit_valid <= pass_r.commit_valid && !is_start;
         bank_r.rate_vec <= is_rate ? {1'b0, vec_of(pass_r.cmd.target[OFS_W-1:0])} : VEC_NONE;
         bank_r.sc_step_en <= is_rate && pass_r.cmd.sc_step_en;
+        bank_r.rate_step <= is_rate && (pass_r.cmd.code_step_en || pass_r.cmd.sc_step_en);
         bank_r.snap_en <= pass_r.snap_valid;
         bank_r.snap_slot <= pass_r.snap_slot;
         bank_r.snap_vec <= pass_r.snap_vec;
@@ -253,12 +256,14 @@ module grd_pass_setup
           bank_r.dump_epoch <= '0;
           bank_r.acc        <= '0;
           bank_r.sat        <= 1'b0;
+          bank_r.host_step  <= 1'b0;
           bank_r.first      <= 1'b1;
           bank_r.cfg_ver    <= pass_r.ctx.cfg_ver + 1'b1;
         end else begin
           bank_r.dump_epoch <= pass_r.ctx.dump_epoch;
           bank_r.acc        <= pass_r.ctx.acc;
           bank_r.sat        <= pass_r.ctx.sat;
+          bank_r.host_step  <= pass_r.ctx.host_step;
           bank_r.first      <= pass_r.ctx.first;
           bank_r.cfg_ver    <= pass_r.ctx.cfg_ver;
         end
@@ -500,8 +505,10 @@ module grd_pass_setup
     o_bank.sc_ext_new = sc_ext_new;
     o_bank.acc = bank_r.acc;
     o_bank.sat = bank_r.sat;
+    o_bank.host_step = bank_r.host_step;
     o_bank.first = bank_r.first;
     o_bank.cfg_ver = bank_r.cfg_ver;
+    o_bank.rate_step = bank_r.rate_step;
 
     // Subcarrier terms, handed over for a START without a subcarrier rate of
     // its own and for a stale update in double-estimator mode

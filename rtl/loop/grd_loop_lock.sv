@@ -104,6 +104,7 @@ module grd_loop_lock
   logic                          clear_r;
   logic          [    BOC_W-1:0] boc_r;
   logic                          commit_r;
+  logic                          host_step_r;
   logic          [     NS_W-1:0] ns_r;
   logic signed   [    TAP_W-1:0] tap_r       [4];
   logic          [TAP_OFS_W-1:0] ofs_early_r;
@@ -121,6 +122,7 @@ module grd_loop_lock
       clear_r     <= i_ctx.lock_clear;
       boc_r       <= i_ctx.boc_ratio;
       commit_r    <= i_flags[DFLAG_COMMIT];
+      host_step_r <= i_flags[DFLAG_HOST_STEP];
       ns_r        <= i_prescale;
       ofs_early_r <= i_ofs_side_early;
       ofs_late_r  <= i_ofs_side_late;
@@ -388,6 +390,7 @@ module grd_loop_lock
   logic                              clear_d;
   logic          [        BOC_W-1:0] boc_d;
   logic                              commit_d;
+  logic                              host_step_d;
   logic          [      POWER_W-1:0] sp_d;
   logic          [      POWER_W-1:0] sn_d;
   logic          [  PHASE_SUM_W-1:0] pf_d;
@@ -409,6 +412,7 @@ module grd_loop_lock
       clear_d        <= clear_r;
       boc_d          <= boc_r;
       commit_d       <= commit_r;
+      host_step_d    <= host_step_r;
       sp_d           <= sp_r;
       sn_d           <= sn_r;
       pf_d           <= pf_r;
@@ -529,8 +533,10 @@ module grd_loop_lock
         next.flc_l = '0;
       end
 
-      // Ambiguity, confirmed only by dumps that the prompt wins
-      clear   = clear_d || i_jump || i_correction || rejump || suspect;
+      // Ambiguity, confirmed only by dumps that the prompt wins. A host code or
+      // subcarrier step inside the integration can move the lock by whole
+      // sub-chips, so it clears the flag as a jump does.
+      clear   = clear_d || host_step_d || i_jump || i_correction || rejump || suspect;
       av_set  = 1'b0;
       watched = track_d == TRACK_CONV ? boc_d == '0 : side_on;
       if (!watched || clear) begin
@@ -663,6 +669,10 @@ module grd_loop_lock
       $past(i_decide) && out_r.rejump |-> track_d != TRACK_CONV && !$past(i_jump)
         && !$past(i_correction) && !commit_d && profile_d.fl_thr != '0)
     else $error("%m: forced re-jump without the side taps' evidence");
+
+  a_host_step_clears: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_decide) && host_step_d |-> !out_r.state.av && out_r.state.ac == '0)
+    else $error("%m: ambiguity kept over a host code or subcarrier step");
 
   a_ambiguity_watched: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $past(i_decide) && out_r.state.av |-> (track_d == TRACK_CONV ? boc_d == '0
