@@ -92,6 +92,9 @@ package tb_loop_lock_pkg;
     int                 pct_short;
     int                 pct_commit;
     int                 pct_skip;
+    // Dumps that carry a host code step, drawn from a generator of their own
+    int                 pct_host_step;
+    grd_chan_rng        step_rng;
     // Overlay fields of the configuration
     bit                 ovl_en;
     int unsigned        ovl_offset;
@@ -259,6 +262,7 @@ package tb_loop_lock_pkg;
       d.flags[DFLAG_FIRST] = first;
       d.flags[DFLAG_SHORT] = !first && rng.chance(pct_short);
       d.flags[DFLAG_COMMIT] = !first && rng.chance(pct_commit);
+      d.flags[DFLAG_HOST_STEP] = !first && pct_host_step != 0 && step_rng.chance(pct_host_step);
       d.cfg_ver = cfg_ver;
       d.track = track;
       d.ctrl = ctrl;
@@ -484,6 +488,7 @@ module tb_loop_lock;
     if (res.word0[11]) hit("code_lock");
     if (res.word0[10]) hit("phase_lock");
     if (res.cleared && !d.flags[DFLAG_FIRST]) hit("cleared");
+    if (d.flags[DFLAG_HOST_STEP] && prior.av) hit("host_step_av");
     if (lo.correction) hit("correction");
     if (res.cn0 == 1023) hit("cn0_top");
     if (lo.fll_mode) hit("fll");
@@ -1413,6 +1418,7 @@ module tb_loop_lock;
     end
     foreach (chans[c]) begin
       chans[c].first_next = 1;
+      chans[c].pct_host_step = 3;
     end
     for (int n = 0; n < count; n++) begin
       int c;
@@ -1503,6 +1509,7 @@ module tb_loop_lock;
     foreach (chans[c]) begin
       chans[c] = new(c);
       chans[c].sym_rng = new(seed * 1000 + c);
+      chans[c].step_rng = new(seed * 1000 + c + 500);
     end
     foreach (profile[k, w]) profile[k][w] = 0;
     $display("tb_loop_lock: case %s, seed %0d, %0d engines, %0d channels", case_name, seed, NE, NC);
@@ -1589,6 +1596,7 @@ module tb_loop_lock;
         require("sym_sync");
         require("forced_bj");
         require("forced_de");
+        require("host_step_av");
       end
       default: fail($sformatf("unknown case %s", case_name));
     endcase
