@@ -400,3 +400,18 @@ in the specification.
        fails on the old design), ``make formal`` task ``grd_meas_time``
        (``a_close_in_time`` with a 16-cycle bound at three
        channels, to 36 steps by BMC, and in full by PDR outside CI)
+   * - DR-37
+     - A bump-jumping BOCs(1,1) channel with its ambiguity confirmed gets a
+       RATE with a code step of one chip back, into the false-lock region.
+       The dump whose integration spans the step keeps the ambiguity-valid
+       flag with the combined range about two sub-chips off, because only a
+       jump, correction, re-jump or suspect channel cleared it.
+     - high
+     - The engine marks the first dump closed after a RATE target with a
+       code or subcarrier step enable (``HOST_STEP``, carried in the channel
+       context between passes), and the lock supervisor clears ``AV`` and
+       ``AC`` on it as on a jump.
+     - ``top_track_bj_code_step`` (fails on the old design),
+       ``lock_random`` (random host-step dumps against the model),
+       ``engine_steps`` and ``engine_random`` (compare the flag with the
+       model)

@@ -506,6 +506,11 @@ RATE
   epoch counts and the overlay index; subcarrier: only in ``TRACK_DE``). From
   ``t`` on the new command rates are used (the subcarrier rate only when
   ``SC_RATE_EN`` is set). Epoch detection at ``t`` uses the stepped phase.
+  When ``CODE_STEP_EN`` or ``SC_STEP_EN`` is set, the first dump closed after
+  ``t`` carries ``HOST_STEP``, because its integration contains sample ``t``
+  (a dump closed at ``t`` ends before the step). The flag is set from the
+  enables alone, in every tracking mode and for a step of zero, and the lock
+  supervisor clears the ambiguity on it.
 
 STOP
   Takes its own path. It flushes the channel's command queue and takes effect
@@ -1234,9 +1239,12 @@ Steps per dump
    Bump-jumping alone therefore never confirms the ambiguity, because in a
    multipath false lock about a chip off the prompt beats both of its taps.
 
-   The flag is cleared (``AV = 0``, ``AC = 0``) by a dump with ``FIRST``, by
-   a hand-over to a new tracking mode, by a jump of step 12, a correction of
-   step 10, a re-jump and a suspect channel. On any other dump of a watched
+   The flag is cleared (``AV = 0``, ``AC = 0``) by a dump with ``FIRST`` or
+   ``HOST_STEP``, by a hand-over to a new tracking mode, by a jump of step 12,
+   a correction of step 10, a re-jump and a suspect channel. A host or
+   command-ring code step can move a confirmed lock onto a wrong sub-chip
+   without any jump of the loop, so the flag then needs the same fresh
+   confirmation as after a jump. On any other dump of a watched
    channel the confirmation count follows the evidence of step 5:
    ``AC = min(AC + 1, 1023)`` when the dump wins and ``AC = max(AC - 1, 0)``
    otherwise. ``AV`` is set once ``AC >= 4 CONFIRM`` and then stays set
@@ -3001,7 +3009,8 @@ Dump record (16 beats, 256 bytes)
      - Channel
    * - 0
      - [111:104]
-     - Flags: [0] ``SAT``, [1] ``FIRST``, [2] ``SHORT``, [3] ``COMMIT``
+     - Flags: [0] ``SAT``, [1] ``FIRST``, [2] ``SHORT``, [3] ``COMMIT``,
+       [5] ``HOST_STEP``
    * - 0
      - [113:112]
      - Configuration version of the integration

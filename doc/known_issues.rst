@@ -36,16 +36,6 @@ reason. A test that is known to fail is listed here and in
        ``FL_THR`` is not 0, so software that turns the side-tap monitor
        off gets no flag there. In ``TRACK_CONV`` with ``BOC_RATIO`` 0 the
        flag says only that there is no subcarrier ambiguity.
-   * - Ambiguity-valid flag across a host code step
-     - ``top_track_bj_code_step`` fails. A RATE with a code step of one chip
-       back, given to a bump-jumping channel whose ambiguity is confirmed,
-       leaves ``AV`` set on the dump that spans the step, with the combined
-       range about two sub-chips off (1.96 and 1.95 on seeds 1 and 2). The
-       next dump makes the channel suspect and clears the flag, and the
-       monitor then re-jumps and confirms the right peak. The device and the
-       model agree, because the specification clears the flag on a jump, a
-       correction, a re-jump or a suspect channel but not on a host code
-       step.
    * - Dump records with slow write responses
      - The record FIFO rides out a 1 us write hold at the densest dump
        pattern only while write responses return within 128 cycles of
