@@ -261,7 +261,7 @@ keeps its contents through a core reset.
      - 16 macros of 256 x 256 bits, 1 Mbit
      - 1RW, arbitrated
    * - Context store
-     - 4 banks x 24 contexts x 1,072 bits
+     - 4 banks x 24 contexts x 1,084 bits
      - 1RW per bank
    * - Configuration store
      - 96 x 417 bits, active and shadow
