@@ -98,7 +98,7 @@ module tb_engine;
   int dumps_seen;
   int dumps_at_lane[4];
   int dumps_in_tail;
-  int flag_count[4];
+  int flag_count[DFLAG_HOST_STEP+1];
   int stops_seen[8];
   int commits_seen;
   logic [31:0] stall_last;
@@ -792,7 +792,7 @@ module tb_engine;
           dumps_seen++;
           dumps_at_lane[d.index[1:0]]++;
           if (d.index[7:0] >= 240) dumps_in_tail++;
-          for (int f = 0; f < 4; f++) flag_count[f] += d.flags[f];
+          foreach (flag_count[f]) flag_count[f] += d.flags[f];
           if (tc.check_bias)
             for (int j = 0; j < TAPS; j++)
               for (int c = 0; c < 2; c++) begin
@@ -1036,8 +1036,9 @@ module tb_engine;
              passes_issued, dumps_seen, cycle, stall_count);
     $display("dump lanes %0d %0d %0d %0d, in samples 240-255 %0d", dumps_at_lane[0],
              dumps_at_lane[1], dumps_at_lane[2], dumps_at_lane[3], dumps_in_tail);
-    $display("flags SAT %0d FIRST %0d SHORT %0d COMMIT %0d, commits %0d, stale updates with steps %0d",
-             flag_count[0], flag_count[1], flag_count[2], flag_count[3], commits_seen, stale_steps);
+    $display("flags SAT %0d FIRST %0d SHORT %0d COMMIT %0d HOST_STEP %0d, commits %0d, stale updates with steps %0d",
+             flag_count[0], flag_count[1], flag_count[2], flag_count[3], flag_count[DFLAG_HOST_STEP],
+             commits_seen, stale_steps);
     $display("stops overrun %0d config %0d, resets %0d of %0d cycles", stops_seen[STOP_OVERRUN],
              stops_seen[STOP_CONFIG], resets_done, tc.reset_len);
 
