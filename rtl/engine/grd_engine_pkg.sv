@@ -164,7 +164,7 @@ package grd_engine_pkg;
     logic [1:0]                           cfg_ver;
 
     // RATE of the pass carries a code or subcarrier step
-    logic                                 rate_step;
+    logic rate_step;
   } eng_bank_t;
 
   // Code window and overlay bits of a pass
