@@ -111,6 +111,9 @@ throughput, ``grd_gnss_large``.
        start found against the stimulus's true alignment.
        ``lock_symsync_noise`` searches overlays of 25 and 100 at 35 dB-Hz
        (see Symbol synchronization in noise below).
+       ``lock_random`` marks 3% of the dumps after the first with
+       ``HOST_STEP`` and must meet at least one on a channel whose ambiguity
+       is confirmed.
    * - Correlation-level plant (``dv/loop/plant``)
      - ``grd_loop`` in closed loop
      - ``loop_accuracy``, ``false_lock``, ``false_lock_four_point``
