@@ -415,3 +415,39 @@ in the specification.
        ``lock_random`` (random host-step dumps against the model),
        ``engine_steps`` and ``engine_random`` (compare the flag with the
        model)
+   * - DR-38
+     - Synthesis of the large top misses 2.5 ns by 28.1 ps at three CORDIC
+       endpoints. The sign of each stage's y register, at the end of a carry
+       chain, drives all 56 selects in front of the next stage's adders.
+     - medium
+     - Each stage keeps its rotation direction in two registers of its own,
+       one for the x and one for the y selects, set from the sign bits of
+       the candidate sums. Their reset values differ so that synthesis keeps
+       both.
+     - ``make synth`` of both tops, the loop engine's unit tests (bit-exact
+       to the model) and the assertion ``a_direction`` in
+       ``grd_loop_cordic``
+   * - DR-39
+     - ``grd_meas_merge`` at the large build's size leaves router DRC
+       violations on M4 at the pin edges of the four 128 x 64 register files
+       that hold the measurement loop fields (9 at 25% utilization, 260 at
+       30%), so the unit has no timing or equivalence result.
+     - low
+     - Each bank of loop fields is split by channel into groups of 32 held
+       in flops, and the group is selected after the read, with the lookup's
+       latency unchanged. The unit is placed at the default utilization.
+     - ``make pnr UNIT=grd_meas_merge SIZE=large`` and ``SIZE=small``,
+       ``top_meas_large``, ``props_top_meas_large`` and the merge's proofs in
+       ``make formal``
+   * - DR-40
+     - A BOC(1,1) acquisition at two decimated samples a chip gives the main
+       lag and the side lags about equal power, so the best peak can fall on
+       a side lobe and the hand-off starts the channel one sub-chip off. The
+       specification's sampling rule was not enforced.
+     - high
+     - A request with ``BOC_RATIO`` above 0 and fewer than two samples a
+       sub-chip is refused with status ``BOC``. A ``GO`` answers SLVERR, and
+       a reacquisition entry gets a record with that status and is counted.
+     - ``acq_boc_rule``, ``acq_boc_rule_large``, ``top_acq_boc_rule``,
+       ``top_acq_boc_rule_large`` (the last two fail on the old design),
+       ``top_acq_reacq_rejump``
