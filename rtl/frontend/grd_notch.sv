@@ -39,8 +39,8 @@ module grd_notch
   localparam int PF_W = COEF_W + T_W + 1;
   localparam int TONE_LOW_W = 11;
   localparam int TONE_HIGH_W = T_W - TONE_LOW_W;
-  localparam int HIGH_SUM_W = COEF_W + TONE_HIGH_W + 1;
-  localparam int LOW_SUM_W = COEF_W + TONE_LOW_W + 2;
+  localparam int HIGH_PROD_W = COEF_W + TONE_HIGH_W;
+  localparam int LOW_PROD_W = COEF_W + TONE_LOW_W + 1;
   localparam int V_W = 50;
   localparam int GRAD_PROD_W = X_W + P_W;
   localparam int GRAD_W = GRAD_PROD_W + 1;
@@ -93,10 +93,14 @@ module grd_notch
   logic        [  NOTCH_STEP_W-1:0]                     s1_step_r;
   logic signed [           X_W-1:0]                     s1_x_i_r;
   logic signed [           X_W-1:0]                     s1_x_q_r;
-  logic signed [    HIGH_SUM_W-1:0]                     s1_high_i_r;
-  logic signed [    HIGH_SUM_W-1:0]                     s1_high_q_r;
-  logic signed [     LOW_SUM_W-1:0]                     s1_low_i_r;
-  logic signed [     LOW_SUM_W-1:0]                     s1_low_q_r;
+  logic signed [   HIGH_PROD_W-1:0]                     s1_cos_high_i_r;
+  logic signed [   HIGH_PROD_W-1:0]                     s1_cos_high_q_r;
+  logic signed [   HIGH_PROD_W-1:0]                     s1_sin_high_i_r;
+  logic signed [   HIGH_PROD_W-1:0]                     s1_sin_high_q_r;
+  logic signed [    LOW_PROD_W-1:0]                     s1_cos_low_i_r;
+  logic signed [    LOW_PROD_W-1:0]                     s1_cos_low_q_r;
+  logic signed [    LOW_PROD_W-1:0]                     s1_sin_low_i_r;
+  logic signed [    LOW_PROD_W-1:0]                     s1_sin_low_q_r;
 
   logic        [        PORT_W-1:0]                     s2_port_r;
   logic                                                 s2_proc_r;
@@ -347,18 +351,26 @@ module grd_notch
     s1_step_r   <= step[i_port];
     s1_x_i_r    <= i_x_i;
     s1_x_q_r    <= i_x_q;
-    s1_high_i_r <= next_cos_r * next_tone_i_high_r - next_sin_r * next_tone_q_high_r;
-    s1_high_q_r <= next_cos_r * next_tone_q_high_r + next_sin_r * next_tone_i_high_r;
-    s1_low_i_r  <= next_cos_r * next_tone_i_low_r - next_sin_r * next_tone_q_low_r;
-    s1_low_q_r  <= next_cos_r * next_tone_q_low_r + next_sin_r * next_tone_i_low_r;
+    s1_cos_high_i_r <= next_cos_r * next_tone_i_high_r;
+    s1_cos_high_q_r <= next_cos_r * next_tone_q_high_r;
+    s1_sin_high_i_r <= next_sin_r * next_tone_i_high_r;
+    s1_sin_high_q_r <= next_sin_r * next_tone_q_high_r;
+    s1_cos_low_i_r  <= next_cos_r * next_tone_i_low_r;
+    s1_cos_low_q_r  <= next_cos_r * next_tone_q_low_r;
+    s1_sin_low_i_r  <= next_sin_r * next_tone_i_low_r;
+    s1_sin_low_q_r  <= next_sin_r * next_tone_q_low_r;
   end
 
-  // Stage 1: prediction. Stage 0 took the products in two halves of the tone
-  // estimate, because one 16 x 22 multiply does not fit a cycle. The estimate
-  // sum V is built scaled by 2^(12 - R), so the terms that depend on the
-  // radius are shifted here and the rounding in stage 3 takes a fixed shift.
-  assign s1_pf_i = (PF_W'(s1_high_i_r) <<< TONE_LOW_W) + PF_W'(s1_low_i_r);
-  assign s1_pf_q = (PF_W'(s1_high_q_r) <<< TONE_LOW_W) + PF_W'(s1_low_q_r);
+  // Stage 1: prediction. Stage 0 took each product in two halves of the tone
+  // estimate and registered all eight apart, because one 16 x 22 multiply, or
+  // two narrower ones and their sum, does not fit a cycle. The rotation's sums
+  // are taken here in one adder tree with the halves. The estimate sum V is
+  // built scaled by 2^(12 - R), so the terms that depend on the radius are
+  // shifted here and the rounding in stage 3 takes a fixed shift.
+  assign s1_pf_i = ((PF_W'(s1_cos_high_i_r) - PF_W'(s1_sin_high_q_r)) <<< TONE_LOW_W)
+      + PF_W'(s1_cos_low_i_r) - PF_W'(s1_sin_low_q_r);
+  assign s1_pf_q = ((PF_W'(s1_cos_high_q_r) + PF_W'(s1_sin_high_i_r)) <<< TONE_LOW_W)
+      + PF_W'(s1_cos_low_q_r) + PF_W'(s1_sin_low_i_r);
   assign s1_pf_scaled_i = VA_W'(s1_pf_i) <<< s1_align_r;
   assign s1_pf_scaled_q = VA_W'(s1_pf_q) <<< s1_align_r;
   assign s1_x_scaled_i = (VA_W'(s1_x_i_r) <<< P_SHIFT) <<< s1_align_r;
