@@ -110,6 +110,7 @@ module grd_loop_lock
   logic          [TAP_OFS_W-1:0] ofs_early_r;
   logic          [TAP_OFS_W-1:0] ofs_late_r;
   logic          [         16:0] phase_err_r;
+  logic          [          3:0] k_phase_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
@@ -126,6 +127,10 @@ module grd_loop_lock
       ns_r        <= i_prescale;
       ofs_early_r <= i_ofs_side_early;
       ofs_late_r  <= i_ofs_side_late;
+
+      // The phase filter's shift is clamped at capture, which keeps the
+      // compare and its fan-out to the shifter off the pf_r adder's path.
+      k_phase_r   <= i_ctx.profile.pl_log2 > 4'd8 ? 4'd8 : i_ctx.profile.pl_log2;
 
       // fold() reads the low 31 bits of the angle as signed, so e_p is [30:15]
       e_p = i_angle[30:15];
@@ -309,19 +314,16 @@ module grd_loop_lock
   end
 
   // Phase error average and the lock candidate before the frequency lock
-  logic [3:0] k_phase;
   logic [PHASE_SUM_W-1:0] pf_r;
   logic pl_candidate_r;
 
-  assign k_phase = profile_r.pl_log2 > 4'd8 ? 4'd8 : profile_r.pl_log2;
-
   always_ff @(posedge i_clk) begin
     if (step_r[0]) begin
-      pf_r <= state_r.pf - (state_r.pf >> k_phase) + PHASE_SUM_W'(phase_err_r);
+      pf_r <= state_r.pf - (state_r.pf >> k_phase_r) + PHASE_SUM_W'(phase_err_r);
     end
     if (step_r[1]) begin
       logic [PHASE_SUM_W-1:0] m;
-      m = pf_r >> ({1'b0, k_phase} + 5'd8);
+      m = pf_r >> ({1'b0, k_phase_r} + 5'd8);
       pl_candidate_r <= state_r.pl ? !(m > PHASE_SUM_W'(profile_r.pl_off))
           : m <= PHASE_SUM_W'(profile_r.pl_on);
     end
