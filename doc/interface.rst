@@ -372,6 +372,41 @@ Time mark
   stored in ``MARK``, ``MARK_COUNT`` is incremented and ``IRQ_TIME_MARK`` is
   set.
 
+Array mode
+----------
+
+In array mode the ports become the elements of one antenna array, and each
+port's sample buffer holds a beam formed from every element instead of the
+port's own samples. Every port of the build is an element (four in the large
+build, two in the small one), and beam ``j`` is written to port ``j``.
+
+Pairing
+~~~~~~~
+
+Array index and time base
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Array up and down
+~~~~~~~~~~~~~~~~~
+
+Combiner
+~~~~~~~~
+
+Adaptation
+~~~~~~~~~~
+
+Beam gain
+~~~~~~~~~
+
+Covariance
+~~~~~~~~~~
+
+Commit and snapshot
+~~~~~~~~~~~~~~~~~~~
+
+Resets in array mode
+~~~~~~~~~~~~~~~~~~~~
+
 Channels
 --------
 
@@ -2919,6 +2954,9 @@ All fields are RW with reset value 0.
        [22:17] ``BIT_COUNT``, [31:24] ``LOSS_LIMIT``. ``CFG_LOOP3``:
        [7:0] ``FL_RATIO``, [15:8] ``SYM_COUNT``, the rest stored and
        ignored (see Lock supervisor)
+
+Array (0x4000)
+~~~~~~~~~~~~~~
 
 Command format
 --------------

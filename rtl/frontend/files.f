@@ -1,7 +1,9 @@
+rtl/frontend/grd_array_pkg.sv
 rtl/frontend/grd_ingest_wr.sv
 rtl/frontend/grd_hist.sv
 rtl/frontend/grd_notch_table.sv
 rtl/frontend/grd_notch_coef.sv
+rtl/frontend/grd_array.sv
 rtl/frontend/grd_notch.sv
 rtl/frontend/grd_ingest.sv
 rtl/frontend/grd_sbuf_port.sv
