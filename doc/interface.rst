@@ -392,18 +392,219 @@ Array up and down
 Combiner
 ~~~~~~~~
 
+The combiner (``grd_array``) sits between pulse blanking and notch 0. It
+collects the blanking outputs ``x_k = (XI_k, XQ_k)`` of one round, one element
+per slot, and then forms one beam per slot,
+``z_j = sum_k conj(W[j][k]) x_k``, scaled by the beam's gain. Beam ``j``
+leaves in port ``j``'s slot, exactly ``ARRAY_LAT = 12`` core cycles (three
+turns of the four slots) after element ``j`` of the same round entered, and goes on
+through port ``j``'s notches, requantization and sample buffer. It carries the
+round's index and the time mark, realign and up flags of element ``j``'s slot.
+The blanking output always lies within ``+-30720``, so every ``XI_k`` and
+``XQ_k`` fits 16 signed bits.
+
+Each weight is held as two signed 32-bit values ``WR`` and ``WI`` with 30
+fraction bits (``W = (WR + j WI) / 2^30``, each part from -2 to just under 2).
+The products use the top 16 bits, ``wr = WR >>> 16`` and ``wi = WI >>> 16``
+(14 fraction bits, identity 16384 + j0). For beam ``j`` with gain exponent
+``g`` (see Beam gain):
+
+#. ``AR_k = wr_k XI_k + wi_k XQ_k`` and ``AI_k = wr_k XQ_k - wi_k XI_k`` for
+   every element ``k``, exact.
+#. ``SR = sum_k AR_k`` and ``SI = sum_k AI_k``, exact (34 bits, units of
+   2^-24 level).
+#. With ``s = 14 - g`` (2 to 22), ``ZR = sat(floor((SR + 2^(s-1)) / 2^s))``
+   and likewise ``ZI`` from ``SI``, where ``sat`` clamps to ``+-32767``.
+   ``ZR`` and ``ZI`` are the I and Q of the beam sample that goes to the
+   notches.
+
+With identity weights and ``g = 0``, ``SR = 2^14 XI_j``, so ``ZR = XI_j``
+exactly and the beam is its element bit for bit. Array mode with fixed
+identity weights therefore writes the same buffer samples as array mode off.
+
+A round in which any element is erased or blanked is erased in every beam
+(``erased`` set, both components 0). It still counts as a round for the
+index, the commit and the snapshot, but it changes neither the power
+estimate, the weights, the automatic gains nor the covariance.
+
+In the small build the slots of ports 2 and 3 stay idle, and the sums run over
+elements 0 and 1 only.
 Adaptation
 ~~~~~~~~~~
 
+Each beam has a mode. A fixed beam keeps the weights of its last commit. An
+adaptive beam minimizes its own output power with the weight of its reference
+element (``REF``) held at its committed value (power inversion). A frozen beam
+holds whatever weights it has. With ``P`` elements an adaptive beam can null up
+to ``P - 1`` interferers.
+
+The adaptation works on reduced samples. For every element and component,
+``xa = (X + 2^7) >>> 8`` (units of 2^-2 level, -120 to 120). For every beam,
+``YR = sat16(floor((SR + 2^15) / 2^16))`` and likewise ``YI`` from ``SI``
+(units of 2^-8 level, the beam at unit gain), where ``sat16`` clamps to
+``+-32767``. The beam's gain does not enter the adaptation.
+
+Power estimate. For each round ``n`` that is not erased,
+``pw(n) = sum_k (xaI_k^2 + xaQ_k^2)`` (at most 115,200) and, with
+``S = PWR_SHIFT``, the leaky average is
+``A(n) = A(n-1) - (A(n-1) >> S) + pw(n)`` (unsigned 32 bits, 0 after core
+reset). The estimate is ``Pe(n) = max(A(n) >> S, pw(n))`` and its exponent is
+``E(n) = bitlen(Pe(n))`` (0 to 17), so ``2^E(n)`` is the estimate as a power of
+two, rounded up. The current round's term lets the estimate rise at once,
+while the average lets it fall with a time constant of ``2^S`` rounds. An
+erased round leaves ``A`` and ``E`` unchanged.
+
+Update. For each round ``n`` that is not erased and each adaptive beam ``j``
+with step ``STEP``, for every element ``k`` other than ``REF``:
+
+#. ``PR = xaI_k YR_j + xaQ_k YI_j`` and ``PI = xaQ_k YR_j - xaI_k YI_j``, exact
+   (``x_k conj(y_j)``).
+#. With ``t = 24 - STEP - E(n)`` (-8 to 24), ``DR = sat32(floor(PR 2^t))`` and
+   ``DI = sat32(floor(PI 2^t))``, where ``sat32`` clamps to the signed 32-bit
+   range.
+#. ``WR[j][k] = sat32(WR[j][k] - DR)`` and ``WI[j][k] = sat32(WI[j][k] - DI)``.
+
+This is ``W -= mu x conj(y)`` with ``mu = 2^-STEP / 2^E`` in units of
+``(2^-2 level)^-2``. Any clamp in step 2 or 3 sets the beam's ``WEIGHT_SAT``
+flag.
+
+Delay. The update formed from round ``n`` is added after the beams of round
+``n + D`` have been formed and is first used by round ``n + D + 1``, with
+``D = 2`` (delayed LMS). Rounds are counted whether or not they are erased, and
+the delay holds whatever the spacing of the rounds in time, also across array
+down and up. Updates of one beam from successive rounds are added in round
+order. A commit of the beam discards its updates from rounds before the commit
+round (see Commit and snapshot).
+
+Largest stable step. The weight error of each eigenvector of the input
+covariance ``R`` (eigenvalue ``lambda``) follows
+``v(n + 1) = v(n) - a v(n - D)`` with ``a = mu lambda``. This recursion is
+stable exactly for ``0 < a < 2 sin(pi / (2 (2D + 1)))``, which is 0.618 for
+``D = 2``. Every ``lambda`` is at most the trace of ``R``, the mean of ``pw``,
+and ``2^E`` exceeds both the average and the current round's ``pw``, so
+``a < 2^-STEP``. The largest stable step is therefore ``STEP = 1``
+(``a < 0.5``), and ``STEP = 0`` can diverge under one strong interferer.
+Because the current round's power enters the estimate, a jammer or pulse that
+switches on at full scale cannot push ``a`` past ``2^-STEP`` while the average
+catches up. The excess output power from gradient noise is about
+``2^-(STEP + 1)`` of the minimum, so ``STEP`` of 4 or more is normal for
+tracking, and a smaller ``STEP`` converges in fewer rounds.
 Beam gain
 ~~~~~~~~~
 
+Each beam has a gain ``2^g`` with a signed exponent ``g`` from
+``GAIN_MIN = -8`` to ``GAIN_MAX = 12``, applied in step 3 of the combiner. A
+beam's power after nulling can be 30 dB or more below an element's, and the
+requantizer's scale is fixed, so the gain restores its loading. With
+``GAIN_AUTO`` clear the gain is the committed ``GAIN``, clamped to the range.
+With ``GAIN_AUTO`` set the committed ``GAIN`` (clamped) is the start value and
+the gain then follows the beam's output power.
+
+Automatic gain. For each round ``n`` that is not erased, with the beam's output
+``(ZR, ZI)``: ``q = (ZR >>> 8)^2 + (ZI >>> 8)^2`` (units of 2^-4 level
+squared, at most 32,768) and ``AG = AG - (AG >> 8) + q`` (unsigned 24 bits).
+Then:
+
+* If ``AG >= GAIN_HIGH = 786,432`` and ``g > GAIN_MIN``, ``g`` falls by one and
+  ``AG = AG >> 2``.
+* Else if ``AG < GAIN_LOW = 131,072`` and ``g < GAIN_MAX``, ``g`` rises by one
+  and ``AG = AG << 2``.
+* Else nothing changes.
+
+``AG / 256`` follows the mean of ``q`` over about 256 rounds. The two
+thresholds are 7.8 dB apart, more than the 6 dB of one step, which gives the
+hysteresis. The best loading of the 16-level requantizer for Gaussian noise
+(about 6 levels rms per component, ``q`` near 1,150) lies between them. The
+rescale of ``AG`` at each step keeps the average consistent with the new gain.
+Each change adds one to the beam's ``GAIN_CHANGES`` (16 bits, wraps). A round
+in which ``AG`` asks for a step past ``GAIN_MIN`` or ``GAIN_MAX`` sets the
+beam's ``GAIN_LIMIT`` flag. A commit sets ``AG = GAIN_START = 262,144`` (the
+average of a beam near the best loading).
+
+The gain step formed from round ``n`` has the same delay as a weight update:
+it is applied after the beams of round ``n + 2`` and first used by round
+``n + 3``, with the ``q`` of round ``n``.
 Covariance
 ~~~~~~~~~~
 
+The combiner accumulates the sample covariance of the reduced element samples
+for the host, which can use it for calibration and for weights of its own (for
+example a minimum-variance solution written to a fixed beam). For each round
+that is not erased, and each pair ``k <= l``:
+
+* ``CR[k][l] += xaI_k xaI_l + xaQ_k xaQ_l``
+* ``CI[k][l] += xaQ_k xaI_l - xaI_k xaQ_l`` (``x_k conj(x_l)``, 0 for
+  ``k = l``)
+
+The sums are signed 32 bits. The pairs are numbered in the order (0,0), (0,1),
+(0,2), (0,3), (1,1), (1,2), (1,3), (2,2), (2,3), (3,3) in the large build (10
+pairs) and (0,0), (0,1), (1,1) in the small one (3 pairs).
+
+A window holds ``COV_WINDOW`` rounds that are not erased (1 to 65,535, so no
+sum can overflow). After the round that completes a window, the sums
+(including that round) are copied to the host bank, ``COV_SEQ`` is incremented
+and the running sums restart from zero. ``COV_WINDOW = 0`` stops the
+accumulation and holds the running sums at zero. A write of ``COV_WINDOW``
+restarts the running sums and the round count from zero. The host bank and
+``COV_SEQ`` keep their values until the next window completes, so software
+reads ``COV_SEQ`` before and after the sums, and equal values mean one window.
+The running sums carry on across array down and up, because only rounds
+count.
 Commit and snapshot
 ~~~~~~~~~~~~~~~~~~~
 
+The host never writes a live weight. Each beam has a shadow (the weights,
+``BEAM_CFG`` with the mode, ``KEEP``, ``REF``, ``STEP``, ``GAIN_AUTO`` and
+``GAIN``) that the host writes and then arms by writing 1 to the beam's bit of
+``ARRAY_ARM``. Several beams armed in one write commit together.
+
+Arm and target. The arm's target is the value of ``TIC_NEXT`` in the cycle
+the arm write is accepted. The armed shadow is applied in one step at the
+commit round, the first round that enters the combiner with an index at or
+above the target. Because a round enters the combiner a few rounds before the
+time base counts it, an arm must be accepted while ``T`` is at least 64
+samples below ``TIC_NEXT``, which holds when the host arms from its tic
+interrupt with any allowed tic period. An arm whose target has already passed
+is applied at the next round. While ``EN`` of ``ARRAY_CTRL`` is clear the
+shadow is applied as soon as the arm is accepted, so the beams can be set up
+before array mode starts. While the array is enabled but down, an armed shadow
+waits for the first round at or above its target.
+
+Commit. At the commit round ``c`` of beam ``j``:
+
+* The weights become the shadow weights (``WR = 2^16 wr``, ``WI = 2^16 wi``),
+  unless ``KEEP`` is set, in which case the weights stay as they are. A beam
+  that stops adapting is frozen with ``KEEP``, and a frozen or fixed beam
+  resumes adapting from its own weights the same way.
+* The mode, ``REF``, ``STEP``, ``GAIN_AUTO`` and the gain (``GAIN`` clamped)
+  take the shadow's values, and ``AG = GAIN_START``.
+* Updates and gain steps of the beam from rounds before ``c`` are discarded.
+* Round ``c``'s beam ``j`` is formed with the new settings. The first update
+  from round ``c`` is first used by round ``c + 3``.
+* The beam's armed bit clears and its commit is reported to the channels of
+  port ``j`` (see below).
+
+A write to the shadow of an armed beam (its weights or ``BEAM_CFG``) is refused
+with SLVERR, changes nothing and is counted in ``ARRAY_REFUSED``. An
+``ARRAY_ARM`` write with a bit set for a beam that is already armed is refused
+the same way and arms none of the beams in it. A shadow write without an arm
+changes nothing in the live beam.
+
+Dump flag. A dump of a channel on port ``j`` carries ``BEAM_COMMIT`` (flag bit
+4) when a commit of beam ``j`` has its round index ``c`` with ``s < c < e``,
+where ``e`` is the dump's index and ``s`` is the index of the channel's
+previous dump (its START target for the first dump), so the integration mixes
+two weight sets.
+
+Snapshot. The round whose index equals ``TIC_NEXT`` when it enters the combiner
+is the snapshot round. For it the combiner copies, for every beam, the 16-bit
+weights ``wr`` and ``wi`` it used for that round (``SNAP_W``) and the gain
+exponent it used (``SNAP_GAIN``), and the power average ``A`` and exponent
+``E`` as that round left them (``SNAP_POWER``, ``SNAP_POWER_EXP``). The round's
+index is stored in ``SNAP_INDEX`` and ``SNAP_SEQ`` is incremented. Software
+reads ``SNAP_SEQ`` before and after the snapshot registers, and equal values
+mean one snapshot. A commit round that is also the snapshot round shows the
+committed settings.
 Resets in array mode
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -2334,12 +2535,12 @@ Global (0x0000)
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [13:0] interrupt causes (table below).
+     - [15:0] interrupt causes (table below).
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [13:0] enables. ``o_irq`` is the OR of status AND enable, one cycle
+     - [15:0] enables. ``o_irq`` is the OR of status AND enable, one cycle
        after the cause.
    * - 0x020 + 4e
      - ``ENGINE_STALLS``
@@ -2383,6 +2584,10 @@ Global (0x0000)
      - ``TIME_MARK``
    * - 13
      - ``FROZEN_WRITE``
+   * - 14
+     - ``ARRAY_DOWN``
+   * - 15
+     - ``ARRAY_LIMIT``
 
 A cause that is set by the hardware in the cycle in which the host clears it
 stays set.
@@ -2958,6 +3163,127 @@ All fields are RW with reset value 0.
 Array (0x4000)
 ~~~~~~~~~~~~~~
 
+The array registers sit in the window 0x4000 to 0x4FFF. Beam ``j`` has its
+block at 0x4100 + 0x40 ``j``. Blocks and weights of beams or elements at or
+above ``NUM_PORTS`` are unmapped. A shadow register of an armed beam refuses
+writes (see Commit and snapshot). Weight words hold ``wr`` in bits [15:0] and
+``wi`` in bits [31:16], each signed with 14 fraction bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ARRAY_CTRL``
+     - RW
+     - 0x80
+     - [0] ``EN`` (array mode), [7:4] ``PWR_SHIFT``
+   * - 0x004
+     - ``ARRAY_STATUS``
+     - RO
+     - 0
+     - [0] ``UP``, [1] ``UNPAIRED``, [11:8] ``ARMED`` (one bit per beam)
+   * - 0x008
+     - ``ARRAY_FLAGS``
+     - W1C
+     - 0
+     - [3:0] ``WEIGHT_SAT``, [7:4] ``GAIN_LIMIT`` (one bit per beam),
+       [8] ``REFUSED`` (enable refused), [9] ``PAIR_ERROR``
+   * - 0x00C
+     - ``ARRAY_DOWNS``
+     - RO
+     - 0
+     - Times the array went down (32 bits, wraps)
+   * - 0x010
+     - ``PAIR_ERRORS``
+     - RO
+     - 0
+     - Pairing errors (32 bits, wraps)
+   * - 0x014
+     - ``ARRAY_REFUSED``
+     - RO
+     - 0
+     - Refused shadow writes and arms (32 bits, wraps)
+   * - 0x018
+     - ``ARRAY_ARM``
+     - W1S
+     - 0
+     - [3:0] arm beam ``j``; reads the ``ARMED`` bits
+   * - 0x020, 0x024
+     - ``SNAP_INDEX_LO``, ``SNAP_INDEX_HI``
+     - RO
+     - 0
+     - Index of the last snapshot round
+   * - 0x028
+     - ``SNAP_SEQ``
+     - RO
+     - 0
+     - Snapshots taken (32 bits, wraps)
+   * - 0x02C
+     - ``SNAP_POWER``
+     - RO
+     - 0
+     - ``A`` of the snapshot round
+   * - 0x030
+     - ``SNAP_POWER_EXP``
+     - RO
+     - 0
+     - [4:0] ``E`` of the snapshot round
+   * - 0x040
+     - ``COV_WINDOW``
+     - RW
+     - 0
+     - [15:0] rounds per window, 0 stops
+   * - 0x044
+     - ``COV_SEQ``
+     - RO
+     - 0
+     - Windows completed (32 bits, wraps)
+   * - 0x080 + 8 i, 0x084 + 8 i
+     - ``COV_RE``, ``COV_IM`` of pair ``i``
+     - RO
+     - 0
+     - Host bank of pair ``i`` (0 to 9 large, 0 to 2 small), signed
+   * - 0x100 + 0x40 j + 4 k
+     - ``W_SHADOW`` ``k`` of beam ``j``
+     - RW
+     - 0x4000 for ``k = j``, else 0
+     - [15:0] ``wr``, [31:16] ``wi``
+   * - 0x110 + 0x40 j
+     - ``BEAM_CFG``
+     - RW
+     - ``REF = j``
+     - [1:0] ``MODE`` (0 fixed, 1 adaptive, 2 frozen, 3 reads as written
+       and acts as frozen), [2] ``KEEP``, [5:4] ``REF``, [11:8] ``STEP``,
+       [12] ``GAIN_AUTO``, [20:16] ``GAIN`` (signed)
+   * - 0x114 + 0x40 j
+     - ``GAIN_STATUS``
+     - RO
+     - 0
+     - [4:0] gain exponent in use (signed), [31:16] ``GAIN_CHANGES``
+   * - 0x118 + 0x40 j
+     - ``SNAP_GAIN``
+     - RO
+     - 0
+     - [4:0] gain exponent of the snapshot round (signed)
+   * - 0x120 + 0x40 j + 4 k
+     - ``SNAP_W`` ``k`` of beam ``j``
+     - RO
+     - 0
+     - [15:0] ``wr``, [31:16] ``wi`` of the snapshot round
+
+The live settings after core reset are those of the shadow's reset values:
+identity weights, fixed, gain exponent 0. In the small build only bit 4 of
+``REF`` is used.
+
+``IRQ_ARRAY_LIMIT`` is set whenever a bit of ``WEIGHT_SAT`` or ``GAIN_LIMIT``
+that was clear is set, so a beam that stays at its limit raises it once until
+the host clears the flag.
+
 Command format
 --------------
 
@@ -3387,6 +3713,18 @@ Sample-domain reset of port ``p`` alone
   register keep running. When the reset ends and samples arrive again, the
   port comes up re-aligned to the time base.
 
+Core reset in array mode
+  The array registers, shadows and live beams return to their reset values
+  (array mode off, identity weights, fixed beams, gain exponent 0), the power
+  average, the automatic-gain averages, the pending updates and the covariance
+  sums are cleared, and ``ARRAY_ARM`` is clear.
+
+Sample-domain reset of one element
+  The combiner keeps its weights, gains, averages, pending updates and
+  covariance sums, and an armed shadow stays armed. Rounds stop while the array
+  is down, and when they resume the pending updates land by the round count
+  of Adaptation.
+
 Power-up
   At power-up each port's reset and the core reset must be asserted together
   for at least one edge of that port's sample clock, so that the FIFO's reset
@@ -3454,6 +3792,22 @@ Order of meeting requests
        write ``FLUSH``.
    * - Acquisition hand-off START and a ring command in the same cycle
      - The hand-off goes first (see Command sources).
+   * - Shadow write or arm of a beam in the cycle of its commit
+     - Written, or refused with SLVERR because the beam is still armed; the
+       order is free. Arm from the tic interrupt to avoid it.
+   * - Arm write in the cycle in which ``TIC_NEXT`` advances
+     - Either value is the target; the order is free. Arm at least 64
+       samples before ``TIC_NEXT``.
+   * - Snapshot or covariance read while a snapshot or window is published
+     - Read ``SNAP_SEQ`` or ``COV_SEQ`` before and after; equal values mean
+       one snapshot or window.
+   * - ``COV_WINDOW`` or ``PWR_SHIFT`` written while rounds flow
+     - The round at which the change takes effect is not defined. Discard the
+       first window after a ``COV_WINDOW`` write, and change ``PWR_SHIFT``
+       while array mode is off.
+   * - Weight update and commit of one beam in the same round
+     - The commit wins, and the updates from rounds before the commit round
+       are discarded.
 
 Errors
 ------
@@ -3497,3 +3851,10 @@ Errors
      - Search ended, record with status ``PORT``, ``IRQ_ACQ_DONE``
    * - Reacquisition queue full
      - Request dropped, counted in ``ACQ_REACQ_DROPS``
+   * - Weight or update step clamped in adaptation
+     - Clamped, the beam's ``WEIGHT_SAT`` and ``IRQ_ARRAY_LIMIT``
+   * - Automatic gain asking for a step past its range
+     - Gain held at the limit, the beam's ``GAIN_LIMIT`` and
+       ``IRQ_ARRAY_LIMIT``
+   * - Write to an armed beam shadow, or arm of an armed beam
+     - SLVERR, ``ARRAY_REFUSED``, nothing changes
