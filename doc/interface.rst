@@ -383,11 +383,224 @@ build, two in the small one), and beam ``j`` is written to port ``j``.
 Pairing
 ~~~~~~~
 
+Beams need every element's sample of one instant. Array mode therefore has
+an integration rule: every port must run from one sample clock, and every
+port's sample reset must be released on one edge of it.
+
+Each port's write side counts the edges of its sample clock from the release
+of its sample reset. The sample captured at edge ``k`` (``k = 0`` at the first
+edge at which ``i_smp_rst_n[p]`` is sampled high) carries the tag
+``k mod 256`` (8 bits) in its FIFO entry. Every edge counts, whether its
+sample is written, dropped at a full FIFO or dropped while the core is in
+reset. The tag is carried in array-off mode too, where nothing uses it.
+
+The next sample of an element is found from the entry at the head of its
+FIFO, with tag ``t`` and drop run ``d`` (0 to 65,534), of which ``r`` have
+already been replaced by erased samples. While ``r < d`` the next sample is an
+erased sample with tag ``(t - d + r) mod 256``. Otherwise it is the entry
+itself, with tag ``t``. An entry with ``d = 65,535`` is a restart mark and
+gives no next sample (see Array up and down). An element whose FIFO is empty
+has no next sample.
+
+In array mode the head decides for all elements at once, once per frame of
+four core cycles. A round is taken when every element has a next sample and
+all their tags are equal. The round's samples enter the pipeline in the
+following frame, element ``k`` in slot ``k``, and every one of them carries
+the round's index (see Array index and time base). A round that contains an
+erased sample, inserted for a drop, is erased in every beam by the combiner.
+Rounds are taken only while the array is up.
+
+Aligning
+  While the array is coming up, a decision at which every element has a next
+  sample but the tags differ discards samples instead. Each element's offset
+  from element 0 is ``o_k = ((t_k - t_0 + 128) mod 256) - 128``, and every
+  element with ``o_k`` below the largest offset gives up its next sample. The
+  others keep theirs. For example, next tags 17, 18, 17 and 16 discard the
+  samples of elements 0, 2 and 3. If the next tags are then 18, 19, 18 and 17,
+  elements 0, 2 and 3 again discard, and with 19, 19, 19 and 18 element 3
+  does. With 19 everywhere the first round is taken. Each frame discards at
+  most one sample of an element, and an element delivers one every 12.2
+  cycles, so any skew that the FIFOs can hold is removed within a few frames.
+
+Pairing state
+  Tags are comparable only while every element's count started on one edge.
+  The core follows each element's sample reset through a two-flop
+  synchronizer and keeps the status bit ``UNPAIRED``. An element's reset has
+  met every element when, at some cycle from its start to its end as the
+  core sees them, every element was in reset. ``UNPAIRED`` is set in the
+  cycle in which an element's reset ends without having met every element,
+  and cleared in any cycle in which every element is in reset. The tracking
+  runs in array-off mode too, so ``UNPAIRED`` can already be set when array
+  mode is enabled.
+
+  Core reset clears ``UNPAIRED``, and an element that is still in reset when
+  the core reset ends counts as having met every element, which is what the
+  power-up rule needs. The core sees no sample reset while it is itself in
+  reset, so a reset of one element alone that lies within a core reset, or
+  overlaps its end, is not detected. The integration rule forbids it.
+
+Pairing error
+  While the array is up, a decision at which every element has a next sample
+  and the tags differ is a pairing error. No sample is taken. The error is
+  counted, the array goes down and it comes back up through aligning from
+  the next decision on. A restart mark (a drop run of 65,535) at the head of
+  an element's FIFO while the array is up is also a pairing error, and the
+  entry is discarded.
+
+FIFO overflow
+  A sample dropped at a full FIFO is replaced by an erased sample with its
+  own tag, as the rules above give. It pairs with the other elements'
+  samples of the same tag, and that round is erased in every beam. The
+  element's port counts the drop in ``DROP_COUNT`` and sets ``OVERFLOW`` and
+  ``IRQ_FIFO_OVERFLOW`` as in array-off mode. For example, if element 2 drops
+  the samples of tags 40 and 41, the rounds with tags 40 and 41 are erased
+  in every beam and the round with tag 42 is normal.
+
 Array index and time base
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
+In array mode the array is aligned as one port. Every beam of a round is
+written at one index, the round's index, and the time base counts rounds.
+While the array is down the time base counts the samples of one element
+instead, so the tic and PPS keep their period.
+
+Live element
+  An element is live once its FIFO has delivered an entry after the element
+  went down. That entry is discarded. After a reset of the element's sample
+  domain, the entries captured before the reset are discarded first, as in
+  array-off mode, and the restart mark is the entry that makes the element
+  live. An element stops being live when its sample domain is seen in reset,
+  when its FIFO is flushed because the write side is in reset, or when its
+  FIFO has delivered nothing for 2,048 consecutive core cycles.
+
+Array count
+  The head keeps a 64-bit count ``A``. The counting element is the element
+  of the reference port (``REF_PORT``) while it is live, and otherwise the
+  lowest-numbered live element. Every sample of the counting element that
+  the head takes, whether in a round, discarded while aligning or drained
+  while the array is down, and whether an entry or an erased sample inserted
+  for a drop, adds one to ``A``. ``A`` holds while no element is live. When
+  array mode is enabled, ``A`` is loaded with ``T`` at the end of the enable
+  guard (see Array up and down). A failover from one counting element to
+  another continues the count with the new element's samples, so it can
+  differ by one sample from a count of the old element, as a port failover
+  does in array-off mode.
+
+Round index
+  A round's index is the value of ``A`` at its decision, before the round's
+  own sample of the counting element is added. Beam ``j`` of the round is
+  written to port ``j``'s buffer at that index, and ``W[j]`` becomes the
+  index plus one. The first round after the array comes up re-aligns every
+  beam. ``W[j]`` is set to the round's index and the word is started with
+  erased samples, as for a re-aligned sample in array-off mode. Later rounds
+  follow one index apart, because a round is taken for every sample of the
+  counting element while the array is up.
+
+Time base
+  While array mode is enabled and the array is not up, and during the
+  disable guard, ``T`` follows ``A`` with the two-cycle delay that it has on
+  ``W`` in array-off mode. ``TB_STATUS`` then reports the counting element as
+  the active reference, and ``LIVE`` is set while some element is live. When
+  the array comes up, ``T`` holds the first round's index until that round's
+  beams are written, and then follows ``W`` of the active reference port as in
+  array-off mode. While every element is down, for example while every
+  element is in reset to clear ``UNPAIRED``, ``T`` holds and the tic and PPS
+  wait, as in array-off mode with every port down.
+
+  For example, with ``REF_PORT = 0`` and ``T = 1,000,000``, a reset of
+  element 3 alone takes the array down and ``T`` goes on counting element 0's
+  samples, so a tic at 1,032,736 fires on time although no beam is written.
+  When every element has then been reset together and the array is back up,
+  the first round takes the index that ``A`` has reached, and every beam
+  resumes from it.
+
+  Because ``T`` counts the counting element's samples as the head takes
+  them, a tic whose index lies at or below the first round's index of an up
+  period fires before that round enters the combiner.
+
+Time mark
+  Beam ``j`` carries element ``j``'s time mark, so a mark on the active
+  reference element is captured with the round's index. A mark on a sample
+  taken while the array is down is lost.
+
 Array up and down
 ~~~~~~~~~~~~~~~~~
+
+The head has four array states: off, enabling, down and up, plus a disabling
+guard on the way back to off. In the off state it is the array-off head of
+Sample path, and ``ARRAY_CTRL.EN`` moves it between the states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - Event
+     - To
+     - Effect
+   * - off
+     - ``EN`` set
+     - enabling
+     - The head takes nothing for 16 core cycles, so that the last samples
+       of array-off mode reach the buffer.
+   * - enabling
+     - 16 cycles passed
+     - down
+     - ``A`` is loaded with ``T``, and every port goes down.
+   * - down
+     - A round is taken while ``EN`` is set, ``UNPAIRED`` is clear and every
+       element is live
+     - up
+     - The first round re-aligns every beam.
+   * - up
+     - An element stops being live, a pairing error, or ``UNPAIRED`` set
+     - down
+     - Every port goes down.
+   * - enabling, down or up
+     - ``EN`` cleared
+     - disabling
+     - Every port goes down. For 32 core cycles the head goes on draining
+       and counting as in the down state.
+   * - disabling
+     - 32 cycles passed
+     - off
+     - Each port comes up at its next sample, re-aligned to ``T``, as after a
+       port down in array-off mode.
+
+A port that goes down does so as after a port reset. ``DISCONTINUITY`` is
+set, ``DOWN_COUNT`` is incremented, ``IRQ_PORT_DOWN`` is set and every running
+channel on the port is stopped with reason ``PORT`` at its next pass boundary.
+Samples in the buffer stay readable. The port down travels down the pipeline
+behind the last round taken before it, so a port goes down only after its
+beam of that round is written, and no channel runs across a change of what
+its port carries. In the down state the ports stay down, and they come up
+again when the first round of the next up period is written.
+
+In the down state and while disabling, the head drains every element. At
+each decision every element with a next sample gives it up, and the samples
+are discarded. An element that is not live discards entries as Live element
+describes. A restart mark at the head of a live element's FIFO is discarded
+too. When ``EN`` is set, ``UNPAIRED`` is clear and every element is live, the
+decision aligns instead, as Pairing describes, and takes the first round
+once the tags agree. A pairing error therefore brings the array back up
+within a few frames, and a down caused by an element's reset or stopped
+clock ends when that element is live again, unless the array is then
+unpaired.
+
+The array going down while ``EN`` stays set, and ``UNPAIRED`` being set while
+``EN`` is set, set ``IRQ_ARRAY_DOWN``. A write that sets ``EN`` while
+``UNPAIRED`` is set is refused by the array registers (see Array (0x4000)).
+``EN`` set while the array is already unpaired keeps the array down, and it
+comes up by itself once every element has been in reset together.
+
+Only the samples of rounds pass DC removal and blanking, so samples drained
+or discarded update no DC estimate, are not counted in the histograms and
+are never blanked. An erased sample inserted for a drop is counted in the
+element's ``DROP_COUNT`` whether it is drained or part of a round.
+
+Array mode adds the decision frame and the combiner to the pipeline. A
+round's samples reach the buffer ``ARRAY_LAT`` plus 4 to 8 core cycles later
+than an element's sample would in array-off mode, and array-off mode keeps
+its latency cycle for cycle.
 
 Combiner
 ~~~~~~~~
@@ -607,6 +820,32 @@ mean one snapshot. A commit round that is also the snapshot round shows the
 committed settings.
 Resets in array mode
 ~~~~~~~~~~~~~~~~~~~~
+
+Core reset
+  ``EN`` and ``UNPAIRED`` are cleared, so the block leaves reset in array-off
+  mode with the array paired, and everything else is as in Resets. Each
+  element's write side keeps counting its edges through the core reset,
+  so the tags stay comparable and the array can be enabled at once.
+
+Sample-domain reset of one element alone
+  The element stops being live and the array goes down (every port down,
+  ``IRQ_ARRAY_DOWN``). If the element was the counting element, the count
+  fails over to the lowest-numbered live element, so ``T``, the tic and PPS
+  go on. When the reset ends, ``UNPAIRED`` is set and ``IRQ_ARRAY_DOWN`` is set
+  again. The array stays down and the head keeps draining every element
+  until every element's sample domain has been in reset at one time. No beam
+  is written meanwhile.
+
+Sample-domain reset of every element together
+  ``UNPAIRED`` is cleared while every element is in reset, and ``T`` holds
+  because no element is live. When the resets end (on one edge, by the
+  integration rule), every element becomes live at its restart mark, the
+  head aligns, and the array comes up with the first round at the index
+  that ``A`` had reached. Every beam resumes from that index.
+
+First access after a reset
+  The array registers take an access in the first cycle after a core reset.
+  A sample-domain reset has no effect on the register path.
 
 Channels
 --------
@@ -3731,6 +3970,10 @@ Power-up
   handshake between the two domains starts from a known state. After that
   first overlap, each reset may be asserted alone at any time.
 
+Array mode
+  In array mode a reset acts on the ports as above and on the array as
+  Resets in array mode describes.
+
 Order of meeting requests
 -------------------------
 
@@ -3792,6 +4035,21 @@ Order of meeting requests
        write ``FLUSH``.
    * - Acquisition hand-off START and a ring command in the same cycle
      - The hand-off goes first (see Command sources).
+   * - ``EN`` cleared, or an element's reset seen, in the frame of a round
+       decision
+     - The round is taken or not; the order is free. Either way every port
+       goes down after the last round taken has been written.
+   * - Sample resets of every element that overlap by fewer than 3 core
+       cycles
+     - The synchronizers may or may not see every element in reset at once,
+       so ``UNPAIRED`` may stay set; the order is free. Resets meant to pair
+       the array must overlap by more.
+   * - ``REF_PORT`` written while the array is down
+     - The counting element changes at the next decision, and the count goes
+       on with the new element's samples, to within one sample.
+   * - The array comes up in the cycle of a tic
+     - A tic is decided on ``T`` alone. A tic whose index is at or below the
+       first round's index fires before that round enters the combiner.
    * - Shadow write or arm of a beam in the cycle of its commit
      - Written, or refused with SLVERR because the beam is still armed; the
        order is free. Arm from the tic interrupt to avoid it.
@@ -3851,6 +4109,19 @@ Errors
      - Search ended, record with status ``PORT``, ``IRQ_ACQ_DONE``
    * - Reacquisition queue full
      - Request dropped, counted in ``ACQ_REACQ_DROPS``
+   * - Pairing error in array mode (tags differ in a round, or a drop run of
+       65,535 while the array is up)
+     - Counted, ``IRQ_ARRAY_DOWN``, every port down, the array back up
+       through aligning
+   * - Reset of one element's sample domain alone in array mode
+     - Every port down, ``UNPAIRED`` and ``IRQ_ARRAY_DOWN``, the array down
+       until every element has been in reset together, time-base failover
+   * - FIFO overflow on an element in array mode
+     - Erased samples with their tags, each round holding one erased in
+       every beam, the element's ``DROP_COUNT``, ``OVERFLOW`` and
+       ``IRQ_FIFO_OVERFLOW``
+   * - Array enable while ``UNPAIRED``
+     - Refused by the array registers
    * - Weight or update step clamped in adaptation
      - Clamped, the beam's ``WEIGHT_SAT`` and ``IRQ_ARRAY_LIMIT``
    * - Automatic gain asking for a step past its range
