@@ -5,5 +5,6 @@ package grd_tb_pkg;
 
   `include "gen/grd_rng.svh"
   `include "gen/grd_sig_gen.svh"
+  `include "gen/grd_array_gen.svh"
   `include "grd_chan_runner.svh"
 endpackage

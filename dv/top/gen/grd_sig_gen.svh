@@ -183,7 +183,7 @@ class grd_sig_gen;
   endfunction
 
   // Codes of port p for a sample taken at signal time t (seconds)
-  function void sample(int unsigned p, real t, output bit [3:0] code_i, output bit [3:0] code_q);
+  virtual function void sample(int unsigned p, real t, output bit [3:0] code_i, output bit [3:0] code_q);
     real re;
     real im;
     if (fixed_en[p]) begin
