@@ -3,6 +3,7 @@ package grd_model_pkg;
   import grd_pkg::*;
 
   `include "grd_frontend_model.svh"
+  `include "grd_array_model.svh"
   `include "grd_ring_model.svh"
   `include "grd_chan_model.svh"
   `include "grd_meas_model.svh"
