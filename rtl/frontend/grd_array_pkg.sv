@@ -4,7 +4,9 @@ package grd_array_pkg;
 
   // Element and beam samples, units of 2^-10 level (the blanking output)
   localparam int ARR_Y_W = DC_W + 1;
+  localparam int X_W = 16;
   localparam int BEAM_MAX = 32767;
+  localparam int TREE_WIDTH = MAX_PORTS;
 
   // Input to beam output, in core cycles (a whole number of rounds)
   localparam int ARRAY_LAT = 12;
@@ -22,7 +24,10 @@ package grd_array_pkg;
   localparam int XA_SHIFT = 8;
   localparam int YA_W = 16;
   localparam int YA_SHIFT = 16;
+  localparam int YA_MAX = 32767;
   localparam int LMS_DELAY = 2;
+  localparam int HIST_SLOTS = LMS_DELAY + 1;
+  localparam int HIST_SLOT_W = 2;
   localparam int STEP_W = 4;
   localparam int UPDATE_W = XA_W + YA_W + 1;
   localparam int PWR_W = 32;
@@ -34,6 +39,7 @@ package grd_array_pkg;
   localparam int BEAM_GAIN_W = 5;
   localparam int GAIN_MIN = -8;
   localparam int GAIN_MAX = 12;
+  localparam int GAIN_SHIFT_W = 5;
   localparam int GAIN_AVG_W = 24;
   localparam int GAIN_AVG_SHIFT = 8;
   localparam int GAIN_LOW = 1 << 17;
@@ -80,6 +86,7 @@ package grd_array_pkg;
   // Beam shadow and live settings
   typedef struct packed {
     beam_mode_e                    mode;
+    logic                          keep;
     logic [PORT_W-1:0]             ref_elem;
     logic [STEP_W-1:0]             step;
     logic                          gain_auto;

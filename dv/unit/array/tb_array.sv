@@ -1,0 +1,528 @@
+// Smoke test of grd_array on its own: beam arithmetic, latency, commit,
+// snapshot, covariance and the adaptation's convergence on one jammer
+//
+// Expected beams come from the combiner's formulas evaluated here on 64-bit
+// integers with the weights and gains the test committed. Adaptive weights
+// are not predicted; the adaptive case checks only that the output power
+// falls and that no weight saturates.
+module tb_array #(
+    parameter int P = 4
+);
+  import grd_pkg::*;
+  import grd_array_pkg::*;
+
+  localparam int LAT = ARRAY_LAT;
+  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int NUM_PAIRS = P * (P + 1) / 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  arr_smp_t                                 smp_in;
+  arr_smp_t                                 smp_out;
+  arr_link_t                                link;
+  logic      [SMP_IDX_W-1:0]                tic_next;
+  reg_req_t                                 reg_req;
+  reg_rsp_t                                 reg_rsp;
+  arr_ctrl_t                                ctrl;
+  logic      [        P-1:0]                commit;
+  logic      [        P-1:0][SMP_IDX_W-1:0] commit_index;
+  logic                                     irq_down;
+  logic                                     irq_limit;
+
+  grd_array #(
+      .NUM_PORTS(P)
+  ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_smp         (smp_in),
+      .o_smp         (smp_out),
+      .i_array_up    (1'b1),
+      .i_link        (link),
+      .i_tic_next    (tic_next),
+      .i_reg_req     (reg_req),
+      .o_reg_rsp     (reg_rsp),
+      .o_ctrl        (ctrl),
+      .o_commit      (commit),
+      .o_commit_index(commit_index),
+      .o_irq_down    (irq_down),
+      .o_irq_limit   (irq_limit)
+  );
+
+  // Cycle count and watchdog
+  longint cycle = 0;
+  int errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog");
+      $fatal(1, "watchdog expired after %0d cycles", cycle);
+    end
+  end
+
+  // Register access
+  task automatic reg_write(input int offset, input logic [31:0] data, output logic error);
+    @(negedge clk);
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b1;
+    reg_req.addr  = 12'(offset >> 2);
+    reg_req.wdata = data;
+    @(negedge clk);
+    reg_req = '0;
+    error   = reg_rsp.error;
+    if (!reg_rsp.valid) begin
+      $error("no response to the write of 0x%0h", offset);
+      errors++;
+    end
+  endtask
+
+  task automatic reg_read(input int offset, output logic [31:0] data);
+    @(negedge clk);
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b0;
+    reg_req.addr  = 12'(offset >> 2);
+    reg_req.wdata = '0;
+    @(negedge clk);
+    reg_req = '0;
+    data    = reg_rsp.rdata;
+  endtask
+
+  task automatic write_ok(input int offset, input logic [31:0] data);
+    logic error;
+    reg_write(offset, data, error);
+    if (error) begin
+      $error("write of 0x%0h refused", offset);
+      errors++;
+    end
+  endtask
+
+  // Reference state of the beams as committed by the test
+  int ref_wr  [P] [P];
+  int ref_wi  [P] [P];
+  int ref_gain[P];
+
+  function automatic int sat(longint value, longint limit);
+    if (value > limit) return int'(limit);
+    if (value < -limit) return int'(-limit);
+    return int'(value);
+  endfunction
+
+  function automatic void beam_ref(input int xi[P], input int xq[P], input int j, output int zr,
+                                   output int zi);
+    longint sr = 0;
+    longint si = 0;
+    int s;
+    for (int k = 0; k < P; k++) begin
+      sr += longint'(ref_wr[j][k]) * xi[k] + longint'(ref_wi[j][k]) * xq[k];
+      si += longint'(ref_wr[j][k]) * xq[k] - longint'(ref_wi[j][k]) * xi[k];
+    end
+    s  = 14 - ref_gain[j];
+    zr = sat((sr + (longint'(1) << (s - 1))) >>> s, 32767);
+    zi = sat((si + (longint'(1) << (s - 1))) >>> s, 32767);
+  endfunction
+
+  // Rounds in and expected beams out
+  typedef struct {
+    longint cycle;
+    int     beam;
+    logic   erased;
+    int     zr;
+    int     zi;
+    longint index;
+    logic   mark;
+  } expect_t;
+
+  expect_t expected[$];
+  bit check_beams = 1'b1;
+  longint next_index = 1000;
+  int beams_seen = 0;
+
+  // Output power of beam 0 over the last rounds
+  real power_acc = 0.0;
+  int power_count = 0;
+
+  task automatic send_round(input int xi[P], input int xq[P], input logic erased[P], input int gap);
+    logic any_erased = 1'b0;
+    for (int k = 0; k < P; k++) any_erased |= erased[k];
+    repeat (gap * TDM_SLOTS) begin
+      @(negedge clk);
+      smp_in = '0;
+    end
+    for (int slot = 0; slot < TDM_SLOTS; slot++) begin
+      @(negedge clk);
+      smp_in = '0;
+      if (slot < P) begin
+        smp_in.valid  = 1'b1;
+        smp_in.port   = PORT_W'(slot);
+        smp_in.erased = erased[slot];
+        smp_in.y_i    = erased[slot] ? '0 : ARR_Y_W'(xi[slot]);
+        smp_in.y_q    = erased[slot] ? '0 : ARR_Y_W'(xq[slot]);
+        smp_in.mark   = (next_index % 7) == slot;
+        smp_in.up     = 1'b1;
+        smp_in.index  = SMP_IDX_W'(next_index);
+        if (check_beams) begin
+          expect_t e;
+          int zr;
+          int zi;
+          beam_ref(xi, xq, slot, zr, zi);
+          e.cycle  = cycle + LAT;
+          e.beam   = slot;
+          e.erased = any_erased;
+          e.zr     = any_erased ? 0 : zr;
+          e.zi     = any_erased ? 0 : zi;
+          e.index  = next_index;
+          e.mark   = smp_in.mark;
+          expected.push_back(e);
+        end
+      end
+    end
+    next_index++;
+    @(negedge clk);
+    smp_in = '0;
+  endtask
+
+  // A sample driven after edge c is taken at edge c + 1, and its beam must be
+  // seen at edge c + LAT + 1, where the count still reads c + LAT
+  always @(posedge clk) begin
+    if (rst_n && smp_out.valid) begin
+      beams_seen++;
+      if (smp_out.port == '0 && !smp_out.erased) begin
+        power_acc += real'($signed(smp_out.y_i)) ** 2 + real'($signed(smp_out.y_q)) ** 2;
+        power_count++;
+      end
+      if (check_beams) begin
+        expect_t e;
+        if (expected.size() == 0) begin
+          $error("beam %0d with no round behind it", smp_out.port);
+          errors++;
+        end else begin
+          e = expected.pop_front();
+          if (cycle != e.cycle || int'(smp_out.port) != e.beam || smp_out.erased != e.erased
+              || int'($signed(
+                  smp_out.y_i
+              )) != e.zr || int'($signed(
+                  smp_out.y_q
+              )) != e.zi || longint'(smp_out.index) != e.index || smp_out.mark != e.mark) begin
+            $error(
+                "beam %0d index %0d: got (%0d, %0d) erased %0b at cycle %0d, want (%0d, %0d) erased %0b index %0d at cycle %0d",
+                smp_out.port, smp_out.index, $signed(smp_out.y_i), $signed(smp_out.y_q),
+                smp_out.erased, cycle, e.zr, e.zi, e.erased, e.index, e.cycle);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic drain();
+    repeat (4 * LAT) @(negedge clk);
+    if (check_beams && expected.size() != 0) begin
+      $error("%0d beams never came out", expected.size());
+      errors++;
+      expected.delete();
+    end
+  endtask
+
+  function automatic int rand_level();
+    return $urandom_range(61440) - 30720;
+  endfunction
+
+  // Commit every beam's shadow at once while array mode is off
+  task automatic commit_now();
+    write_ok('h000, 32'h0000_0080);
+    write_ok('h018, (32'd1 << P) - 1);
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic set_beam(input int j, input int wr[P], input int wi[P], input int gain);
+    for (int k = 0; k < P; k++) begin
+      write_ok('h100 + 'h40 * j + 4 * k, {wi[k][15:0], wr[k][15:0]});
+      ref_wr[j][k] = wr[k];
+      ref_wi[j][k] = wi[k];
+    end
+    write_ok('h110 + 'h40 * j, {11'd0, 5'(gain), 3'd0, 1'b0, 4'd0, 2'd0, 2'(j), 1'b0, 1'b0, 2'd0});
+    ref_gain[j] = gain;
+  endtask
+
+  // Cases
+  task automatic case_identity();
+    int xi[P];
+    int xq[P];
+    logic erased[P];
+    for (int n = 0; n < 300; n++) begin
+      for (int k = 0; k < P; k++) begin
+        xi[k]     = rand_level();
+        xq[k]     = rand_level();
+        erased[k] = $urandom_range(40) == 0;
+      end
+      send_round(xi, xq, erased, $urandom_range(3) == 0 ? $urandom_range(3) : 0);
+    end
+    drain();
+  endtask
+
+  task automatic case_fixed_weights();
+    int wr[P];
+    int wi[P];
+    int xi[P];
+    int xq[P];
+    logic erased[P];
+    for (int j = 0; j < P; j++) begin
+      for (int k = 0; k < P; k++) begin
+        wr[k] = int'($urandom_range(65535)) - 32768;
+        wi[k] = int'($urandom_range(65535)) - 32768;
+      end
+      set_beam(j, wr, wi, int'($urandom_range(GAIN_MAX - GAIN_MIN)) + GAIN_MIN);
+    end
+    commit_now();
+    for (int n = 0; n < 300; n++) begin
+      for (int k = 0; k < P; k++) begin
+        xi[k]     = n < 20 ? (k % 2 ? 30720 : -30720) : rand_level() >>> $urandom_range(8);
+        xq[k]     = n < 20 ? (k % 2 ? -30720 : 30720) : rand_level() >>> $urandom_range(8);
+        erased[k] = 1'b0;
+      end
+      send_round(xi, xq, erased, $urandom_range(1));
+    end
+    drain();
+  endtask
+
+  // Arm with array mode on: the shadow waits for the target, refuses writes
+  // and lands at the first round at or above it, together with the snapshot
+  task automatic case_commit_and_snapshot();
+    int wr[P];
+    int wi[P];
+    int xi[P];
+    int xq[P];
+    logic erased[P];
+    logic error;
+    logic [31:0] data;
+    longint target;
+    int identity_wr[P];
+    int identity_wi[P];
+
+    for (int k = 0; k < P; k++) begin
+      identity_wr[k] = 0;
+      identity_wi[k] = 0;
+      wr[k] = int'($urandom_range(32767)) - 16384;
+      wi[k] = int'($urandom_range(32767)) - 16384;
+    end
+    for (int j = 0; j < P; j++) begin
+      identity_wr[j] = 16384;
+      set_beam(j, identity_wr, identity_wi, 0);
+      identity_wr[j] = 0;
+    end
+    commit_now();
+
+    // Beam 1 armed for a target 30 rounds ahead
+    target   = next_index + 30;
+    tic_next = SMP_IDX_W'(target);
+    for (int k = 0; k < P; k++) begin
+      write_ok('h140 + 4 * k, {wi[k][15:0], wr[k][15:0]});
+    end
+    write_ok('h000, 32'h0000_0081);
+    write_ok('h018, 32'h2);
+    reg_write('h140, 32'h0, error);
+    if (!error) begin
+      $error("write to an armed shadow was accepted");
+      errors++;
+    end
+    reg_write('h018, 32'h2, error);
+    if (!error) begin
+      $error("arm of an armed beam was accepted");
+      errors++;
+    end
+    reg_read('h014, data);
+    if (data != 2) begin
+      $error("ARRAY_REFUSED is %0d, want 2", data);
+      errors++;
+    end
+
+    for (int n = 0; n < 60; n++) begin
+      for (int k = 0; k < P; k++) begin
+        xi[k]     = rand_level();
+        xq[k]     = rand_level();
+        erased[k] = 1'b0;
+      end
+      if (next_index == target) begin
+        for (int k = 0; k < P; k++) begin
+          ref_wr[1][k] = wr[k];
+          ref_wi[1][k] = wi[k];
+        end
+      end
+      send_round(xi, xq, erased, 0);
+    end
+    drain();
+
+    reg_read('h018, data);
+    if (data != 0) begin
+      $error("beam still armed after its target");
+      errors++;
+    end
+    reg_read('h020, data);
+    if (longint'(data) != target) begin
+      $error("SNAP_INDEX_LO is %0d, want %0d", data, target);
+      errors++;
+    end
+    for (int k = 0; k < P; k++) begin
+      reg_read('h160 + 4 * k, data);
+      if (data != {wi[k][15:0], wr[k][15:0]}) begin
+        $error("SNAP_W %0d of beam 1 is 0x%08h", k, data);
+        errors++;
+      end
+    end
+    write_ok('h000, 32'h0000_0080);
+  endtask
+
+  task automatic case_covariance();
+    int xi[P];
+    int xq[P];
+    logic erased[P];
+    longint sum_re[NUM_PAIRS];
+    longint sum_im[NUM_PAIRS];
+    int xa_i[P];
+    int xa_q[P];
+    int window = 40;
+    int taken = 0;
+    int pair;
+    logic [31:0] data;
+
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      sum_re[p] = 0;
+      sum_im[p] = 0;
+    end
+    write_ok('h040, window);
+    for (int n = 0; n < 2 * window; n++) begin
+      for (int k = 0; k < P; k++) begin
+        xi[k]     = rand_level();
+        xq[k]     = rand_level();
+        erased[k] = $urandom_range(10) == 0;
+        xa_i[k]   = (xi[k] + 128) >>> 8;
+        xa_q[k]   = (xq[k] + 128) >>> 8;
+      end
+      if (taken < window && !(erased.or())) begin
+        pair = 0;
+        for (int k = 0; k < P; k++) begin
+          for (int l = k; l < P; l++) begin
+            sum_re[pair] += xa_i[k] * xa_i[l] + xa_q[k] * xa_q[l];
+            sum_im[pair] += xa_q[k] * xa_i[l] - xa_i[k] * xa_q[l];
+            pair++;
+          end
+        end
+        taken++;
+      end
+      send_round(xi, xq, erased, 0);
+    end
+    drain();
+    reg_read('h044, data);
+    if (data != 1) begin
+      $error("COV_SEQ is %0d after one window, want 1", data);
+      errors++;
+    end
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      reg_read('h080 + 8 * p, data);
+      if (longint'($signed(data)) != sum_re[p]) begin
+        $error("COV_RE %0d is %0d, want %0d", p, $signed(data), sum_re[p]);
+        errors++;
+      end
+      reg_read('h084 + 8 * p, data);
+      if (longint'($signed(data)) != sum_im[p]) begin
+        $error("COV_IM %0d is %0d, want %0d", p, $signed(data), sum_im[p]);
+        errors++;
+      end
+    end
+    write_ok('h040, 0);
+  endtask
+
+  // One CW jammer from a direction: beam 0 adapts with STEP 1 from identity
+  task automatic case_adaptive();
+    int xi[P];
+    int xq[P];
+    logic erased[P];
+    real phase;
+    real first_power;
+    real last_power;
+    logic [31:0] data;
+    int identity_wr[P];
+    int identity_wi[P];
+
+    check_beams = 1'b0;
+    for (int k = 0; k < P; k++) begin
+      identity_wr[k] = k == 0 ? 16384 : 0;
+      identity_wi[k] = 0;
+    end
+    set_beam(0, identity_wr, identity_wi, 0);
+    write_ok('h110, {11'd0, 5'd0, 3'd0, 1'b0, 4'd1, 2'd0, 2'd0, 1'b0, 1'b0, 2'd1});
+    commit_now();
+    write_ok('h008, 32'hFFFF_FFFF);
+
+    for (int n = 0; n < 3000; n++) begin
+      for (int k = 0; k < P; k++) begin
+        phase     = 0.05 * n + 2.1 * k;
+        xi[k]     = int'(12000.0 * $cos(phase)) + int'($urandom_range(400)) - 200;
+        xq[k]     = int'(12000.0 * $sin(phase)) + int'($urandom_range(400)) - 200;
+        erased[k] = 1'b0;
+      end
+      if (n == 100) begin
+        first_power = power_acc / power_count;
+      end
+      if (n == 2900) begin
+        power_acc   = 0.0;
+        power_count = 0;
+      end
+      if (n == 0) begin
+        power_acc   = 0.0;
+        power_count = 0;
+      end
+      send_round(xi, xq, erased, 0);
+    end
+    repeat (4 * LAT) @(negedge clk);
+    last_power = power_acc / power_count;
+    $display("adaptive beam 0: power %.1f dB below its start", 10.0 * $log10
+             (first_power / last_power));
+    if (last_power > first_power / 100.0) begin
+      $error("adaptive beam 0 nulled the jammer by less than 20 dB");
+      errors++;
+    end
+    reg_read('h008, data);
+    if (data[0]) begin
+      $error("a weight of beam 0 saturated at the largest stable step");
+      errors++;
+    end
+    check_beams = 1'b1;
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    smp_in   = '0;
+    reg_req  = '0;
+    link     = '0;
+    tic_next = '1;
+    for (int j = 0; j < P; j++) begin
+      for (int k = 0; k < P; k++) begin
+        ref_wr[j][k] = j == k ? 16384 : 0;
+        ref_wi[j][k] = 0;
+      end
+      ref_gain[j] = 0;
+    end
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    case_identity();
+    case_fixed_weights();
+    case_commit_and_snapshot();
+    case_covariance();
+    case_adaptive();
+
+    if (errors == 0 && beams_seen > 0) begin
+      $display("TEST PASSED: %0d beams", beams_seen);
+    end else begin
+      $display("TEST FAILED: %0d errors, %0d beams", errors, beams_seen);
+    end
+    $finish;
+  end
+
+endmodule
