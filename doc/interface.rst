@@ -3420,7 +3420,10 @@ writes (see Commit and snapshot). Weight words hold ``wr`` in bits [15:0] and
      - ``ARRAY_CTRL``
      - RW
      - 0x80
-     - [0] ``EN`` (array mode), [7:4] ``PWR_SHIFT``
+     - [0] ``EN`` (array mode), [7:4] ``PWR_SHIFT``. A write with ``EN``
+       set while ``UNPAIRED`` is refused with SLVERR, changes nothing, sets
+       ``REFUSED``, is counted in ``ARRAY_REFUSED`` and sets
+       ``IRQ_ARRAY_DOWN``
    * - 0x004
      - ``ARRAY_STATUS``
      - RO
@@ -3431,12 +3434,15 @@ writes (see Commit and snapshot). Weight words hold ``wr`` in bits [15:0] and
      - W1C
      - 0
      - [3:0] ``WEIGHT_SAT``, [7:4] ``GAIN_LIMIT`` (one bit per beam),
-       [8] ``REFUSED`` (enable refused), [9] ``PAIR_ERROR``
+       [8] ``REFUSED`` (enable refused while ``UNPAIRED``), [9]
+       ``PAIR_ERROR`` (set by each pairing error)
    * - 0x00C
      - ``ARRAY_DOWNS``
      - RO
      - 0
-     - Times the array went down (32 bits, wraps)
+     - Times the array went down while ``EN`` stayed set, or became
+       unpaired while ``EN`` was set (32 bits, wraps). Each also sets
+       ``IRQ_ARRAY_DOWN``.
    * - 0x010
      - ``PAIR_ERRORS``
      - RO
@@ -3446,7 +3452,7 @@ writes (see Commit and snapshot). Weight words hold ``wr`` in bits [15:0] and
      - ``ARRAY_REFUSED``
      - RO
      - 0
-     - Refused shadow writes and arms (32 bits, wraps)
+     - Refused shadow writes, arms and enables (32 bits, wraps)
    * - 0x018
      - ``ARRAY_ARM``
      - W1S

@@ -102,7 +102,6 @@ package grd_array_pkg;
     logic unpaired;
     logic evt_down;
     logic evt_pair_error;
-    logic evt_refused;
   } arr_link_t;
 
 endpackage

@@ -120,6 +120,7 @@ module grd_array_regs
   logic                                            arm_write;
   logic                                            arm_refuse;
   logic        [   NUM_PORTS-1:0]                  arm_bits;
+  logic                                            enable_refuse;
 
   assign addr = i_reg_req.addr[ADDR_W-1:0];
   assign write = i_reg_req.valid && i_reg_req.write;
@@ -136,6 +137,7 @@ module grd_array_regs
   assign arm_bits = i_reg_req.wdata[NUM_PORTS-1:0];
   assign arm_write = write && addr == A_ARM;
   assign arm_refuse = arm_write && |(arm_bits & armed_r);
+  assign enable_refuse = write && addr == A_CTRL && i_reg_req.wdata[0] && i_link.unpaired;
 
   // Control and covariance window
   always_ff @(posedge i_clk) begin
@@ -144,11 +146,9 @@ module grd_array_regs
       pwr_shift_r  <= PWR_SHIFT_W'(8);
       cov_window_r <= '0;
     end else begin
-      if (write && addr == A_CTRL) begin
+      if (write && addr == A_CTRL && !enable_refuse) begin
         en_r        <= i_reg_req.wdata[0];
         pwr_shift_r <= i_reg_req.wdata[7:4];
-      end else if (i_link.evt_refused) begin
-        en_r <= 1'b0;
       end
       if (write && addr == A_COV_WINDOW) begin
         cov_window_r <= i_reg_req.wdata[COV_WINDOW_W-1:0];
@@ -229,7 +229,7 @@ module grd_array_regs
     end else begin
       weight_sat_r <= (weight_sat_r & ~flag_clear_sat) | i_sat;
       gain_limit_r <= (gain_limit_r & ~flag_clear_limit) | i_limit;
-      if (i_link.evt_refused) begin
+      if (enable_refuse) begin
         refused_r <= 1'b1;
       end else if (flags_write && i_reg_req.wdata[FLAG_REFUSED]) begin
         refused_r <= 1'b0;
@@ -245,10 +245,10 @@ module grd_array_regs
       if (i_link.evt_pair_error) begin
         pair_errors_r <= pair_errors_r + 32'd1;
       end
-      if (shadow_refuse || arm_refuse) begin
+      if (shadow_refuse || arm_refuse || enable_refuse) begin
         shadow_refused_r <= shadow_refused_r + 32'd1;
       end
-      o_irq_down  <= i_link.evt_down || i_link.evt_refused;
+      o_irq_down  <= i_link.evt_down || enable_refuse;
       o_irq_limit <= |(i_sat & ~weight_sat_r) || |(i_limit & ~gain_limit_r);
     end
   end
@@ -343,7 +343,7 @@ module grd_array_regs
       o_reg_rsp <= '0;
     end else begin
       o_reg_rsp.valid <= i_reg_req.valid;
-      o_reg_rsp.error <= shadow_refuse || arm_refuse;
+      o_reg_rsp.error <= shadow_refuse || arm_refuse || enable_refuse;
       o_reg_rsp.rdata <= read ? rdata : '0;
     end
   end
@@ -362,7 +362,7 @@ module grd_array_regs
   // Register checks
   // verilog_format: off
   a_refuse_only_writes: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      shadow_refuse || arm_refuse |-> write)
+      shadow_refuse || arm_refuse || enable_refuse |-> write)
     else $error("%m: refusal of a read");
   a_response_follows: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_reg_req.valid |=> o_reg_rsp.valid)
