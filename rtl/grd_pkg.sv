@@ -36,6 +36,7 @@ package grd_pkg;
   localparam int BUF_ADDR_W = 6;
   localparam int SBUF_RD_LAT = 2;
   localparam int DROP_RUN_W = 16;
+  localparam int TAG_W = 8;
   localparam int DC_W = 16;
   localparam int DC_FRAC = 10;
   localparam int HIST_BINS = 16;
@@ -193,6 +194,7 @@ package grd_pkg;
 
   // Asynchronous FIFO entry of one port
   typedef struct packed {
+    logic [TAG_W-1:0]      tag;
     logic [DROP_RUN_W-1:0] drops;
     logic                  mark;
     logic [RAW_W-1:0]      i;

@@ -5,7 +5,9 @@
 // the length of the run travels with the next accepted sample so that the core
 // can put erased samples in its place. A run of all ones marks a restart: the
 // first sample after a reset or after the core was away, which the core places
-// at the time base. The time-mark input is synchronized here and its rising
+// at the time base. Every sample also carries the low bits of the count of
+// edges since the reset release, so that the core can pair the samples of
+// array elements. The time-mark input is synchronized here and its rising
 // edge flags the sample captured two edges after the first flop saw it.
 module grd_ingest_wr
   import grd_pkg::*;
@@ -28,6 +30,7 @@ module grd_ingest_wr
   logic                  core_up;
   logic [DROP_RUN_W-1:0] run_r;
   logic                  drop;
+  logic [     TAG_W-1:0] tag_r;
 
   // FIFO write-side reset
   // The FIFO's write side is reset only while the core is in reset too, as at
@@ -82,8 +85,18 @@ module grd_ingest_wr
     end
   end
 
+  // Edge count, whatever happens to the sample
+  always_ff @(posedge i_smp_clk) begin
+    if (!i_smp_rst_n) begin
+      tag_r <= '0;
+    end else begin
+      tag_r <= tag_r + TAG_W'(1);
+    end
+  end
+
   // FIFO entry
   assign o_valid       = i_smp_rst_n;
+  assign o_entry.tag   = tag_r;
   assign o_entry.drops = run_r;
   assign o_entry.mark  = mark_sync && !mark_prev_r;
   assign o_entry.i     = i_smp_i;
@@ -100,6 +113,9 @@ module grd_ingest_wr
   a_run_restarts: assert property (@(posedge i_smp_clk) disable iff (!i_smp_rst_n)
       o_valid && i_ready |=> run_r == '0)
     else $error("%m: drop run kept after an accepted sample");
+  a_tag_counts: assert property (@(posedge i_smp_clk) disable iff (!i_smp_rst_n)
+      $past(i_smp_rst_n) |-> tag_r == $past(tag_r) + TAG_W'(1))
+    else $error("%m: edge count skipped an edge");
   a_no_push_in_reset: assert property (@(posedge i_smp_clk)
       !i_smp_rst_n |-> !o_valid)
     else $error("%m: sample offered while the sample domain is in reset");
