@@ -173,7 +173,9 @@ package grd_pkg;
   localparam int IRQ_PORT_DOWN = 11;
   localparam int IRQ_TIME_MARK = 12;
   localparam int IRQ_FROZEN_WRITE = 13;
-  localparam int IRQ_W = 14;
+  localparam int IRQ_ARRAY_DOWN = 14;
+  localparam int IRQ_ARRAY_LIMIT = 15;
+  localparam int IRQ_W = 16;
 
   // Dump flags
   localparam int DFLAG_SAT = 0;

@@ -10,6 +10,9 @@ rtl/frontend/grd_array_cov.sv
 rtl/frontend/grd_array_regs.sv
 rtl/frontend/grd_array.sv
 rtl/frontend/grd_notch.sv
+rtl/frontend/grd_ingest_port.sv
+rtl/frontend/grd_array_pair.sv
+rtl/frontend/grd_ingest_tail.sv
 rtl/frontend/grd_ingest.sv
 rtl/frontend/grd_sbuf_port.sv
 rtl/frontend/grd_sbuf.sv

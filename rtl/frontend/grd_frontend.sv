@@ -31,7 +31,13 @@ module grd_frontend
     output logic                                                          o_acq_smp_valid,
     output logic         [     PORT_W-1:0]                                o_acq_smp_port,
     output smp_t                                                          o_acq_smp,
-    output logic         [  SMP_IDX_W-1:0]                                o_acq_smp_index
+    output logic         [  SMP_IDX_W-1:0]                                o_acq_smp_index,
+    input  reg_req_t                                                      i_arr_reg_req,
+    output reg_rsp_t                                                      o_arr_reg_rsp,
+    output logic         [  NUM_PORTS-1:0]                                o_arr_commit,
+    output logic         [  NUM_PORTS-1:0][SMP_IDX_W-1:0]                 o_arr_commit_index,
+    output logic                                                          o_irq_array_down,
+    output logic                                                          o_irq_array_limit
 );
 
   logic [    ENG_W-1:0] slot_r;
@@ -40,6 +46,12 @@ module grd_frontend
   smp_t                 wr_smp;
   logic                 wr_mark;
   logic                 wr_realign;
+  logic                 wr_array;
+  logic [SMP_IDX_W-1:0] wr_index;
+  logic                 arr_time_valid;
+  logic [SMP_IDX_W-1:0] arr_time;
+  logic [   PORT_W-1:0] arr_count_element;
+  logic                 arr_count_live;
   logic [SMP_IDX_W-1:0] time_now;
   logic [SMP_IDX_W-1:0] time_next;
   logic                 mark_valid;
@@ -69,16 +81,31 @@ module grd_frontend
       .i_time_mark   (i_time_mark),
       .i_port_cfg    (i_port_cfg),
       .i_slot        (slot_r),
-      .i_port_up     (o_port_up),
-      .o_wr_valid    (wr_valid),
-      .o_wr_port     (wr_port),
-      .o_wr_smp      (wr_smp),
-      .o_wr_mark     (wr_mark),
-      .o_wr_realign  (wr_realign),
-      .o_port_down   (o_port_down),
-      .o_evt_overflow(o_evt_overflow),
-      .o_status      (o_port_status),
-      .o_hist        (o_hist)
+      .i_port_up          (o_port_up),
+      .i_ref_port         (i_tb_cfg.ref_port),
+      .i_time             (time_now),
+      .i_tic_next         (o_tb_status.tic_next),
+      .o_wr_valid         (wr_valid),
+      .o_wr_port          (wr_port),
+      .o_wr_smp           (wr_smp),
+      .o_wr_mark          (wr_mark),
+      .o_wr_realign       (wr_realign),
+      .o_wr_array         (wr_array),
+      .o_wr_index         (wr_index),
+      .o_port_down        (o_port_down),
+      .o_evt_overflow     (o_evt_overflow),
+      .o_status           (o_port_status),
+      .o_hist             (o_hist),
+      .o_arr_time_valid   (arr_time_valid),
+      .o_arr_time         (arr_time),
+      .o_arr_count_element(arr_count_element),
+      .o_arr_count_live   (arr_count_live),
+      .i_arr_reg_req      (i_arr_reg_req),
+      .o_arr_reg_rsp      (o_arr_reg_rsp),
+      .o_arr_commit       (o_arr_commit),
+      .o_arr_commit_index (o_arr_commit_index),
+      .o_irq_array_down   (o_irq_array_down),
+      .o_irq_array_limit  (o_irq_array_limit)
   );
 
   grd_sbuf #(
@@ -93,6 +120,8 @@ module grd_frontend
       .i_wr_smp    (wr_smp),
       .i_wr_mark   (wr_mark),
       .i_wr_realign(wr_realign),
+      .i_wr_array  (wr_array),
+      .i_wr_index  (wr_index),
       .i_port_down (o_port_down),
       .i_time      (time_now),
       .i_time_next (time_next),
@@ -108,28 +137,32 @@ module grd_frontend
   grd_timebase #(
       .NUM_PORTS(NUM_PORTS)
   ) u_timebase (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (i_tb_cfg),
-      .i_wr_index  (o_wr_index),
-      .i_port_up   (o_port_up),
-      .i_mark_valid(mark_valid),
-      .i_mark_port (mark_port),
-      .i_mark_index(mark_index),
-      .o_time      (time_now),
-      .o_time_next (time_next),
-      .o_status    (o_tb_status),
-      .o_pps       (o_pps),
-      .o_tic       (o_tic),
-      .o_tic_index (o_tic_index),
-      .o_evt_mark  (o_evt_mark)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_tb_cfg),
+      .i_wr_index   (o_wr_index),
+      .i_port_up    (o_port_up),
+      .i_mark_valid (mark_valid),
+      .i_mark_port  (mark_port),
+      .i_mark_index (mark_index),
+      .i_arr_valid  (arr_time_valid),
+      .i_arr_time   (arr_time),
+      .i_arr_element(arr_count_element),
+      .i_arr_live   (arr_count_live),
+      .o_time       (time_now),
+      .o_time_next  (time_next),
+      .o_status     (o_tb_status),
+      .o_pps        (o_pps),
+      .o_tic        (o_tic),
+      .o_tic_index  (o_tic_index),
+      .o_evt_mark   (o_evt_mark)
   );
 
   // Samples as they are written, with their index, for the acquisition engine
   assign o_acq_smp_valid = wr_valid;
   assign o_acq_smp_port  = wr_port;
   assign o_acq_smp       = wr_smp;
-  assign o_acq_smp_index = wr_realign ? time_now
+  assign o_acq_smp_index = wr_array ? wr_index : wr_realign ? time_now
       : o_wr_index[32'(wr_port) < NUM_PORTS ? wr_port : '0];
 
   // Parameter checks

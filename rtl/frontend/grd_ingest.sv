@@ -5,10 +5,11 @@
 // sample per clock: the head pops the FIFO (or puts in an erased sample for
 // each drop the write side reported), then come DC-offset removal, pulse
 // blanking, the two notch filters and requantization, and the result goes to
-// the sample buffer. The head also decides when a port goes down and comes
-// back up.
+// the sample buffer. In array mode the array head takes whole rounds instead
+// and the combiner turns them into beams between blanking and the notches.
 module grd_ingest
   import grd_pkg::*;
+  import grd_array_pkg::*;
 #(
     parameter int NUM_PORTS = LARGE_PORTS
 ) (
@@ -22,119 +23,164 @@ module grd_ingest
     input  port_cfg_t    [NUM_PORTS-1:0]                                i_port_cfg,
     input  logic         [   PORT_W-1:0]                                i_slot,
     input  logic         [NUM_PORTS-1:0]                                i_port_up,
+    input  logic         [   PORT_W-1:0]                                i_ref_port,
+    input  logic         [SMP_IDX_W-1:0]                                i_time,
+    input  logic         [SMP_IDX_W-1:0]                                i_tic_next,
     output logic                                                        o_wr_valid,
     output logic         [   PORT_W-1:0]                                o_wr_port,
     output smp_t                                                        o_wr_smp,
     output logic                                                        o_wr_mark,
     output logic                                                        o_wr_realign,
+    output logic                                                        o_wr_array,
+    output logic         [SMP_IDX_W-1:0]                                o_wr_index,
     output logic         [NUM_PORTS-1:0]                                o_port_down,
     output logic         [NUM_PORTS-1:0]                                o_evt_overflow,
     output port_status_t [NUM_PORTS-1:0]                                o_status,
-    output logic         [NUM_PORTS-1:0][HIST_BINS-1:0][HIST_CNT_W-1:0] o_hist
+    output logic         [NUM_PORTS-1:0][HIST_BINS-1:0][HIST_CNT_W-1:0] o_hist,
+
+    // Array count for the time base
+    output logic                 o_arr_time_valid,
+    output logic [SMP_IDX_W-1:0] o_arr_time,
+    output logic [   PORT_W-1:0] o_arr_count_element,
+    output logic                 o_arr_count_live,
+
+    // Array registers, commits and interrupt causes
+    input  reg_req_t                                i_arr_reg_req,
+    output reg_rsp_t                                o_arr_reg_rsp,
+    output logic     [NUM_PORTS-1:0]                o_arr_commit,
+    output logic     [NUM_PORTS-1:0][SMP_IDX_W-1:0] o_arr_commit_index,
+    output logic                                    o_irq_array_down,
+    output logic                                    o_irq_array_limit
 );
 
   localparam int FIFO_DEPTH_LOG2 = 4;
   localparam int FIFO_DEPTH = 1 << FIFO_DEPTH_LOG2;
-  localparam int ENTRY_W = $bits(fe_entry_t);
-  localparam int WATCHDOG_W = $clog2(PORT_WATCHDOG_CYCLES) + 1;
-  localparam int Y_W = DC_W + 1;
+  localparam int Y_W = ARR_Y_W;
   localparam int LEVEL_SCALE_W = DC_W;
-  localparam int BIASED_W = Y_W + 1;
-  localparam int QUANT_SHIFT = 11;
-  localparam logic signed [BIASED_W-1:0] QUANT_BIAS = BIASED_W'(16384);
   localparam logic signed [LEVEL_W:0] LEVEL_OFFSET = (LEVEL_W + 1)'(15);
-  localparam int NOTCH_LAT = 3;
-  localparam int SIDE_DEPTH = NOTCHES * NOTCH_LAT;
+
+  // The array's port down follows its rounds to the buffer: from the decision
+  // a round's last beam is written ARRAY_LAT + 14 cycles later, and the first
+  // beam of a round decided one frame after the down ARRAY_LAT + 15 cycles later.
+  localparam int DOWN_DELAY = ARRAY_LAT + 14;
+  localparam int ENABLE_GUARD = 16;
+  localparam int DISABLE_GUARD = 32;
 
   // Ports padded to the four slots, absent ports read as idle
-  fe_entry_t   [ TDM_SLOTS-1:0]                                     fifo_data;
-  logic        [ TDM_SLOTS-1:0]                                     fifo_valid;
-  logic        [ TDM_SLOTS-1:0]                                     fifo_peer_down;
-  logic        [ TDM_SLOTS-1:0]                                     port_head_up;
-  logic        [ TDM_SLOTS-1:0][DROP_RUN_W-1:0]                     port_inserted;
-  logic        [ TDM_SLOTS-1:0]                                     port_lost;
-  logic        [ TDM_SLOTS-1:0]                                     port_await;
-  logic        [ TDM_SLOTS-1:0]                                     port_in_reset;
-  port_cfg_t   [ TDM_SLOTS-1:0]                                     cfg;
-  logic        [ TDM_SLOTS-1:0][      DC_W-1:0]                     port_dc_i;
-  logic        [ TDM_SLOTS-1:0][      DC_W-1:0]                     port_dc_q;
+  fe_entry_t   [ TDM_SLOTS-1:0]                                   fifo_data;
+  logic        [ TDM_SLOTS-1:0]                                   fifo_valid;
+  logic        [ TDM_SLOTS-1:0]                                   fifo_peer_down;
+  logic        [ TDM_SLOTS-1:0]                                   port_head_up;
+  logic        [ TDM_SLOTS-1:0][DROP_RUN_W-1:0]                   port_inserted;
+  logic        [ TDM_SLOTS-1:0]                                   port_lost;
+  logic        [ TDM_SLOTS-1:0]                                   port_await;
+  logic        [ TDM_SLOTS-1:0]                                   port_in_reset;
+  port_cfg_t   [ TDM_SLOTS-1:0]                                   cfg;
+  logic        [ TDM_SLOTS-1:0][      DC_W-1:0]                   port_dc_i;
+  logic        [ TDM_SLOTS-1:0][      DC_W-1:0]                   port_dc_q;
+  logic        [   NOTCHES-1:0][ NUM_PORTS-1:0][NOTCH_FREQ_W-1:0] notch_freq;
+  logic        [ NUM_PORTS-1:0][   NOTCHES-1:0][NOTCH_FREQ_W-1:0] notch_freq_port;
 
-  // Notch settings and live frequencies, per notch and port
-  logic        [   NOTCHES-1:0][ NUM_PORTS-1:0]                     notch_en;
-  logic        [   NOTCHES-1:0][ NUM_PORTS-1:0][NOTCH_RADIUS_W-1:0] notch_radius;
-  logic        [   NOTCHES-1:0][ NUM_PORTS-1:0][  NOTCH_STEP_W-1:0] notch_step;
-  logic        [   NOTCHES-1:0][ NUM_PORTS-1:0][  NOTCH_FREQ_W-1:0] notch_start;
-  logic        [   NOTCHES-1:0][ NUM_PORTS-1:0][  NOTCH_FREQ_W-1:0] notch_freq;
+  // Per-port head actions, from the array head or the port's own slot
+  logic        [ NUM_PORTS-1:0]                                   port_pop;
+  logic        [ NUM_PORTS-1:0]                                   port_insert;
+  logic        [ NUM_PORTS-1:0]                                   port_skip;
+  logic        [ NUM_PORTS-1:0]                                   port_go_up;
+  logic        [ NUM_PORTS-1:0]                                   port_restart;
+  logic        [ NUM_PORTS-1:0]                                   port_clear_await;
+  logic        [ NUM_PORTS-1:0][DROP_RUN_W-1:0]                   port_drops;
+
+  // Array head
+  logic        [ NUM_PORTS-1:0]                                   arr_pop;
+  logic        [ NUM_PORTS-1:0]                                   arr_insert;
+  logic        [ NUM_PORTS-1:0]                                   arr_skip;
+  logic        [ NUM_PORTS-1:0]                                   arr_go_live;
+  logic        [ NUM_PORTS-1:0]                                   arr_clear_await;
+  logic        [ NUM_PORTS-1:0][DROP_RUN_W-1:0]                   arr_drops;
+  logic                                                           arr_active;
+  logic                                                           arr_leave;
+  logic                                                           arr_emit_valid;
+  logic                                                           arr_emit_erased;
+  logic        [     RAW_W-1:0]                                   arr_emit_i;
+  logic        [     RAW_W-1:0]                                   arr_emit_q;
+  logic                                                           arr_emit_mark;
+  logic                                                           arr_emit_first;
+  logic        [     TAG_W-1:0]                                   arr_emit_tag;
+  logic        [ SMP_IDX_W-1:0]                                   arr_emit_index;
+  logic                                                           arr_up;
+  logic                                                           arr_unpaired;
+  logic                                                           arr_port_down;
+  logic                                                           arr_evt_down;
+  logic                                                           arr_evt_pair_error;
+  arr_ctrl_t                                                      arr_ctrl;
+  arr_link_t                                                      arr_link;
 
   // Head decision for the port of this slot
-  fe_entry_t                                                        head_entry;
-  logic                                                             head_up;
-  logic                                                             head_pop;
-  logic                                                             head_emit;
-  logic                                                             head_erased;
-  logic                                                             head_realign;
-  logic                                                             head_go_up;
-  logic                                                             head_restart;
-  logic                                                             head_clear_await;
-  logic                                                             head_insert;
-  logic                                                             head_skip;
-  logic        [DROP_RUN_W-1:0]                                     head_drops;
+  fe_entry_t                                                      head_entry;
+  logic                                                           unused_tag;
+  logic                                                           head_up;
+  logic                                                           head_pop;
+  logic                                                           head_emit;
+  logic                                                           head_erased;
+  logic                                                           head_realign;
+  logic                                                           head_go_up;
+  logic                                                           head_restart;
+  logic                                                           head_clear_await;
+  logic                                                           head_insert;
+  logic                                                           head_skip;
+  logic        [DROP_RUN_W-1:0]                                   head_drops;
 
   // Pipeline registers
-  logic                                                             s1_valid_r;
-  logic        [    PORT_W-1:0]                                     s1_port_r;
-  logic                                                             s1_erased_r;
-  logic        [     RAW_W-1:0]                                     s1_i_r;
-  logic        [     RAW_W-1:0]                                     s1_q_r;
-  logic                                                             s1_mark_r;
-  logic                                                             s1_realign_r;
-  logic                                                             s1_up_r;
+  logic                                                           s1_valid_r;
+  logic        [    PORT_W-1:0]                                   s1_port_r;
+  logic                                                           s1_erased_r;
+  logic        [     RAW_W-1:0]                                   s1_i_r;
+  logic        [     RAW_W-1:0]                                   s1_q_r;
+  logic                                                           s1_mark_r;
+  logic                                                           s1_realign_r;
+  logic                                                           s1_up_r;
+  logic                                                           s1_array_r;
+  logic        [ SMP_IDX_W-1:0]                                   s1_index_r;
 
-  logic                                                             s2_valid_r;
-  logic        [    PORT_W-1:0]                                     s2_port_r;
-  logic                                                             s2_erased_r;
-  logic signed [       Y_W-1:0]                                     s2_y_i_r;
-  logic signed [       Y_W-1:0]                                     s2_y_q_r;
-  logic                                                             s2_mark_r;
-  logic                                                             s2_realign_r;
-  logic                                                             s2_up_r;
+  logic                                                           s2_valid_r;
+  logic        [    PORT_W-1:0]                                   s2_port_r;
+  logic                                                           s2_erased_r;
+  logic signed [       Y_W-1:0]                                   s2_y_i_r;
+  logic signed [       Y_W-1:0]                                   s2_y_q_r;
+  logic                                                           s2_mark_r;
+  logic                                                           s2_realign_r;
+  logic                                                           s2_up_r;
+  logic                                                           s2_array_r;
+  logic        [ SMP_IDX_W-1:0]                                   s2_index_r;
 
-  logic                                                             s3_valid_r;
-  logic        [    PORT_W-1:0]                                     s3_port_r;
-  logic                                                             s3_blanked_r;
-  logic                                                             s3_erased_r;
-  logic signed [       Y_W-1:0]                                     s3_y_i_r;
-  logic signed [       Y_W-1:0]                                     s3_y_q_r;
-  logic                                                             s3_mark_r;
-  logic                                                             s3_realign_r;
-  logic                                                             s3_up_r;
+  logic                                                           s3_valid_r;
+  logic        [    PORT_W-1:0]                                   s3_port_r;
+  logic                                                           s3_blanked_r;
+  logic                                                           s3_erased_r;
+  logic signed [       Y_W-1:0]                                   s3_y_i_r;
+  logic signed [       Y_W-1:0]                                   s3_y_q_r;
+  logic                                                           s3_mark_r;
+  logic                                                           s3_realign_r;
+  logic                                                           s3_up_r;
+  logic                                                           s3_array_r;
+  logic        [ SMP_IDX_W-1:0]                                   s3_index_r;
 
-  // Notch chain and the sample's other fields beside it
-  logic signed [     NOTCHES:0][       Y_W-1:0]                     notch_y_i;
-  logic signed [     NOTCHES:0][       Y_W-1:0]                     notch_y_q;
-  logic        [  SIDE_DEPTH:0]                                     side_valid;
-  logic        [  SIDE_DEPTH:0][    PORT_W-1:0]                     side_port;
-  logic        [  SIDE_DEPTH:0]                                     side_erased;
-  logic        [  SIDE_DEPTH:0]                                     side_mark;
-  logic        [  SIDE_DEPTH:0]                                     side_realign;
-  logic        [  SIDE_DEPTH:0]                                     side_up;
-
-  logic                                                             s4_valid_r;
-  logic        [    PORT_W-1:0]                                     s4_port_r;
-  smp_t                                                             s4_smp_r;
-  logic                                                             s4_mark_r;
-  logic                                                             s4_realign_r;
+  // Combiner, and the up state of idle slots delayed to match it
+  arr_smp_t                                                       arr_in;
+  arr_smp_t                                                       arr_out;
+  arr_smp_t                                                       tail_in;
+  logic                                                           tail_array;
+  logic        [ ARRAY_LAT-1:0]                                   idle_up_r;
+  logic        [ ARRAY_LAT-1:0]                                   idle_array_r;
 
   // Datapath
-  logic signed [       Y_W-1:0]                                     s1_y_i;
-  logic signed [       Y_W-1:0]                                     s1_y_q;
-  logic signed [       Y_W-1:0]                                     s2_step_i;
-  logic signed [       Y_W-1:0]                                     s2_step_q;
-  logic        [       Y_W-1:0]                                     s2_mag_i;
-  logic        [       Y_W-1:0]                                     s2_mag_q;
-  logic                                                             s2_blank;
-  logic        [     RAW_W-1:0]                                     quant_code_i;
-  logic        [     RAW_W-1:0]                                     quant_code_q;
+  logic signed [       Y_W-1:0]                                   s1_y_i;
+  logic signed [       Y_W-1:0]                                   s1_y_q;
+  logic signed [       Y_W-1:0]                                   s2_step_i;
+  logic signed [       Y_W-1:0]                                   s2_step_q;
+  logic        [       Y_W-1:0]                                   s2_mag_i;
+  logic        [       Y_W-1:0]                                   s2_mag_q;
+  logic                                                           s2_blank;
 
   function automatic logic signed [Y_W-1:0] scaled_level(logic [RAW_W-1:0] code);
     logic signed [LEVEL_W:0] level;
@@ -146,235 +192,73 @@ module grd_ingest
     return value[Y_W-1] ? Y_W'(-value) : Y_W'(value);
   endfunction
 
-  function automatic logic [RAW_W-1:0] requantize(logic signed [Y_W-1:0] value);
-    logic signed [BIASED_W-1:0] biased;
-    biased = BIASED_W'(value) + QUANT_BIAS;
-    if (biased[BIASED_W-1]) begin
-      return '0;
-    end else if (|biased[BIASED_W-2:QUANT_SHIFT+RAW_W]) begin
-      return '1;
-    end else begin
-      return biased[QUANT_SHIFT+:RAW_W];
-    end
-  endfunction
-
   // Per-port FIFO, write side and head state
   for (genvar p = 0; p < TDM_SLOTS; p++) begin : g_port
     if (p < NUM_PORTS) begin : g_present
-      fe_entry_t                  wr_entry;
-      logic                       wr_ready;
-      logic                       wr_peer_down;
-      logic                       wr_valid;
-      logic                       fifo_rst_n;
-      logic                       in_reset;
-      logic                       await_r;
-      logic                       head_sel;
-      logic      [WATCHDOG_W-1:0] watchdog_r;
-      logic                       watchdog_expired;
-      logic                       go_down;
-      logic                       head_up_r;
-      logic      [DROP_RUN_W-1:0] inserted_r;
+      logic head_sel;
 
-      grd_ingest_wr u_wr (
-          .i_smp_clk   (i_smp_clk[p]),
-          .i_smp_rst_n (i_smp_rst_n[p]),
-          .i_smp_i     (i_smp_i[p]),
-          .i_smp_q     (i_smp_q[p]),
-          .i_time_mark (i_time_mark),
-          .i_core_rst_n(i_rst_n),
-          .o_fifo_rst_n(fifo_rst_n),
-          .i_ready     (wr_ready),
-          .i_peer_down (wr_peer_down),
-          .o_valid     (wr_valid),
-          .o_entry     (wr_entry)
+      assign head_sel            = i_slot == PORT_W'(p);
+      assign cfg[p]              = i_port_cfg[p];
+
+      // Head actions on this port
+      assign port_pop[p]         = arr_active ? arr_pop[p] : head_sel && head_pop;
+      assign port_insert[p]      = arr_active ? arr_insert[p] : head_sel && head_insert;
+      assign port_skip[p]        = arr_active ? arr_skip[p] : head_sel && head_skip;
+      assign port_go_up[p]       = arr_active ? arr_go_live[p] : head_sel && head_go_up;
+      assign port_restart[p]     = !arr_active && head_sel && head_restart;
+      assign port_clear_await[p] = arr_active ? arr_clear_await[p] : head_sel && head_clear_await;
+      assign port_drops[p]       = arr_active ? arr_drops[p] : head_sel ? head_drops : '0;
+
+      grd_ingest_port #(
+          .FIFO_DEPTH_LOG2(FIFO_DEPTH_LOG2)
+      ) u_port (
+          .i_clk           (i_clk),
+          .i_rst_n         (i_rst_n),
+          .i_smp_clk       (i_smp_clk[p]),
+          .i_smp_rst_n     (i_smp_rst_n[p]),
+          .i_smp_i         (i_smp_i[p]),
+          .i_smp_q         (i_smp_q[p]),
+          .i_time_mark     (i_time_mark),
+          .i_dc_en         (i_port_cfg[p].dc_en),
+          .i_hist_window   (i_port_cfg[p].hist_window),
+          .o_fifo_valid    (fifo_valid[p]),
+          .o_fifo_data     (fifo_data[p]),
+          .o_fifo_peer_down(fifo_peer_down[p]),
+          .i_pop           (port_pop[p]),
+          .i_insert        (port_insert[p]),
+          .i_skip          (port_skip[p]),
+          .i_go_up         (port_go_up[p]),
+          .i_restart       (port_restart[p]),
+          .i_clear_await   (port_clear_await[p]),
+          .i_drops         (port_drops[p]),
+          .i_leave         (arr_leave),
+          .i_arr_active    (arr_active),
+          .i_arr_port_down (arr_port_down),
+          .o_up            (port_head_up[p]),
+          .o_inserted      (port_inserted[p]),
+          .o_lost          (port_lost[p]),
+          .o_await         (port_await[p]),
+          .o_in_reset      (port_in_reset[p]),
+          .i_hist_valid    (s1_valid_r && !s1_erased_r && s1_port_r == PORT_W'(p)),
+          .i_code_i        (s1_i_r),
+          .i_code_q        (s1_q_r),
+          .i_dc_take       (s2_valid_r && !s2_erased_r && s2_port_r == PORT_W'(p)),
+          .i_dc_step_i     (s2_step_i),
+          .i_dc_step_q     (s2_step_q),
+          .i_blanked       (s3_valid_r && s3_blanked_r && s3_port_r == PORT_W'(p)),
+          .o_dc_i          (port_dc_i[p]),
+          .o_dc_q          (port_dc_q[p]),
+          .i_port_up       (i_port_up[p]),
+          .i_notch_freq    (notch_freq_port[p]),
+          .o_port_down     (o_port_down[p]),
+          .o_evt_overflow  (o_evt_overflow[p]),
+          .o_status        (o_status[p]),
+          .o_hist          (o_hist[p])
       );
 
-      grd_async_fifo #(
-          .WIDTH     (ENTRY_W),
-          .DEPTH_LOG2(FIFO_DEPTH_LOG2)
-      ) u_fifo (
-          .i_wr_clk      (i_smp_clk[p]),
-          .i_wr_rst_n    (fifo_rst_n),
-          .i_wr_valid    (wr_valid),
-          .o_wr_ready    (wr_ready),
-          .i_wr_data     (wr_entry),
-          .o_wr_peer_down(wr_peer_down),
-          .i_rd_clk      (i_clk),
-          .i_rd_rst_n    (i_rst_n),
-          .o_rd_valid    (fifo_valid[p]),
-          .i_rd_ready    (head_sel && head_pop),
-          .o_rd_data     (fifo_data[p]),
-          .o_rd_peer_down(fifo_peer_down[p])
-      );
-
-      assign head_sel = i_slot == PORT_W'(p);
-      assign cfg[p]   = i_port_cfg[p];
-
-      // Sample-domain reset, seen as a level in the core
-      grd_sync #(
-          .WIDTH (1),
-          .STAGES(2)
-      ) u_reset_sync (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_d    (!i_smp_rst_n[p]),
-          .o_q    (in_reset)
-      );
-
-      // After a reset of the sample domain, entries left from before it are
-      // dropped until the restart mark arrives with the first new sample.
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          await_r <= 1'b0;
-        end else begin
-          if (in_reset) begin
-            await_r <= 1'b1;
-          end else if (head_sel && head_clear_await) begin
-            await_r <= 1'b0;
-          end
-        end
+      for (genvar k = 0; k < NOTCHES; k++) begin : g_notch_freq
+        assign notch_freq_port[p][k] = notch_freq[k][p];
       end
-
-      // Up state and erased-sample insertion
-      // A reset or a stopped clock takes the port down in any cycle, not only in
-      // its slot. A restart mark on a port that is up takes it down and brings
-      // it straight back at the time base.
-      assign port_lost[p]     = head_up_r && (in_reset || fifo_peer_down[p] || watchdog_expired);
-      assign port_await[p]    = await_r;
-      assign port_in_reset[p] = in_reset;
-      assign go_down          = port_lost[p] || (head_sel && head_restart);
-
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n || port_lost[p] || in_reset) begin
-          head_up_r  <= 1'b0;
-          inserted_r <= '0;
-        end else if (head_sel) begin
-          if (head_go_up || head_restart) begin
-            head_up_r  <= 1'b1;
-            inserted_r <= '0;
-          end else if (head_insert || head_skip) begin
-            inserted_r <= inserted_r + DROP_RUN_W'(1);
-          end else if (head_pop) begin
-            inserted_r <= '0;
-          end
-        end
-      end
-
-      // Stopped-clock watchdog
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n || !head_up_r || fifo_valid[p]) begin
-          watchdog_r <= '0;
-        end else if (watchdog_r != WATCHDOG_W'(PORT_WATCHDOG_CYCLES)) begin
-          watchdog_r <= watchdog_r + WATCHDOG_W'(1);
-        end
-      end
-
-      assign watchdog_expired = watchdog_r == WATCHDOG_W'(PORT_WATCHDOG_CYCLES);
-      assign port_head_up[p]  = head_up_r;
-      assign port_inserted[p] = inserted_r;
-
-      // Status counters and events
-      logic [          31:0] drop_count_r;
-      logic [DROP_RUN_W-1:0] drop_add_r;
-      logic [          31:0] blank_count_r;
-      logic [          15:0] down_count_r;
-      logic                  port_down_r;
-      logic                  overflow_r;
-
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          drop_count_r  <= '0;
-          drop_add_r    <= '0;
-          blank_count_r <= '0;
-          down_count_r  <= '0;
-          port_down_r   <= 1'b0;
-          overflow_r    <= 1'b0;
-        end else begin
-          port_down_r  <= go_down;
-          overflow_r   <= head_sel && head_drops != '0;
-          drop_add_r   <= head_sel ? head_drops : '0;
-          drop_count_r <= drop_count_r + 32'(drop_add_r);
-          if (go_down) begin
-            down_count_r <= down_count_r + 16'd1;
-          end
-          if (s3_valid_r && s3_blanked_r && s3_port_r == PORT_W'(p)) begin
-            blank_count_r <= blank_count_r + 32'd1;
-          end
-        end
-      end
-
-      // DC estimate
-      logic        [DC_W-1:0] dc_i_r;
-      logic        [DC_W-1:0] dc_q_r;
-      logic signed [ Y_W-1:0] dc_sum_i;
-      logic signed [ Y_W-1:0] dc_sum_q;
-      logic                   dc_take;
-
-      assign dc_take  = s2_valid_r && !s2_erased_r && s2_port_r == PORT_W'(p);
-      assign dc_sum_i = $signed({dc_i_r[DC_W-1], dc_i_r}) + s2_step_i;
-      assign dc_sum_q = $signed({dc_q_r[DC_W-1], dc_q_r}) + s2_step_q;
-
-      // The estimate stays between the old value and 1024 x, so 16 bits never wrap
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n || !cfg[p].dc_en) begin
-          dc_i_r <= '0;
-          dc_q_r <= '0;
-        end else if (dc_take) begin
-          dc_i_r <= dc_sum_i[DC_W-1:0];
-          dc_q_r <= dc_sum_q[DC_W-1:0];
-        end
-      end
-
-      // verilog_format: off
-      a_dc_no_wrap: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          dc_take && cfg[p].dc_en |-> dc_sum_i[Y_W-1] == dc_sum_i[DC_W-1] && dc_sum_q[Y_W-1] == dc_sum_q[DC_W-1])
-        else $error("%m: DC estimate left its 16-bit range");
-      // verilog_format: on
-
-      // Histogram of the input codes
-      logic [31:0] hist_seq;
-
-      grd_hist u_hist (
-          .i_clk   (i_clk),
-          .i_rst_n (i_rst_n),
-          .i_valid (s1_valid_r && !s1_erased_r && s1_port_r == PORT_W'(p)),
-          .i_code_i(s1_i_r),
-          .i_code_q(s1_q_r),
-          .i_window(cfg[p].hist_window),
-          .o_bins  (o_hist[p]),
-          .o_seq   (hist_seq)
-      );
-
-      assign port_dc_i[p]            = dc_i_r;
-      assign port_dc_q[p]            = dc_q_r;
-      assign o_port_down[p]          = port_down_r;
-      assign o_evt_overflow[p]       = overflow_r;
-      assign o_status[p].up          = i_port_up[p];
-      assign o_status[p].overflow    = overflow_r;
-      assign o_status[p].drop_count  = drop_count_r;
-      assign o_status[p].blank_count = blank_count_r;
-      assign o_status[p].dc_i        = dc_i_r;
-      assign o_status[p].dc_q        = dc_q_r;
-      assign o_status[p].hist_seq    = hist_seq;
-      assign o_status[p].down_count  = down_count_r;
-
-      for (genvar k = 0; k < NOTCHES; k++) begin : g_notch_cfg
-        assign notch_en[k][p]            = cfg[p].notch_en[k];
-        assign notch_radius[k][p]        = cfg[p].notch_radius[k];
-        assign notch_step[k][p]          = cfg[p].notch_step[k];
-        assign notch_start[k][p]         = cfg[p].notch_start[k];
-        assign o_status[p].notch_freq[k] = notch_freq[k][p];
-      end
-
-      // Handshake checks
-      // verilog_format: off
-      a_pop_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          head_sel && head_pop |-> fifo_valid[p])
-        else $error("%m: pop from an empty FIFO");
-      a_insert_bounded: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          head_up_r && fifo_valid[p] |-> inserted_r <= fifo_data[p].drops)
-        else $error("%m: more erased samples than drops");
-      // verilog_format: on
     end else begin : g_absent
       assign fifo_data[p]      = '0;
       assign fifo_valid[p]     = 1'b0;
@@ -391,7 +275,10 @@ module grd_ingest
   end
 
   // Head: pop, insert an erased sample, or discard
+  // The array-off head places samples by the port's own count, so it leaves
+  // the tag alone.
   assign head_entry = fifo_data[i_slot];
+  assign unused_tag = ^head_entry.tag;
   assign head_up    = port_head_up[i_slot];
 
   always_comb begin
@@ -405,7 +292,7 @@ module grd_ingest
     head_insert      = 1'b0;
     head_skip        = 1'b0;
     head_drops       = '0;
-    if (fifo_valid[i_slot] && !port_lost[i_slot]) begin
+    if (fifo_valid[i_slot] && !port_lost[i_slot] && !arr_active) begin
       if (port_await[i_slot]) begin
         // Waiting for the restart mark: entries from before the reset are
         // dropped. No more than a FIFO's worth can be left, so the wait ends
@@ -447,35 +334,99 @@ module grd_ingest
     end
   end
 
+  // Array head
+  grd_array_pair #(
+      .NUM_PORTS    (NUM_PORTS),
+      .FIFO_DEPTH   (FIFO_DEPTH),
+      .DOWN_DELAY   (DOWN_DELAY),
+      .ENABLE_GUARD (ENABLE_GUARD),
+      .DISABLE_GUARD(DISABLE_GUARD)
+  ) u_pair (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_slot          (i_slot),
+      .i_en            (arr_ctrl.en),
+      .i_ref_port      (i_ref_port),
+      .i_time          (i_time),
+      .i_fifo_valid    (fifo_valid[NUM_PORTS-1:0]),
+      .i_fifo_data     (fifo_data[NUM_PORTS-1:0]),
+      .i_live          (port_head_up[NUM_PORTS-1:0]),
+      .i_lost          (port_lost[NUM_PORTS-1:0]),
+      .i_await         (port_await[NUM_PORTS-1:0]),
+      .i_in_reset      (port_in_reset[NUM_PORTS-1:0]),
+      .i_inserted      (port_inserted[NUM_PORTS-1:0]),
+      .o_pop           (arr_pop),
+      .o_insert        (arr_insert),
+      .o_skip          (arr_skip),
+      .o_go_live       (arr_go_live),
+      .o_clear_await   (arr_clear_await),
+      .o_drops         (arr_drops),
+      .o_active        (arr_active),
+      .o_leave         (arr_leave),
+      .o_emit_valid    (arr_emit_valid),
+      .o_emit_erased   (arr_emit_erased),
+      .o_emit_i        (arr_emit_i),
+      .o_emit_q        (arr_emit_q),
+      .o_emit_mark     (arr_emit_mark),
+      .o_emit_first    (arr_emit_first),
+      .o_emit_tag      (arr_emit_tag),
+      .o_emit_index    (arr_emit_index),
+      .o_up            (arr_up),
+      .o_unpaired      (arr_unpaired),
+      .o_port_down     (arr_port_down),
+      .o_time_valid    (o_arr_time_valid),
+      .o_time          (o_arr_time),
+      .o_count_element (o_arr_count_element),
+      .o_count_live    (o_arr_count_live),
+      .o_evt_down      (arr_evt_down),
+      .o_evt_pair_error(arr_evt_pair_error)
+  );
+
   // Stage 1: head sample
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
     end else begin
-      s1_valid_r <= head_emit;
+      s1_valid_r <= arr_active ? arr_emit_valid : head_emit;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_port_r    <= i_slot;
-    s1_erased_r  <= head_erased;
-    s1_i_r       <= head_erased ? '0 : head_entry.i;
-    s1_q_r       <= head_erased ? '0 : head_entry.q;
-    s1_mark_r    <= !head_erased && head_entry.mark;
-    s1_realign_r <= head_realign;
+    s1_port_r  <= i_slot;
+    s1_index_r <= arr_emit_index;
+    if (arr_active) begin
+      s1_erased_r  <= arr_emit_erased;
+      s1_i_r       <= arr_emit_i;
+      s1_q_r       <= arr_emit_q;
+      s1_mark_r    <= arr_emit_mark;
+      s1_realign_r <= arr_emit_first;
+    end else begin
+      s1_erased_r  <= head_erased;
+      s1_i_r       <= head_erased ? '0 : head_entry.i;
+      s1_q_r       <= head_erased ? '0 : head_entry.q;
+      s1_mark_r    <= !head_erased && head_entry.mark;
+      s1_realign_r <= head_realign;
+    end
   end
 
   // The slot's up state travels with it, so that the notches clear a port's
-  // state only in slots behind its last sample
+  // state only in slots behind its last sample. In array mode every port is
+  // up while the array is.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s1_up_r <= 1'b0;
-      s2_up_r <= 1'b0;
-      s3_up_r <= 1'b0;
+      s1_up_r    <= 1'b0;
+      s2_up_r    <= 1'b0;
+      s3_up_r    <= 1'b0;
+      s1_array_r <= 1'b0;
+      s2_array_r <= 1'b0;
+      s3_array_r <= 1'b0;
     end else begin
-      s1_up_r <= head_up;
-      s2_up_r <= s1_up_r;
-      s3_up_r <= s2_up_r;
+      s1_up_r    <= arr_active ? arr_up : head_up;
+      s2_up_r    <= s1_up_r;
+      s3_up_r    <= s2_up_r;
+      s1_array_r <= arr_active;
+      s2_array_r <= s1_array_r;
+      s3_array_r <= s2_array_r;
     end
   end
 
@@ -506,6 +457,7 @@ module grd_ingest
     s2_y_q_r     <= s1_y_q;
     s2_mark_r    <= s1_mark_r;
     s2_realign_r <= s1_realign_r;
+    s2_index_r   <= s1_index_r;
   end
 
   // DC update step and pulse blanking
@@ -532,85 +484,102 @@ module grd_ingest
     s3_y_q_r     <= s2_y_q_r;
     s3_mark_r    <= s2_mark_r;
     s3_realign_r <= s2_realign_r;
+    s3_index_r   <= s2_index_r;
   end
 
-  // Notch filters
-  assign notch_y_i[0]    = s3_y_i_r;
-  assign notch_y_q[0]    = s3_y_q_r;
-  assign side_valid[0]   = s3_valid_r;
-  assign side_port[0]    = s3_port_r;
-  assign side_erased[0]  = s3_erased_r;
-  assign side_mark[0]    = s3_mark_r;
-  assign side_realign[0] = s3_realign_r;
-  assign side_up[0]      = s3_up_r;
+  // Combiner
+  assign arr_in = '{
+          valid: s3_valid_r && s3_array_r,
+          port: s3_port_r,
+          erased: s3_erased_r,
+          y_i: s3_y_i_r,
+          y_q: s3_y_q_r,
+          mark: s3_mark_r,
+          realign: s3_realign_r,
+          up: s3_up_r,
+          index: s3_index_r
+      };
 
-  for (genvar k = 0; k < NOTCHES; k++) begin : g_notch
-    grd_notch #(
-        .NUM_PORTS(NUM_PORTS),
-        .X_W      (Y_W)
-    ) u_notch (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_valid  (side_valid[k*NOTCH_LAT]),
-        .i_port   (side_port[k*NOTCH_LAT]),
-        .i_erased (side_erased[k*NOTCH_LAT]),
-        .i_realign(side_realign[k*NOTCH_LAT]),
-        .i_up     (side_up[k*NOTCH_LAT]),
-        .i_x_i    (notch_y_i[k]),
-        .i_x_q    (notch_y_q[k]),
-        .i_en     (notch_en[k]),
-        .i_radius (notch_radius[k]),
-        .i_step   (notch_step[k]),
-        .i_start  (notch_start[k]),
-        .o_e_i    (notch_y_i[k+1]),
-        .o_e_q    (notch_y_q[k+1]),
-        .o_freq   (notch_freq[k])
-    );
-  end
+  assign arr_link = '{
+          up: arr_up,
+          unpaired: arr_unpaired,
+          evt_down: arr_evt_down,
+          evt_pair_error: arr_evt_pair_error
+      };
 
+  grd_array #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_array (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_smp         (arr_in),
+      .o_smp         (arr_out),
+      .i_array_up    (arr_up),
+      .i_link        (arr_link),
+      .i_tic_next    (i_tic_next),
+      .i_reg_req     (i_arr_reg_req),
+      .o_reg_rsp     (o_arr_reg_rsp),
+      .o_ctrl        (arr_ctrl),
+      .o_commit      (o_arr_commit),
+      .o_commit_index(o_arr_commit_index),
+      .o_irq_down    (o_irq_array_down),
+      .o_irq_limit   (o_irq_array_limit)
+  );
+
+  // Idle slots of array mode reach the notches as late as the beams do, so
+  // that a port's notch state is cleared only behind its last beam sample
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      side_valid[SIDE_DEPTH:1] <= '0;
-      side_up[SIDE_DEPTH:1]    <= '0;
+      idle_up_r    <= '0;
+      idle_array_r <= '0;
     end else begin
-      side_valid[SIDE_DEPTH:1] <= side_valid[SIDE_DEPTH-1:0];
-      side_up[SIDE_DEPTH:1]    <= side_up[SIDE_DEPTH-1:0];
+      idle_up_r    <= {idle_up_r[ARRAY_LAT-2:0], s3_up_r};
+      idle_array_r <= {idle_array_r[ARRAY_LAT-2:0], s3_array_r};
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    side_port[SIDE_DEPTH:1]    <= side_port[SIDE_DEPTH-1:0];
-    side_erased[SIDE_DEPTH:1]  <= side_erased[SIDE_DEPTH-1:0];
-    side_mark[SIDE_DEPTH:1]    <= side_mark[SIDE_DEPTH-1:0];
-    side_realign[SIDE_DEPTH:1] <= side_realign[SIDE_DEPTH-1:0];
-  end
-
-  // Requantization to the buffer format
-  assign quant_code_i = side_erased[SIDE_DEPTH] ? '0 : requantize(notch_y_i[NOTCHES]);
-  assign quant_code_q = side_erased[SIDE_DEPTH] ? '0 : requantize(notch_y_q[NOTCHES]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s4_valid_r <= 1'b0;
+  // Notch input: an element sample, a beam, or an idle slot
+  always_comb begin
+    tail_array = 1'b0;
+    if (s3_valid_r && !s3_array_r) begin
+      tail_in = '{
+          valid: 1'b1,
+          port: s3_port_r,
+          erased: s3_erased_r,
+          y_i: s3_y_i_r,
+          y_q: s3_y_q_r,
+          mark: s3_mark_r,
+          realign: s3_realign_r,
+          up: s3_up_r,
+          index: s3_index_r
+      };
+    end else if (arr_out.valid) begin
+      tail_in    = arr_out;
+      tail_array = 1'b1;
     end else begin
-      s4_valid_r <= side_valid[SIDE_DEPTH];
+      tail_in       = arr_in;
+      tail_in.valid = 1'b0;
+      tail_in.up    = idle_array_r[ARRAY_LAT-1] ? idle_up_r[ARRAY_LAT-1] : s3_up_r;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    s4_port_r       <= side_port[SIDE_DEPTH];
-    s4_smp_r.erased <= side_erased[SIDE_DEPTH];
-    s4_smp_r.i      <= quant_code_i;
-    s4_smp_r.q      <= quant_code_q;
-    s4_mark_r       <= side_mark[SIDE_DEPTH];
-    s4_realign_r    <= side_realign[SIDE_DEPTH];
-  end
-
-  assign o_wr_valid   = s4_valid_r;
-  assign o_wr_port    = s4_port_r;
-  assign o_wr_smp     = s4_smp_r;
-  assign o_wr_mark    = s4_mark_r;
-  assign o_wr_realign = s4_realign_r;
+  grd_ingest_tail #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_tail (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_smp       (tail_in),
+      .i_array     (tail_array),
+      .i_port_cfg  (i_port_cfg),
+      .o_wr_valid  (o_wr_valid),
+      .o_wr_port   (o_wr_port),
+      .o_wr_smp    (o_wr_smp),
+      .o_wr_mark   (o_wr_mark),
+      .o_wr_realign(o_wr_realign),
+      .o_wr_array  (o_wr_array),
+      .o_wr_index  (o_wr_index),
+      .o_notch_freq(notch_freq)
+  );
 
   // Pipeline checks
   // verilog_format: off
@@ -626,9 +595,16 @@ module grd_ingest
   a_slot_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s1_valid_r && s2_valid_r |-> s1_port_r != s2_port_r)
     else $error("%m: one port in two adjacent stages");
-  a_erased_clean: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_valid && o_wr_smp.erased |-> o_wr_smp.i == '0 && o_wr_smp.q == '0)
-    else $error("%m: erased sample with non-zero codes");
+  a_no_beam_collision: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(s3_valid_r && !s3_array_r && arr_out.valid))
+    else $error("%m: element sample and beam met at the notch input");
+  a_beam_slot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arr_out.valid |-> arr_out.port == s3_port_r)
+    else $error("%m: beam left the combiner outside its port's slot");
+  a_round_frame: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arr_emit_valid && i_slot != '0 |-> s1_valid_r && s1_array_r && s1_index_r == arr_emit_index
+        && $past(arr_emit_tag) == arr_emit_tag)
+    else $error("%m: round split across frames, indexes or tags");
   // verilog_format: on
 
 endmodule

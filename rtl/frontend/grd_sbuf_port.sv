@@ -4,6 +4,7 @@
 // into the RAM write together with the fifteen staged ones, so a word is in the
 // RAM by the time the write index says it is complete. A re-aligned sample
 // takes its index from the time base and starts its word with erased samples.
+// A beam of array mode brings its round's index along and is written there.
 module grd_sbuf_port
   import grd_pkg::*;
 (
@@ -11,6 +12,8 @@ module grd_sbuf_port
     input  logic                  i_rst_n,
     input  logic                  i_wr_sel,
     input  logic                  i_wr_realign,
+    input  logic                  i_wr_array,
+    input  logic [ SMP_IDX_W-1:0] i_wr_index,
     input  smp_t                  i_wr_smp,
     input  logic [ SMP_IDX_W-1:0] i_time,
     input  logic [ SMP_IDX_W-1:0] i_time_next,
@@ -37,7 +40,7 @@ module grd_sbuf_port
   logic                    ram_we;
   logic [  BUF_WORD_W-1:0] ram_wdata;
 
-  assign index     = i_wr_realign ? i_time : w_r;
+  assign index     = i_wr_array ? i_wr_index : i_wr_realign ? i_time : w_r;
   assign lane      = index[LANE_W-1:0];
   assign word_end  = lane == LANE_W'(WORD_SAMPLES - 1);
 
@@ -63,7 +66,9 @@ module grd_sbuf_port
       w_next_r <= SMP_IDX_W'(1);
     end else begin
       w_next_r <= w_r + SMP_IDX_W'(1);
-      if (i_wr_sel) begin
+      if (i_wr_sel && i_wr_array) begin
+        w_r <= i_wr_index + SMP_IDX_W'(1);
+      end else if (i_wr_sel) begin
         w_r <= i_wr_realign ? i_time_next : w_next_r;
       end
     end
@@ -105,6 +110,9 @@ module grd_sbuf_port
   a_time_next: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_sel && i_wr_realign |-> i_time_next == i_time + SMP_IDX_W'(1))
     else $error("%m: time base and its successor disagree");
+  a_beam_in_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_sel && i_wr_array && !i_wr_realign |-> i_wr_index == w_r)
+    else $error("%m: beam index does not follow the last one written");
   a_index_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_wr_sel |=> $stable(w_r))
     else $error("%m: write index moved without a sample");

@@ -2,7 +2,8 @@
 //
 // The time base copies the write index of the host's reference port, or of the
 // lowest-numbered port that is up while the reference is down, and holds while
-// no port is up. Tic and PPS compare it against their next indexes in two
+// no port is up. While the array is down it copies the ingest's count of the
+// counting element's samples instead. Tic and PPS compare it against their next indexes in two
 // 32-bit halves over two cycles, and their 64-bit advances are split the same
 // way. A short hold after each change of a next index keeps the compare
 // pipeline from acting on a half-updated value.
@@ -19,6 +20,10 @@ module grd_timebase
     input  logic                                      i_mark_valid,
     input  logic       [   PORT_W-1:0]                i_mark_port,
     input  logic       [SMP_IDX_W-1:0]                i_mark_index,
+    input  logic                                      i_arr_valid,
+    input  logic       [SMP_IDX_W-1:0]                i_arr_time,
+    input  logic       [   PORT_W-1:0]                i_arr_element,
+    input  logic                                      i_arr_live,
     output logic       [SMP_IDX_W-1:0]                o_time,
     output logic       [SMP_IDX_W-1:0]                o_time_next,
     output tb_status_t                                o_status,
@@ -49,6 +54,10 @@ module grd_timebase
   logic [SMP_IDX_W-1:0]                time_next_r;
   logic [   PORT_W-1:0]                active_r;
   logic                                live_r;
+  logic                                arr_valid_r;
+  logic                                arr_live_r;
+  logic [SMP_IDX_W-1:0]                arr_time_r;
+  logic [SMP_IDX_W-1:0]                source_index;
 
   // Compare results of time_r against a 64-bit value, registered per half
   typedef struct packed {
@@ -125,25 +134,36 @@ module grd_timebase
   assign active = ref_up ? i_cfg.ref_port : lowest_up;
   assign live = |up_pad;
   assign active_index = index_pad[active_r];
+  assign source_index = arr_valid_r ? arr_time_r : active_index;
 
   // The reference choice is registered first, so the time base trails the
-  // write index of its port by two cycles.
+  // write index of its port by two cycles, and the array count likewise.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       time_r <= '0;
       time_next_r <= SMP_IDX_W'(1);
       active_r <= '0;
       live_r <= 1'b0;
+      arr_valid_r <= 1'b0;
+      arr_live_r <= 1'b0;
     end else begin
       live_r <= live;
-      if (live) begin
+      arr_valid_r <= i_arr_valid;
+      arr_live_r <= i_arr_live;
+      if (i_arr_valid) begin
+        active_r <= i_arr_element;
+      end else if (live) begin
         active_r <= active;
       end
-      if (live_r) begin
-        time_r      <= active_index;
-        time_next_r <= active_index + SMP_IDX_W'(1);
+      if (live_r || arr_valid_r) begin
+        time_r      <= source_index;
+        time_next_r <= source_index + SMP_IDX_W'(1);
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    arr_time_r <= i_arr_time;
   end
 
   // Tic
@@ -268,7 +288,7 @@ module grd_timebase
   assign o_evt_mark          = mark_evt_r;
   assign o_status.now        = time_r;
   assign o_status.active_ref = active_r;
-  assign o_status.live       = live_r;
+  assign o_status.live       = arr_valid_r ? arr_live_r : live_r;
   assign o_status.tic_next   = tic_next_r;
   assign o_status.tic_count  = tic_count_r;
   assign o_status.pps_next   = pps_next_r;
@@ -284,13 +304,13 @@ module grd_timebase
       o_tic |=> !o_tic)
     else $error("%m: tic pulse longer than one cycle");
   a_time_follows_ref: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live_r |=> time_r == $past(active_index))
+      live_r && !arr_valid_r |=> time_r == $past(active_index))
     else $error("%m: time base did not follow the active reference");
   a_time_holds: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !live_r |=> $stable(time_r))
+      !live_r && !arr_valid_r |=> $stable(time_r))
     else $error("%m: time base moved with no port up");
   a_ref_preferred: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ref_up |-> active == i_cfg.ref_port)
+      ref_up && !i_arr_valid |-> active == i_cfg.ref_port)
     else $error("%m: reference port up but not used");
   // verilog_format: on
 

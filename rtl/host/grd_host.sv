@@ -57,6 +57,8 @@ module grd_host
     input  reg_rsp_t       i_loop_rsp,
     output reg_req_t       o_acq_req,
     input  reg_rsp_t       i_acq_rsp,
+    output reg_req_t       o_arr_req,
+    input  reg_rsp_t       i_arr_rsp,
 
     // Rings
     output ring_cfg_t    [3:0]      o_ring_cfg,
@@ -75,6 +77,8 @@ module grd_host
     input logic i_evt_frozen_write,
     input logic i_evt_acq_done,
     input logic i_evt_reacq,
+    input logic i_irq_array_down,
+    input logic i_irq_array_limit,
 
     // Engines
     input logic [NUM_ENGINES-1:0][31:0] i_stall_count,
@@ -272,6 +276,8 @@ module grd_host
       .i_loop_rsp         (i_loop_rsp),
       .o_acq_req          (o_acq_req),
       .i_acq_rsp          (i_acq_rsp),
+      .o_arr_req          (o_arr_req),
+      .i_arr_rsp          (i_arr_rsp),
       .o_ring_cfg         (o_ring_cfg),
       .o_ring_clear       (o_ring_clear),
       .i_ring_status      (i_ring_status),
@@ -308,6 +314,8 @@ module grd_host
     irq_set[IRQ_PORT_DOWN]     = |i_port_down;
     irq_set[IRQ_TIME_MARK]     = i_evt_mark;
     irq_set[IRQ_FROZEN_WRITE]  = i_evt_frozen_write;
+    irq_set[IRQ_ARRAY_DOWN]    = i_irq_array_down;
+    irq_set[IRQ_ARRAY_LIMIT]   = i_irq_array_limit;
   end
 
   grd_irq u_irq (

@@ -48,6 +48,8 @@ module grd_regs
     input  reg_rsp_t       i_loop_rsp,
     output reg_req_t       o_acq_req,
     input  reg_rsp_t       i_acq_rsp,
+    output reg_req_t       o_arr_req,
+    input  reg_rsp_t       i_arr_rsp,
 
     // Rings
     output ring_cfg_t    [3:0]      o_ring_cfg,
@@ -159,6 +161,7 @@ module grd_regs
   logic                  to_code;
   logic                  to_loop;
   logic                  to_acq;
+  logic                  to_arr;
   logic                  wr;
   logic                  rd;
 
@@ -177,6 +180,7 @@ module grd_regs
   assign to_loop = (i_req_addr >= 16'h0800 && i_req_addr < 16'h0A00)
       || (i_req_addr >= 16'h0C00 && i_req_addr < 16'h1000);
   assign to_acq = i_req_addr >= 16'h0A00 && i_req_addr < 16'h0B00;
+  assign to_arr = i_req_addr >= 16'h4000 && i_req_addr < 16'h5000;
 
   assign wr = i_req_valid && i_req_write && i_req_strb_full;
   assign rd = i_req_valid && !i_req_write;
@@ -616,13 +620,15 @@ module grd_regs
   code_host_req_t code_req_r;
   reg_req_t       loop_req_r;
   reg_req_t       acq_req_r;
+  reg_req_t       arr_req_r;
+  logic           wait_arr_r;
   logic           wait_chan_r;
   logic           wait_code_r;
   logic           wait_loop_r;
   logic           wait_acq_r;
   logic           forward;
 
-  assign forward = i_req_valid && !refused && (to_chan || to_code || to_loop || to_acq);
+  assign forward = i_req_valid && !refused && (to_chan || to_code || to_loop || to_acq || to_arr);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -630,6 +636,8 @@ module grd_regs
       code_req_r  <= '0;
       loop_req_r  <= '0;
       acq_req_r   <= '0;
+      arr_req_r   <= '0;
+      wait_arr_r  <= 1'b0;
       wait_chan_r <= 1'b0;
       wait_code_r <= 1'b0;
       wait_loop_r <= 1'b0;
@@ -639,6 +647,15 @@ module grd_regs
       code_req_r.valid <= forward && to_code;
       loop_req_r.valid <= forward && to_loop;
       acq_req_r.valid  <= forward && to_acq;
+      arr_req_r.valid  <= forward && to_arr;
+      if (forward && to_arr) begin
+        arr_req_r.write <= i_req_write;
+        arr_req_r.addr  <= i_req_addr[13:2];
+        arr_req_r.wdata <= i_req_wdata;
+        wait_arr_r      <= 1'b1;
+      end else if (i_arr_rsp.valid) begin
+        wait_arr_r <= 1'b0;
+      end
       if (forward && to_acq) begin
         acq_req_r.write <= i_req_write;
         acq_req_r.addr  <= i_req_addr[13:2];
@@ -686,6 +703,7 @@ module grd_regs
   assign o_code_req = code_req_r;
   assign o_loop_req = loop_req_r;
   assign o_acq_req  = acq_req_r;
+  assign o_arr_req  = arr_req_r;
 
   // Responses
   logic                   rsp_valid_r;
@@ -719,6 +737,10 @@ module grd_regs
         rsp_valid_r <= 1'b1;
         rsp_error_r <= i_acq_rsp.error;
         rsp_rdata_r <= i_acq_rsp.rdata;
+      end else if (wait_arr_r && i_arr_rsp.valid) begin
+        rsp_valid_r <= 1'b1;
+        rsp_error_r <= i_arr_rsp.error;
+        rsp_rdata_r <= i_arr_rsp.rdata;
       end
     end
   end
@@ -730,7 +752,8 @@ module grd_regs
   // One access at a time, one answer each
   logic busy;
   assign busy = rsp_valid_r || wait_chan_r || wait_code_r || wait_loop_r || wait_acq_r
-      || chan_req_r.valid || code_req_r.valid || loop_req_r.valid || acq_req_r.valid;
+      || wait_arr_r || chan_req_r.valid || code_req_r.valid || loop_req_r.valid
+      || acq_req_r.valid || arr_req_r.valid;
 
   // verilog_format: off
   a_one_access: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -751,8 +774,11 @@ module grd_regs
   a_acq_answer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_acq_rsp.valid |-> wait_acq_r)
     else $error("%m: acquisition engine answer with no access forwarded");
+  a_arr_answer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_arr_rsp.valid |-> wait_arr_r)
+    else $error("%m: array answer with no access forwarded");
   a_one_forward: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0({wait_chan_r, wait_code_r, wait_loop_r, wait_acq_r}))
+      $onehot0({wait_chan_r, wait_code_r, wait_loop_r, wait_acq_r, wait_arr_r}))
     else $error("%m: two forwarded accesses in flight");
   a_cmd_wptr_in_ring: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ring_enable_r[RING_CMD] && $changed({ring_enable_r[RING_CMD], ring_size_r[RING_CMD],

@@ -182,6 +182,12 @@ module grd_gnss
   // Acquisition engine
   reg_req_t                                                            acq_reg_req;
   reg_rsp_t                                                            acq_reg_rsp;
+  reg_req_t                                                            arr_reg_req;
+  reg_rsp_t                                                            arr_reg_rsp;
+  logic                                                                irq_array_down;
+  logic                                                                irq_array_limit;
+  logic           [   NUM_PORTS-1:0]                                   arr_commit;
+  logic           [   NUM_PORTS-1:0][   SMP_IDX_W-1:0]                 arr_commit_index;
   logic                                                                acq_smp_valid;
   logic           [      PORT_W-1:0]                                   acq_smp_port;
   smp_t                                                                acq_smp;
@@ -203,33 +209,39 @@ module grd_gnss
       .NUM_PORTS  (NUM_PORTS),
       .NUM_ENGINES(NUM_ENGINES)
   ) u_frontend (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_smp_clk      (i_smp_clk),
-      .i_smp_rst_n    (i_smp_rst_n),
-      .i_smp_i        (i_smp_i),
-      .i_smp_q        (i_smp_q),
-      .i_time_mark    (i_time_mark),
-      .i_port_cfg     (port_cfg),
-      .i_tb_cfg       (tb_cfg),
-      .o_port_status  (port_status),
-      .o_hist         (hist),
-      .o_tb_status    (tb_status),
-      .o_pps          (o_pps),
-      .o_wr_index     (wr_index),
-      .o_port_up      (port_up),
-      .o_port_down    (port_down),
-      .o_tic          (tic),
-      .o_tic_index    (tic_index),
-      .o_evt_overflow (evt_overflow),
-      .o_evt_mark     (evt_mark),
-      .o_slot         (slot),
-      .i_sbuf_req     (sbuf_req),
-      .o_sbuf_rsp     (sbuf_rsp),
-      .o_acq_smp_valid(acq_smp_valid),
-      .o_acq_smp_port (acq_smp_port),
-      .o_acq_smp      (acq_smp),
-      .o_acq_smp_index(acq_smp_index)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_smp_clk         (i_smp_clk),
+      .i_smp_rst_n       (i_smp_rst_n),
+      .i_smp_i           (i_smp_i),
+      .i_smp_q           (i_smp_q),
+      .i_time_mark       (i_time_mark),
+      .i_port_cfg        (port_cfg),
+      .i_tb_cfg          (tb_cfg),
+      .o_port_status     (port_status),
+      .o_hist            (hist),
+      .o_tb_status       (tb_status),
+      .o_pps             (o_pps),
+      .o_wr_index        (wr_index),
+      .o_port_up         (port_up),
+      .o_port_down       (port_down),
+      .o_tic             (tic),
+      .o_tic_index       (tic_index),
+      .o_evt_overflow    (evt_overflow),
+      .o_evt_mark        (evt_mark),
+      .o_slot            (slot),
+      .i_sbuf_req        (sbuf_req),
+      .o_sbuf_rsp        (sbuf_rsp),
+      .o_acq_smp_valid   (acq_smp_valid),
+      .o_acq_smp_port    (acq_smp_port),
+      .o_acq_smp         (acq_smp),
+      .o_acq_smp_index   (acq_smp_index),
+      .i_arr_reg_req     (arr_reg_req),
+      .o_arr_reg_rsp     (arr_reg_rsp),
+      .o_arr_commit      (arr_commit),
+      .o_arr_commit_index(arr_commit_index),
+      .o_irq_array_down  (irq_array_down),
+      .o_irq_array_limit (irq_array_limit)
   );
 
   // Correlator engines
@@ -238,23 +250,23 @@ module grd_gnss
         .ENGINE     (e),
         .NUM_ENGINES(NUM_ENGINES)
     ) u_engine (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_slot       (slot),
-        .i_pass_valid (pass_valid[e]),
-        .o_pass_ready (pass_ready[e]),
-        .i_pass       (pass[e]),
-        .o_done_valid (done_valid[e]),
-        .o_done       (done[e]),
-        .o_sbuf_req   (sbuf_req[e]),
-        .i_sbuf_rsp   (sbuf_rsp[e]),
-        .o_code_req   (code_req[e]),
-        .i_code_gnt   (code_gnt[e]),
-        .i_code_rsp   (code_rsp[e]),
-        .o_dump_valid (dump_valid[e]),
-        .i_dump_ready (dump_ready[e]),
-        .o_dump       (dump[e]),
-        .o_stall_count(stall_count[e])
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_slot             (slot),
+        .i_pass_valid       (pass_valid[e]),
+        .o_pass_ready       (pass_ready[e]),
+        .i_pass             (pass[e]),
+        .o_done_valid       (done_valid[e]),
+        .o_done             (done[e]),
+        .o_sbuf_req         (sbuf_req[e]),
+        .i_sbuf_rsp         (sbuf_rsp[e]),
+        .o_code_req         (code_req[e]),
+        .i_code_gnt         (code_gnt[e]),
+        .i_code_rsp         (code_rsp[e]),
+        .o_dump_valid       (dump_valid[e]),
+        .i_dump_ready       (dump_ready[e]),
+        .o_dump             (dump[e]),
+        .o_stall_count      (stall_count[e])
     );
   end
 
@@ -443,6 +455,8 @@ module grd_gnss
       .i_loop_rsp        (loop_reg_rsp),
       .o_acq_req         (acq_reg_req),
       .i_acq_rsp         (acq_reg_rsp),
+      .o_arr_req         (arr_reg_req),
+      .i_arr_rsp         (arr_reg_rsp),
       .o_ring_cfg        (ring_cfg),
       .o_ring_clear      (ring_clear),
       .i_ring_status     (ring_status),
@@ -458,6 +472,8 @@ module grd_gnss
       .i_evt_frozen_write(evt_frozen_write),
       .i_evt_acq_done    (evt_acq_done),
       .i_evt_reacq       (evt_reacq || lock_reacq_valid),
+      .i_irq_array_down  (irq_array_down),
+      .i_irq_array_limit (irq_array_limit),
       .o_irq             (o_irq)
   );
 
