@@ -11,7 +11,7 @@ TIMEOUT ?= 1800
 
 TEST_OUT = $(BUILD)/test/$(SIM)
 
-.PHONY: all ci times lint test test-verilator coverage snr loop-accuracy false-lock elab formal mutants tools-check build-lists clean
+.PHONY: all ci times lint test test-verilator coverage snr loop-accuracy false-lock nulling elab formal mutants tools-check build-lists clean
 
 all: ci
 
@@ -108,6 +108,20 @@ false-lock:
 	@$(MAKE) --no-print-directory test T=false_lock; \
 	  cat $(TEST_OUT)/false_lock/seed_1.log; \
 	  grep -q '^PASS|' $(TEST_OUT)/false_lock/seed_1.result
+
+# Nulling of beam 0 against a double-precision power-inversion beam of the same
+# samples: SNR for one to three wideband jammers and CW jammers, the gain over
+# the reference element, and the settling after a jammer switches on. Each run
+# prints its figures with their limits. NULLING_MS=N measures N ms instead of 4.
+NULLING_TESTS = top_array_null_wb1 top_array_null_wb1_large top_array_null_wb2_large top_array_null_wb3_large \
+	top_array_null_cw30_large top_array_null_cw40_large top_array_null_gain_large top_array_null_switch_large
+
+nulling:
+	@$(MAKE) --no-print-directory test T=$$(echo $(NULLING_TESTS) | tr ' ' ,); status=0; \
+	  for t in $(NULLING_TESTS); do \
+	    echo "$$t:"; grep -h '^sat \|^TARGET\|power .* before' $(TEST_OUT)/$$t/seed_1.log; \
+	    grep -q '^PASS|' $(TEST_OUT)/$$t/seed_1.result || status=1; \
+	  done; exit $$status
 
 # SymbiYosys proofs of the properties in dv/formal, one line per proof
 formal:

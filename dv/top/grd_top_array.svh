@@ -353,23 +353,29 @@ endtask
 
 // The records go below the make variable BUILD when it was given. The simulators offer no
 // getenv, so the environment is read from the process.
-function automatic string array_build_dir();
+function automatic string array_env(string name, string fallback);
   int fd;
   int ch;
   string entry;
+  string prefix;
+  prefix = {name, "="};
   fd = $fopen("/proc/self/environ", "r");
-  if (fd == 0) return "build";
+  if (fd == 0) return fallback;
   entry = "";
   do begin
     ch = $fgetc(fd);
     if (ch <= 0) begin
-      if (entry.len() > 6 && entry.substr(0, 5) == "BUILD=") begin
+      if (entry.len() > prefix.len() && entry.substr(0, prefix.len() - 1) == prefix) begin
         $fclose(fd);
-        return entry.substr(6, entry.len() - 1);
+        return entry.substr(prefix.len(), entry.len() - 1);
       end
       entry = "";
     end else entry = $sformatf("%s%c", entry, ch);
   end while (ch >= 0);
   $fclose(fd);
-  return "build";
+  return fallback;
+endfunction
+
+function automatic string array_build_dir();
+  return array_env("BUILD", "build");
 endfunction
