@@ -182,6 +182,7 @@ package grd_pkg;
   localparam int DFLAG_FIRST = 1;
   localparam int DFLAG_SHORT = 2;
   localparam int DFLAG_COMMIT = 3;
+  localparam int DFLAG_BEAM_COMMIT = 4;
   localparam int DFLAG_W = 8;
 
   // Buffer sample: erased flag, then I and Q codes

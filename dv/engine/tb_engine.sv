@@ -45,6 +45,8 @@ module tb_engine;
       .o_dump_valid (dump_valid),
       .i_dump_ready (dump_ready),
       .o_dump       (dump),
+      .i_beam_commit('0),
+      .i_beam_commit_index('0),
       .o_stall_count(stall_count)
   );
 

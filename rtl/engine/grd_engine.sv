@@ -15,23 +15,25 @@ module grd_engine
     parameter int DUMP_DEPTH = 4,
     parameter int WORD_DEPTH = 8
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic         [ENG_W-1:0] i_slot,
-    input  logic                     i_pass_valid,
-    output logic                     o_pass_ready,
-    input  pass_in_t                 i_pass,
-    output logic                     o_done_valid,
-    output pass_out_t                o_done,
-    output sbuf_rd_req_t             o_sbuf_req,
-    input  sbuf_rd_rsp_t             i_sbuf_rsp,
-    output code_rd_req_t             o_code_req,
-    input  logic                     i_code_gnt,
-    input  code_rd_rsp_t             i_code_rsp,
-    output logic                     o_dump_valid,
-    input  logic                     i_dump_ready,
-    output dump_t                    o_dump,
-    output logic         [     31:0] o_stall_count
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic         [    ENG_W-1:0]                i_slot,
+    input  logic                                        i_pass_valid,
+    output logic                                        o_pass_ready,
+    input  pass_in_t                                    i_pass,
+    output logic                                        o_done_valid,
+    output pass_out_t                                   o_done,
+    output sbuf_rd_req_t                                o_sbuf_req,
+    input  sbuf_rd_rsp_t                                i_sbuf_rsp,
+    output code_rd_req_t                                o_code_req,
+    input  logic                                        i_code_gnt,
+    input  code_rd_rsp_t                                i_code_rsp,
+    output logic                                        o_dump_valid,
+    input  logic                                        i_dump_ready,
+    output dump_t                                       o_dump,
+    input  logic         [MAX_PORTS-1:0]                i_beam_commit,
+    input  logic         [MAX_PORTS-1:0][SMP_IDX_W-1:0] i_beam_commit_index,
+    output logic         [         31:0]                o_stall_count
 );
 
   localparam int WORD_W = 1 + BUF_WORD_W;
@@ -441,6 +443,61 @@ module grd_engine
       .o_end_sat  (end_sat)
   );
 
+  // Beam commits on the ports. A pass that holds its port's last commit flags
+  // its dump when the commit comes before the dump's index, and otherwise
+  // leaves the flag to the channel's next dump. Only the last commit of each
+  // port is kept, which is enough while commits of one port are further apart
+  // than the buffer's four blocks.
+  localparam int LOCAL_CHANNELS = MAX_CHANNELS / NUM_ENGINES;
+  localparam int LOCAL_W = $clog2(LOCAL_CHANNELS);
+
+  logic [     MAX_PORTS-1:0]                beam_seen_r;
+  logic [     MAX_PORTS-1:0][SMP_IDX_W-1:0] beam_index_r;
+  logic [LOCAL_CHANNELS-1:0]                beam_pending_r;
+  logic [     SMP_IDX_W-1:0]                beam_index;
+  logic [     SMP_IDX_W-1:0]                beam_dump_index;
+  logic [       LOCAL_W-1:0]                beam_local;
+  logic                                     beam_in_pass;
+  logic                                     beam_pending;
+  logic                                     beam_flag;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beam_seen_r <= '0;
+    end else begin
+      beam_seen_r <= beam_seen_r | i_beam_commit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      if (i_beam_commit[p]) begin
+        beam_index_r[p] <= i_beam_commit_index[p];
+      end
+    end
+  end
+
+  assign beam_index = beam_index_r[end_pass.cfg_old.port];
+  assign beam_dump_index = dump_state[end_bank].index;
+  assign beam_local = LOCAL_W'(32'(end_pass.ch) / NUM_ENGINES);
+  assign beam_in_pass    = beam_seen_r[end_pass.cfg_old.port]
+      && beam_index[SMP_IDX_W-1:8] == end_pass.block
+      && beam_index[7:2] >= end_pass.first_vec;
+  assign beam_pending = !end_pass.is_start && beam_pending_r[beam_local];
+  assign beam_flag = beam_pending || (beam_in_pass && beam_index < beam_dump_index);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beam_pending_r <= '0;
+    end else if (pass_end && !stall) begin
+      if (end_state[end_bank].dumped) begin
+        beam_pending_r[beam_local] <= beam_in_pass && beam_index > beam_dump_index;
+      end else begin
+        beam_pending_r[beam_local] <= beam_pending || beam_in_pass;
+      end
+    end
+  end
+
   // Pass end: the dump waits for room in the FIFO and everything holds meanwhile
   assign pass_end  = end_hdr.valid && end_hdr.tail;
   assign end_bank  = end_hdr.bank;
@@ -452,38 +509,39 @@ module grd_engine
 
   always_comb begin
     dump_state_t state;
-    state                        = dump_state[end_bank];
+    state                             = dump_state[end_bank];
 
-    dump_rec                     = '0;
-    dump_rec.index               = state.index;
-    dump_rec.epoch               = state.epoch;
-    dump_rec.ch                  = end_pass.ch;
-    dump_rec.flags[DFLAG_SAT]    = dump_sat[end_bank];
-    dump_rec.flags[DFLAG_FIRST]  = end_pass.first;
-    dump_rec.flags[DFLAG_SHORT]  = state.short_dump;
-    dump_rec.flags[DFLAG_COMMIT] = state.commit;
-    dump_rec.cfg_ver             = end_pass.cfg_ver;
-    dump_rec.track               = end_pass.cfg_old.track;
-    dump_rec.ctrl                = end_pass.cfg_old.ctrl;
-    dump_rec.taps                = dump_taps[end_bank];
-    dump_rec.code_chip           = state.code_chip;
-    dump_rec.code_phase          = state.code_phase;
-    dump_rec.carr_cycles         = state.carr_cycles + CYCLE_W'($signed(state.carr_delta));
-    dump_rec.carr_phase          = state.carr_phase;
-    dump_rec.ovl_idx             = state.ovl_idx;
-    dump_rec.sc_count            = sc_dump[end_bank][SC_W-1:PHASE_W];
-    dump_rec.sc_phase            = sc_dump[end_bank][PHASE_W-1:0];
-    dump_rec.carr_rate           = state.carr_rate;
-    dump_rec.code_rate           = state.code_rate;
-    dump_rec.loop_cfg            = end_pass.cfg_old.loop;
-    dump_rec.boc_ratio           = end_pass.cfg_old.boc_ratio;
-    dump_rec.code_len            = end_pass.cfg_old.code_len;
-    dump_rec.port                = end_pass.cfg_old.port;
-    dump_rec.code_slot           = end_pass.cfg_old.code_slot;
-    dump_rec.boc_cos             = end_pass.cfg_old.boc_cos;
-    dump_rec.ovl_en              = end_pass.cfg_old.ovl_en;
-    dump_rec.ovl_len             = end_pass.cfg_old.ovl_len;
-    dump_rec.ovl_offset          = end_pass.cfg_old.ovl_offset;
+    dump_rec                          = '0;
+    dump_rec.index                    = state.index;
+    dump_rec.epoch                    = state.epoch;
+    dump_rec.ch                       = end_pass.ch;
+    dump_rec.flags[DFLAG_SAT]         = dump_sat[end_bank];
+    dump_rec.flags[DFLAG_FIRST]       = end_pass.first;
+    dump_rec.flags[DFLAG_SHORT]       = state.short_dump;
+    dump_rec.flags[DFLAG_COMMIT]      = state.commit;
+    dump_rec.flags[DFLAG_BEAM_COMMIT] = beam_flag;
+    dump_rec.cfg_ver                  = end_pass.cfg_ver;
+    dump_rec.track                    = end_pass.cfg_old.track;
+    dump_rec.ctrl                     = end_pass.cfg_old.ctrl;
+    dump_rec.taps                     = dump_taps[end_bank];
+    dump_rec.code_chip                = state.code_chip;
+    dump_rec.code_phase               = state.code_phase;
+    dump_rec.carr_cycles              = state.carr_cycles + CYCLE_W'($signed(state.carr_delta));
+    dump_rec.carr_phase               = state.carr_phase;
+    dump_rec.ovl_idx                  = state.ovl_idx;
+    dump_rec.sc_count                 = sc_dump[end_bank][SC_W-1:PHASE_W];
+    dump_rec.sc_phase                 = sc_dump[end_bank][PHASE_W-1:0];
+    dump_rec.carr_rate                = state.carr_rate;
+    dump_rec.code_rate                = state.code_rate;
+    dump_rec.loop_cfg                 = end_pass.cfg_old.loop;
+    dump_rec.boc_ratio                = end_pass.cfg_old.boc_ratio;
+    dump_rec.code_len                 = end_pass.cfg_old.code_len;
+    dump_rec.port                     = end_pass.cfg_old.port;
+    dump_rec.code_slot                = end_pass.cfg_old.code_slot;
+    dump_rec.boc_cos                  = end_pass.cfg_old.boc_cos;
+    dump_rec.ovl_en                   = end_pass.cfg_old.ovl_en;
+    dump_rec.ovl_len                  = end_pass.cfg_old.ovl_len;
+    dump_rec.ovl_offset               = end_pass.cfg_old.ovl_offset;
     for (int j = 0; j < TAPS; j++) begin
       dump_rec.tap_code_ofs[j] = end_pass.cfg_old.taps[j].code_ofs;
     end
@@ -606,6 +664,9 @@ module grd_engine
   a_done_pulse: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_done_valid |=> !o_done_valid)
     else $error("%m: pass end longer than one cycle");
+  a_beam_local: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass_end |-> 32'(beam_local) < LOCAL_CHANNELS && 32'(end_pass.ch) % NUM_ENGINES == ENGINE)
+    else $error("%m: pass of a channel that another engine owns");
   a_dump_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dump_count <= DUMP_COUNT_W'(DUMP_DEPTH))
     else $error("%m: dump FIFO count past its depth");

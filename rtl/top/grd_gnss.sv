@@ -244,6 +244,17 @@ module grd_gnss
       .o_irq_array_limit (irq_array_limit)
   );
 
+  // Beam commits for the engines' dump flag, padded to every port number
+  logic [MAX_PORTS-1:0]                beam_commit;
+  logic [MAX_PORTS-1:0][SMP_IDX_W-1:0] beam_commit_index;
+
+  always_comb begin
+    beam_commit                      = '0;
+    beam_commit_index                = '0;
+    beam_commit[NUM_PORTS-1:0]       = arr_commit;
+    beam_commit_index[NUM_PORTS-1:0] = arr_commit_index;
+  end
+
   // Correlator engines
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
     grd_engine #(
@@ -266,6 +277,8 @@ module grd_gnss
         .o_dump_valid       (dump_valid[e]),
         .i_dump_ready       (dump_ready[e]),
         .o_dump             (dump[e]),
+        .i_beam_commit      (beam_commit),
+        .i_beam_commit_index(beam_commit_index),
         .o_stall_count      (stall_count[e])
     );
   end
