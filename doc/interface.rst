@@ -807,7 +807,10 @@ Dump flag. A dump of a channel on port ``j`` carries ``BEAM_COMMIT`` (flag bit
 4) when a commit of beam ``j`` has its round index ``c`` with ``s < c < e``,
 where ``e`` is the dump's index and ``s`` is the index of the channel's
 previous dump (its START target for the first dump), so the integration mixes
-two weight sets.
+two weight sets. The engines keep only the last commit of each port, so when
+two commits of one beam come less than 1,024 samples apart, a dump that spans
+only the earlier one may go unflagged. Commits armed from the tic interrupt
+are a tic period apart.
 
 Snapshot. The round whose index equals ``TIC_NEXT`` when it enters the combiner
 is the snapshot round. For it the combiner copies, for every beam, the 16-bit
@@ -3590,7 +3593,8 @@ Dump record (16 beats, 256 bytes)
      - Channel
    * - 0
      - [111:104]
-     - Flags: [0] ``SAT``, [1] ``FIRST``, [2] ``SHORT``, [3] ``COMMIT``
+     - Flags: [0] ``SAT``, [1] ``FIRST``, [2] ``SHORT``, [3] ``COMMIT``,
+       [4] ``BEAM_COMMIT`` (see Commit and snapshot under Array mode)
    * - 0
      - [113:112]
      - Configuration version of the integration

@@ -445,9 +445,10 @@ module grd_engine
 
   // Beam commits on the ports. A pass that holds its port's last commit flags
   // its dump when the commit comes before the dump's index, and otherwise
-  // leaves the flag to the channel's next dump. Only the last commit of each
-  // port is kept, which is enough while commits of one port are further apart
-  // than the buffer's four blocks.
+  // leaves the flag to the channel's next dump. A commit on a START target's
+  // own sample starts the integration on the new weights, so it flags
+  // nothing. Only the last commit of each port is kept, which is enough while
+  // commits of one port are further apart than the buffer's four blocks.
   localparam int LOCAL_CHANNELS = MAX_CHANNELS / NUM_ENGINES;
   localparam int LOCAL_W = $clog2(LOCAL_CHANNELS);
 
@@ -482,7 +483,7 @@ module grd_engine
   assign beam_local = LOCAL_W'(32'(end_pass.ch) / NUM_ENGINES);
   assign beam_in_pass    = beam_seen_r[end_pass.cfg_old.port]
       && beam_index[SMP_IDX_W-1:8] == end_pass.block
-      && beam_index[7:2] >= end_pass.first_vec;
+      && (!end_pass.is_start || beam_index[7:0] > {end_pass.first_vec, 2'b00});
   assign beam_pending = !end_pass.is_start && beam_pending_r[beam_local];
   assign beam_flag = beam_pending || (beam_in_pass && beam_index < beam_dump_index);
 
