@@ -48,7 +48,9 @@
 #define GRD_IRQ_PORT_DOWN (1u << 11)
 #define GRD_IRQ_TIME_MARK (1u << 12)
 #define GRD_IRQ_FROZEN_WRITE (1u << 13)
-#define GRD_IRQ_ALL 0x00003FFFu
+#define GRD_IRQ_ARRAY_DOWN (1u << 14)
+#define GRD_IRQ_ARRAY_LIMIT (1u << 15)
+#define GRD_IRQ_ALL 0x0000FFFFu
 
 /* Ports */
 #define GRD_PORT_BASE(p) (0x0100u + 0x40u * (p))
@@ -433,6 +435,77 @@
 #define GRD_CFG_LOOP3_SYM_COUNT_SHIFT 8
 #define GRD_CFG_LOOP3_SYM_COUNT_MASK 0x0000FF00u
 
+/* Array: control, status, snapshot and covariance */
+#define GRD_ARRAY_CTRL 0x4000u
+#define GRD_ARRAY_STATUS 0x4004u
+#define GRD_ARRAY_FLAGS 0x4008u
+#define GRD_ARRAY_DOWNS 0x400Cu
+#define GRD_ARRAY_PAIR_ERRORS 0x4010u
+#define GRD_ARRAY_REFUSED 0x4014u
+#define GRD_ARRAY_ARM 0x4018u
+#define GRD_ARRAY_SNAP_INDEX_LO 0x4020u
+#define GRD_ARRAY_SNAP_INDEX_HI 0x4024u
+#define GRD_ARRAY_SNAP_SEQ 0x4028u
+#define GRD_ARRAY_SNAP_POWER 0x402Cu
+#define GRD_ARRAY_SNAP_POWER_EXP 0x4030u
+#define GRD_ARRAY_COV_WINDOW 0x4040u
+#define GRD_ARRAY_COV_SEQ 0x4044u
+#define GRD_ARRAY_COV_RE(i) (0x4080u + 8u * (i))
+#define GRD_ARRAY_COV_IM(i) (0x4084u + 8u * (i))
+
+#define GRD_ARRAY_CTRL_EN (1u << 0)
+#define GRD_ARRAY_CTRL_PWR_SHIFT_SHIFT 4
+#define GRD_ARRAY_CTRL_PWR_SHIFT_MASK 0x000000F0u
+#define GRD_ARRAY_STATUS_UP (1u << 0)
+#define GRD_ARRAY_STATUS_UNPAIRED (1u << 1)
+#define GRD_ARRAY_STATUS_ARMED_SHIFT 8
+#define GRD_ARRAY_STATUS_ARMED_MASK 0x00000F00u
+#define GRD_ARRAY_FLAGS_WEIGHT_SAT(j) (1u << (j))
+#define GRD_ARRAY_FLAGS_GAIN_LIMIT(j) (1u << (4u + (j)))
+#define GRD_ARRAY_FLAGS_REFUSED (1u << 8)
+#define GRD_ARRAY_FLAGS_PAIR_ERROR (1u << 9)
+#define GRD_ARRAY_SNAP_POWER_EXP_MASK 0x0000001Fu
+#define GRD_ARRAY_COV_WINDOW_MASK 0x0000FFFFu
+
+/* Covariance pairs k <= l in row order: 10 in the large build, 3 in the small */
+#define GRD_ARRAY_COV_PAIRS_LARGE 10u
+#define GRD_ARRAY_COV_PAIRS_SMALL 3u
+
+/* Beam j: shadow, gain and snapshot */
+#define GRD_BEAM_W_SHADOW(j, k) (0x4100u + 0x40u * (j) + 4u * (k))
+#define GRD_BEAM_CFG(j) (0x4110u + 0x40u * (j))
+#define GRD_BEAM_GAIN_STATUS(j) (0x4114u + 0x40u * (j))
+#define GRD_BEAM_SNAP_GAIN(j) (0x4118u + 0x40u * (j))
+#define GRD_BEAM_SNAP_W(j, k) (0x4120u + 0x40u * (j) + 4u * (k))
+
+/* Weight word: signed wr in [15:0] and wi in [31:16], 14 fraction bits */
+#define GRD_BEAM_WEIGHT_ONE 0x4000u
+#define GRD_BEAM_WEIGHT(re, im) (((uint32_t)(uint16_t)(im) << 16) | (uint16_t)(re))
+
+#define GRD_BEAM_CFG_MODE_SHIFT 0
+#define GRD_BEAM_CFG_MODE_MASK 0x00000003u
+#define GRD_BEAM_CFG_KEEP (1u << 2)
+#define GRD_BEAM_CFG_REF_SHIFT 4
+#define GRD_BEAM_CFG_REF_MASK 0x00000030u
+#define GRD_BEAM_CFG_STEP_SHIFT 8
+#define GRD_BEAM_CFG_STEP_MASK 0x00000F00u
+#define GRD_BEAM_CFG_GAIN_AUTO (1u << 12)
+#define GRD_BEAM_CFG_GAIN_SHIFT 16
+#define GRD_BEAM_CFG_GAIN_MASK 0x001F0000u
+#define GRD_BEAM_GAIN_STATUS_GAIN_MASK 0x0000001Fu
+#define GRD_BEAM_GAIN_STATUS_CHANGES_SHIFT 16
+#define GRD_BEAM_GAIN_STATUS_CHANGES_MASK 0xFFFF0000u
+
+/* Beam modes */
+#define GRD_BEAM_FIXED 0u
+#define GRD_BEAM_ADAPTIVE 1u
+#define GRD_BEAM_FROZEN 2u
+
+/* Gain exponent range, and the largest stable step of the delayed update */
+#define GRD_BEAM_GAIN_MIN (-8)
+#define GRD_BEAM_GAIN_MAX 12
+#define GRD_BEAM_STEP_MIN 1u
+
 /* Command, 16 little-endian words in CMD_DATA and in the command ring */
 #define GRD_CMD_WORDS 16u
 #define GRD_CMD_BYTES 64u
@@ -514,6 +587,7 @@ typedef struct {
 #define GRD_DUMP_FLAG_FIRST (1u << 1)
 #define GRD_DUMP_FLAG_SHORT (1u << 2)
 #define GRD_DUMP_FLAG_COMMIT (1u << 3)
+#define GRD_DUMP_FLAG_BEAM_COMMIT (1u << 4)
 
 /* Loop words */
 #define GRD_LOOP0_CN0_MASK 0x000003FFu
