@@ -90,8 +90,8 @@ module grd_array
   // Round taken whole
   logic signed [  NUM_PORTS-1:0][ X_W-1:0] round_x_i_r;
   logic signed [  NUM_PORTS-1:0][ X_W-1:0] round_x_q_r;
-  logic signed [  NUM_PORTS-1:0][XA_W-1:0] round_xa_i;
-  logic signed [  NUM_PORTS-1:0][XA_W-1:0] round_xa_q;
+  logic signed [  NUM_PORTS-1:0][XA_W-1:0] round_xa_i_r;
+  logic signed [  NUM_PORTS-1:0][XA_W-1:0] round_xa_q_r;
   logic        [  NUM_PORTS-1:0]           round_mark_r;
   logic        [  NUM_PORTS-1:0]           round_realign_r;
   logic        [  NUM_PORTS-1:0]           round_up_r;
@@ -141,16 +141,33 @@ module grd_array
     end
   end
 
+  // Reduced samples for the adaptation and the covariance, taken with the round
   logic [NUM_PORTS-1:0][2*XA_SHIFT-1:0] biased_low;
 
   for (genvar k = 0; k < NUM_PORTS; k++) begin : g_reduce
+    logic signed [X_W-1:0] incoming_i;
+    logic signed [X_W-1:0] incoming_q;
     logic signed [X_W-1:0] biased_i;
     logic signed [X_W-1:0] biased_q;
-    assign biased_i      = round_x_i_r[k] + X_W'(1 << (XA_SHIFT - 1));
-    assign biased_q      = round_x_q_r[k] + X_W'(1 << (XA_SHIFT - 1));
-    assign round_xa_i[k] = biased_i[X_W-1:XA_SHIFT];
-    assign round_xa_q[k] = biased_q[X_W-1:XA_SHIFT];
+
+    if (k == NUM_PORTS - 1) begin : g_last
+      assign incoming_i = in_r.y_i[X_W-1:0];
+      assign incoming_q = in_r.y_q[X_W-1:0];
+    end else begin : g_held
+      assign incoming_i = collect_x_i_r[k];
+      assign incoming_q = collect_x_q_r[k];
+    end
+
+    assign biased_i      = incoming_i + X_W'(1 << (XA_SHIFT - 1));
+    assign biased_q      = incoming_q + X_W'(1 << (XA_SHIFT - 1));
     assign biased_low[k] = {biased_i[XA_SHIFT-1:0], biased_q[XA_SHIFT-1:0]};
+
+    always_ff @(posedge i_clk) begin
+      if (round_done) begin
+        round_xa_i_r[k] <= biased_i[X_W-1:XA_SHIFT];
+        round_xa_q_r[k] <= biased_q[X_W-1:XA_SHIFT];
+      end
+    end
   end
 
   // Beam issue, one slot per beam after the round is taken
@@ -297,8 +314,8 @@ module grd_array
       .i_round_slot   (round_slot_r),
       .i_round_erased (round_erased_r),
       .i_round_snap   (round_snap_r),
-      .i_xa_i         (round_xa_i),
-      .i_xa_q         (round_xa_q),
+      .i_xa_i         (round_xa_i_r),
+      .i_xa_q         (round_xa_q_r),
       .i_ya_valid     (ya_valid),
       .i_ya_beam      (ya_beam),
       .i_ya_slot      (ya_slot),
@@ -357,8 +374,8 @@ module grd_array
       .i_rst_n       (i_rst_n),
       .i_round       (round_new_r),
       .i_round_erased(round_erased_r),
-      .i_xa_i        (round_xa_i),
-      .i_xa_q        (round_xa_q),
+      .i_xa_i        (round_xa_i_r),
+      .i_xa_q        (round_xa_q_r),
       .i_window      (cov_window),
       .i_restart     (cov_restart),
       .o_bank_re     (cov_re),
