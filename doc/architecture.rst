@@ -534,6 +534,50 @@ member and closing record of its two slots, and a tic keeps its slot until
 the ring's writer has taken its closing record, so a held write channel
 delays measurement records but never drops one while the ring has room.
 
+Array mode
+----------
+
+In array mode the ports become the elements of one antenna array, and each
+port's buffer holds a beam instead of its own samples. The ingest pairs the
+elements' samples by the tag that each FIFO entry carries and hands them on in
+rounds, element ``k`` in slot ``k`` of one turn of the four slots, every
+element of a round with the round's index. Everything behind the buffer is
+unchanged, so a channel on port ``j`` simply tracks beam ``j``.
+
+The combiner ``grd_array`` sits between blanking and the notches, so each beam
+still has its port's notches and requantizer, and the histograms keep counting
+each element's raw codes for the external AGC. It holds a round until its last
+element is in and then forms one beam per slot,
+``z_j = sum_k conj(W[j][k]) x_k``, with 16-bit weights against the 16-bit
+blanking output. The sum is exact, and the power-of-two gain is a shift with
+rounding, so identity weights at unit gain give each beam its element bit for
+bit. The beams leave exactly 12 cycles after their elements, a whole number of
+slot turns, so each beam lands in its own port's slot.
+
+An adaptive beam minimizes its own power with the weight of its reference
+element held (power inversion). We run the LMS step on reduced samples, the
+elements at 8 bits and the beam at 16, which keeps the update products at
+8 x 16 bits, and we hold the weights with 16 more fraction bits so that small
+steps still move them. The update of a round is computed two rounds later in
+the slots that the beams of a new round take anyway, and lands before the next
+round. Its delay is therefore two rounds however far apart the rounds are, and
+a model that counts rounds can follow the weights bit for bit. A delayed LMS
+is stable only while ``mu lambda`` stays below ``2 sin(pi / 10) = 0.618``, and
+a jammer can raise ``lambda`` far faster than a leaky power average follows.
+The step is therefore divided by the larger of the average and the round's own
+power, taken as a power of two, which keeps ``mu lambda`` under ``2^-STEP``
+from the first round of a jammer or pulse. ``STEP = 1`` is the largest
+stable step.
+
+Nulling can leave a beam 30 dB or more below its elements, so each beam has a
+power-of-two gain, fixed or following its own output power with 7.8 dB of
+hysteresis. The host never writes live weights: it writes a shadow and arms
+it, and the shadow is applied at the first round at or after the next tic, so
+a beam never runs on a torn weight vector. Dumps whose integration spans a
+commit carry a flag. At each tic's round the weights, gains and power estimate
+are copied for the host, and a double-buffered covariance of the elements over
+a programmed window lets software compute weights of its own.
+
 Layout and timing
 -----------------
 

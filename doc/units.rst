@@ -71,6 +71,61 @@ Contains ``grd_ingest``, ``grd_sbuf`` and ``grd_timebase``.
        ``W[port] >= 256 (block + 4)`` in the request cycle. Sample ``k`` of the
        word is at bits ``[9k + 8 : 9k]``.
 
+Array combiner (``grd_array``)
+------------------------------
+
+``grd_array`` sits inside ``grd_ingest`` between pulse blanking and notch 0
+and is used only in array mode. Types are those of
+``rtl/frontend/grd_array_pkg.sv``. It contains the beam former
+(``grd_array_beam``), the weights and their delayed LMS update
+(``grd_array_lms``), the beam gains (``grd_array_gain``), the covariance
+(``grd_array_cov``) and the registers of the 0x4000 window
+(``grd_array_regs``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``i_smp``, ``o_smp``
+     - ``arr_smp_t``
+     - Element ``k`` of a round in slot ``k`` in, beam ``j`` in slot ``j``
+       out exactly ``ARRAY_LAT`` (12) cycles later, with the same index and
+       the flags of slot ``j``
+   * - ``i_array_up``, ``i_link``
+     - 1, ``arr_link_t``
+     - Array state and one-cycle events from the ingest's head
+   * - ``i_tic_next``
+     - 64
+     - ``TIC_NEXT`` of the time base, for the arm target and the snapshot
+   * - ``i_reg_req``, ``o_reg_rsp``, ``o_ctrl``
+     - ``reg_req_t``, ``reg_rsp_t``, ``arr_ctrl_t``
+     - Register window (word address) answered one cycle later, and
+       ``ARRAY_CTRL.EN`` for the ingest
+   * - ``o_commit``, ``o_commit_index``
+     - ``[P]``, ``[P][64]``
+     - One-cycle pulse when beam ``j`` commits, and the commit round's index
+       (held until the next commit)
+   * - ``o_irq_down``, ``o_irq_limit``
+     - 1, 1
+     - One-cycle causes for ``IRQ_ARRAY_DOWN`` and ``IRQ_ARRAY_LIMIT``
+
+Schedule. A round is taken in the cycle ``b`` in which its last element
+reaches the input register. Beam ``j`` is issued at ``b + 1 + j``: its
+products, three adder levels, the gain shift and the rounding take one stage
+each, and a delay line brings the beam to the fixed latency. In the same issue
+slot the update of round ``m - 2`` (for round ``m`` taken at ``b``) runs for
+beam ``j`` from a history of three rounds (reduced samples, power exponent,
+reduced beams and output powers): products, sums, the normalizing shift and the
+weight add, one stage each, written at ``b + 4 + j``. The automatic gain step
+runs in two stages beside it. Both land before the beam's next issue, which
+comes no earlier than ``b + 5 + j`` because rounds are at least four cycles
+apart. A commit is decided in cycle ``b`` from a target compare registered in
+the cycle before, loads the live weights and settings at the end of ``b``, and
+drops the beam's updates in flight. The power estimate runs in four stages
+after ``b`` and the covariance in three.
+
 Engine (``grd_engine``)
 -----------------------
 
@@ -104,6 +159,10 @@ slot) and ``NUM_ENGINES``.
    * - ``o_dump_valid``, ``i_dump_ready``, ``o_dump``
      - ``dump_t``
      - Output of the engine's dump FIFO
+   * - ``i_beam_commit``, ``i_beam_commit_index``
+     - ``[4]``, ``[4][64]``
+     - One-cycle pulse of a beam commit on each port and the commit round's
+       index, for the ``BEAM_COMMIT`` dump flag (zero outside array mode)
    * - ``o_stall_count``
      - 32
      - Cycles stalled on a full dump FIFO
