@@ -101,6 +101,10 @@ class grd_array_model;
   bit [3:0]        weight_sat;
   bit [3:0]        gain_limit;
   int unsigned     refused;
+  bit              refused_flag;
+  // Host banks by COV_SEQ, for reads that meet a swap
+  longint          bank_history_re[int unsigned][];
+  longint          bank_history_im[int unsigned][];
 
   // Rounds and tics as the combiner sees them
   longint unsigned rounds;
@@ -158,6 +162,9 @@ class grd_array_model;
     weight_sat = 0;
     gain_limit = 0;
     refused = 0;
+    refused_flag = 0;
+    bank_history_re.delete();
+    bank_history_im.delete();
     rounds = 0;
     tic_en = 0;
     tic_first = 0;
@@ -260,8 +267,9 @@ class grd_array_model;
   // pairing state, which the test knows.
   function bit reg_write(bit [11:0] offset, bit [31:0] value, longint unsigned tic_next, bit unpaired = 0);
     if (offset == ARR_CTRL) begin
-      if (value[0] && !en && unpaired) begin
-        pwr_shift = value[7:4];
+      if (value[0] && unpaired) begin
+        refused++;
+        refused_flag = 1;
         return 1;
       end
       en = value[0];
@@ -271,6 +279,7 @@ class grd_array_model;
     if (offset == ARR_FLAGS) begin
       weight_sat &= ~value[3:0];
       gain_limit &= ~value[7:4];
+      if (value[8]) refused_flag = 0;
       return 0;
     end
     if (offset == ARR_COV_WINDOW) begin
@@ -325,7 +334,7 @@ class grd_array_model;
     for (int j = 0; j < int'(num_elements); j++) armed_bits[j] = armed[j];
     case (offset)
       ARR_CTRL: return 32'(en) | (32'(pwr_shift) << 4);
-      ARR_FLAGS: return 32'(weight_sat) | (32'(gain_limit) << 4);
+      ARR_FLAGS: return 32'(weight_sat) | (32'(gain_limit) << 4) | (32'(refused_flag) << 8);
       ARR_REFUSED: return refused;
       ARR_ARM: return armed_bits;
       ARR_SNAP_INDEX_LO: return snap_index[31:0];
@@ -457,6 +466,12 @@ class grd_array_model;
           end
           cov_count = 0;
           cov_seq++;
+          bank_history_re[cov_seq] = new[num_pairs()];
+          bank_history_im[cov_seq] = new[num_pairs()];
+          for (int i = 0; i < int'(num_pairs()); i++) begin
+            bank_history_re[cov_seq][i] = bank_re[i];
+            bank_history_im[cov_seq][i] = bank_im[i];
+          end
         end
       end
 

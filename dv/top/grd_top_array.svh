@@ -19,6 +19,9 @@ bit                twin_en = 0;
 longint unsigned   round_edge;
 longint unsigned   round_index;
 bit                round_first;
+// Edge of element k in a round is round's edge plus this offset (an extra clock edge on an
+// element shifts its pairing by one)
+int                elem_offset[NP];
 
 // Rounds written to the bound's file while it is open
 int                bound_fd = 0;
@@ -32,6 +35,7 @@ task automatic array_setup(bit twin = 0);
   agen.twin_log_en = twin;
   twin_en = twin;
   for (int p = 0; p < NP; p++) begin
+    elem_offset[p] = 0;
     smp_phase[p] = 0.37;
     smp_period[p] = SMP_PERIOD / (1.0 + PPM * 1.0e-6);
   end
@@ -177,10 +181,10 @@ function automatic void feed_rounds(longint unsigned last);
   for (longint unsigned e = round_edge; e < last; e++) begin
     string line;
     for (int k = 0; k < NP; k++) begin
-      code_i[k] = smp_log[k][e].i;
-      code_q[k] = smp_log[k][e].q;
+      code_i[k] = smp_log[k][e + elem_offset[k]].i;
+      code_q[k] = smp_log[k][e + elem_offset[k]].q;
       dropped[k] = 0;
-      if (twin_en) {twin_i[k], twin_q[k]} = agen.twin_log[k][e];
+      if (twin_en) {twin_i[k], twin_q[k]} = agen.twin_log[k][e + elem_offset[k]];
     end
     afe.round(round_index, code_i, code_q, dropped, round_first, beams);
     if (twin_en) afe_twin.round(round_index, twin_i, twin_q, dropped, round_first, twin_beams);
@@ -198,9 +202,10 @@ function automatic void feed_rounds(longint unsigned last);
   for (int p = 0; p < NP; p++) if (last > fed_edge[p]) fed_edge[p] = last;
 endfunction
 
-// Rounds up to now, then every channel's model up to the last complete block
-task automatic run_array_models();
-  feed_rounds(smp_edges[0]);
+// Rounds up to now, or up to the edge at which the rounds stopped, then every channel's model
+// up to the last complete block
+task automatic run_array_models(longint unsigned last = 0);
+  feed_rounds((last != 0) ? last : smp_edges[0]);
   for (int ch = 0; ch < NC; ch++) begin
     if (runners[ch].cmds.size() == 0) continue;
     runners[ch].run(fe.ports, (fe.ports[cfgs[ch].port].w >> 8) - 1);
@@ -211,7 +216,7 @@ endtask
 task automatic check_array_regs(string what, bit snapshots = 1);
   arr_expect(ARR_ARM, {what, " ARRAY_ARM"});
   arr_expect(ARR_REFUSED, {what, " ARRAY_REFUSED"});
-  arr_expect(ARR_FLAGS, {what, " ARRAY_FLAGS beam bits"}, 32'hFF);
+  arr_expect(ARR_FLAGS, {what, " ARRAY_FLAGS beam bits and REFUSED"}, 32'h1FF);
   for (int j = 0; j < NP; j++) begin
     arr_expect(beam_reg(j, ARR_BEAM_CFG), $sformatf("%s BEAM_CFG %0d", what, j));
     arr_expect(beam_reg(j, ARR_GAIN_STATUS), $sformatf("%s GAIN_STATUS %0d", what, j), 32'hFFFF_001F);
