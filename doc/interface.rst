@@ -540,10 +540,11 @@ Sample path, and ``ARRAY_CTRL.EN`` moves it between the states.
    * - off
      - ``EN`` set
      - enabling
-     - The head takes nothing for 16 core cycles, so that the last samples
-       of array-off mode reach the buffer.
+     - The head takes nothing, so that the last samples of array-off mode
+       reach the buffer.
    * - enabling
-     - 16 cycles passed
+     - The end of the first frame that ends 16 or more core cycles after
+       ``EN`` was seen set
      - down
      - ``A`` is loaded with ``T``, and every port goes down.
    * - down
@@ -556,7 +557,7 @@ Sample path, and ``ARRAY_CTRL.EN`` moves it between the states.
      - down
      - Every port goes down.
    * - enabling, down or up
-     - ``EN`` cleared
+     - The end of a frame with ``EN`` seen cleared
      - disabling
      - Every port goes down. For 32 core cycles the head goes on draining
        and counting as in the down state.
@@ -572,7 +573,9 @@ channel on the port is stopped with reason ``PORT`` at its next pass boundary.
 Samples in the buffer stay readable. The port down travels down the pipeline
 behind the last round taken before it, so a port goes down only after its
 beam of that round is written, and no channel runs across a change of what
-its port carries. In the down state the ports stay down, and they come up
+its port carries. Every change of state that takes the ports down is made at
+the end of a frame, at which no round is taken, so no round is taken in the
+frame of the change. In the down state the ports stay down, and they come up
 again when the first round of the next up period is written.
 
 In the down state and while disabling, the head drains every element. At

@@ -91,6 +91,7 @@ module grd_array_pair
   logic                                    en_r;
   logic        [   GUARD_W-1:0]            guard_r;
   logic                                    guard_done;
+  logic                                    frame_end;
 
   // Next sample of each element, found one cycle ahead of the decision
   logic        [ NUM_PORTS-1:0]            snap_has_r;
@@ -280,6 +281,10 @@ module grd_array_pair
   end
 
   // State
+  // Every change that takes the ports down is made at the end of a frame, where
+  // no round is taken, so the down follows the last round by a whole frame.
+  assign frame_end = i_slot == DECIDE_SLOT;
+
   always_comb begin
     state_nxt = state_r;
     down_now  = 1'b0;
@@ -290,16 +295,16 @@ module grd_array_pair
         end
       end
       ARR_ENABLING: begin
-        if (!en_r) begin
+        if (frame_end && !en_r) begin
           state_nxt = ARR_DISABLING;
           down_now  = 1'b1;
-        end else if (guard_done) begin
+        end else if (frame_end && guard_done) begin
           state_nxt = ARR_DOWN;
           down_now  = 1'b1;
         end
       end
       ARR_DOWN: begin
-        if (!en_r) begin
+        if (frame_end && !en_r) begin
           state_nxt = ARR_DISABLING;
           down_now  = 1'b1;
         end else if (take_round) begin
@@ -307,7 +312,7 @@ module grd_array_pair
         end
       end
       ARR_UP: begin
-        if (!en_r) begin
+        if (frame_end && !en_r) begin
           state_nxt = ARR_DISABLING;
           down_now  = 1'b1;
         end else if (decide && !take_round && (pair_error || unpaired_r || !all_ready)) begin
@@ -493,6 +498,9 @@ module grd_array_pair
   a_one_action: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_pop & o_insert) == '0 && (o_skip & o_go_live) == '0)
     else $error("%m: two actions on one element");
+  a_down_at_frame_end: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      down_now |-> frame_end && !take_round)
+    else $error("%m: ports taken down inside a frame or with a round");
   a_up_needs_en: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take_round |-> en_r && !unpaired_r)
     else $error("%m: round taken while disabled or unpaired");

@@ -59,10 +59,12 @@ module grd_ingest
   localparam int LEVEL_SCALE_W = DC_W;
   localparam logic signed [LEVEL_W:0] LEVEL_OFFSET = (LEVEL_W + 1)'(15);
 
-  // The array's port down follows its rounds to the buffer: from the decision
+  // The array's port down follows its rounds to the buffer. From the decision,
   // a round's last beam is written ARRAY_LAT + 14 cycles later, and the first
-  // beam of a round decided one frame after the down ARRAY_LAT + 15 cycles later.
-  localparam int DOWN_DELAY = ARRAY_LAT + 14;
+  // beam of a round decided a frame after a down ARRAY_LAT + 15 cycles later.
+  // The down reaches the buffer DOWN_DELAY + 1 cycles after its decision, so it
+  // lands between the two.
+  localparam int DOWN_DELAY = ARRAY_LAT + 12;
   localparam int ENABLE_GUARD = 16;
   localparam int DISABLE_GUARD = 32;
 

@@ -113,6 +113,9 @@ module grd_sbuf_port
   a_beam_in_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_sel && i_wr_array && !i_wr_realign |-> i_wr_index == w_r)
     else $error("%m: beam index does not follow the last one written");
+  a_beam_up_after_down: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_sel && i_wr_array && i_wr_realign |-> !i_port_down)
+    else $error("%m: first beam of an up period met the port down of the last");
   a_index_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_wr_sel |=> $stable(w_r))
     else $error("%m: write index moved without a sample");
