@@ -188,6 +188,39 @@ module grd_array
     end
   end
 
+  // One-hot copy of the issued beam for the wide weight select
+  logic [NUM_PORTS-1:0] issue_onehot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_onehot_r <= '0;
+    end else if (round_done) begin
+      issue_onehot_r <= NUM_PORTS'(1);
+    end else begin
+      issue_onehot_r <= issue_onehot_r << 1;
+    end
+  end
+
+  // Operand pick for the next issue, in the cycle before it. When round m is
+  // taken, the slot register still holds round m - 1's slot, so round m - 2's
+  // is two after it.
+  logic                   pre;
+  logic [     PORT_W-1:0] pre_beam;
+  logic [HIST_SLOT_W-1:0] pre_slot;
+
+  always_comb begin
+    pre      = 1'b0;
+    pre_beam = '0;
+    pre_slot = update_slot;
+    if (round_done) begin
+      pre = 1'b1;
+      pre_slot = round_slot_r == '0 ? HIST_SLOT_W'(HIST_SLOTS - 1) : round_slot_r - HIST_SLOT_W'(1);
+    end else if (issue_r && issue_beam_r != PORT_W'(NUM_PORTS - 1)) begin
+      pre      = 1'b1;
+      pre_beam = issue_beam_r + PORT_W'(1);
+    end
+  end
+
   // Round m - 2 sits in the slot after round m's
   assign update_slot = round_slot_r == HIST_SLOT_W'(HIST_SLOTS - 1) ? '0 : round_slot_r + HIST_SLOT_W'(1);
 
@@ -265,6 +298,17 @@ module grd_array
   logic        [ HIST_SLOT_W-1:0]                     power_slot;
   logic        [GAIN_POWER_W-1:0]                     power;
 
+  weight_t     [   NUM_PORTS-1:0]                     issue_weight;
+
+  always_comb begin
+    issue_weight = '0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (issue_onehot_r[j]) begin
+        issue_weight = issue_weight | weight[j];
+      end
+    end
+  end
+
   grd_array_beam #(
       .NUM_PORTS(NUM_PORTS),
       .OUT_DELAY(OUT_DELAY)
@@ -277,7 +321,7 @@ module grd_array
       .i_erased     (round_erased_r),
       .i_x_i        (round_x_i_r),
       .i_x_q        (round_x_q_r),
-      .i_weight     (weight[issue_beam_r]),
+      .i_weight     (issue_weight),
       .i_gain       (gain[issue_beam_r]),
       .i_mark       (round_mark_r[issue_beam_r[BEAM_W-1:0]]),
       .i_realign    (round_realign_r[issue_beam_r[BEAM_W-1:0]]),
@@ -325,6 +369,9 @@ module grd_array
       .i_issue_beam   (issue_beam_r),
       .i_issue_slot   (update_slot),
       .i_issue_en     (issue_en),
+      .i_pre          (pre),
+      .i_pre_beam     (pre_beam),
+      .i_pre_slot     (pre_slot),
       .i_cfg          (live_cfg_r),
       .i_commit       (commit),
       .i_commit_weight(shadow_weight),
@@ -409,7 +456,7 @@ module grd_array
       .i_snap_index    (round_index_r),
       .i_snap_beam     (issue_r && round_snap_r),
       .i_snap_beam_id  (issue_beam_r),
-      .i_snap_weight   (weight[issue_beam_r]),
+      .i_snap_weight   (issue_weight),
       .i_snap_gain     (gain[issue_beam_r]),
       .i_snap_power    (snap_power),
       .i_snap_power_avg(snap_power_avg),
@@ -447,6 +494,9 @@ module grd_array
   a_round_spacing: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       round_done |-> !round_new_r)
     else $error("%m: rounds closer than four cycles");
+  a_issue_onehot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_r |-> issue_onehot_r == NUM_PORTS'(1) << issue_beam_r)
+    else $error("%m: one-hot beam select out of step");
   a_commit_armed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       |commit |-> |armed)
     else $error("%m: commit of a beam that is not armed");

@@ -36,6 +36,9 @@ module grd_array_lms
     input logic                   i_issue,
     input logic [     PORT_W-1:0] i_issue_beam,
     input logic [HIST_SLOT_W-1:0] i_issue_slot,
+    input logic                   i_pre,
+    input logic [     PORT_W-1:0] i_pre_beam,
+    input logic [HIST_SLOT_W-1:0] i_pre_slot,
     input logic                   i_issue_en,
 
     // Live settings and commits
@@ -231,8 +234,30 @@ module grd_array_lms
 
   assign issue_cfg   = i_cfg[i_issue_beam];
   assign issue_adapt = i_issue && i_issue_en && issue_cfg.mode == BEAM_ADAPTIVE;
-  assign issue_ya_re = hist_ya_re_r[i_issue_slot][i_issue_beam[BEAM_W-1:0]];
-  assign issue_ya_im = hist_ya_im_r[i_issue_slot][i_issue_beam[BEAM_W-1:0]];
+  // The history operands are picked in the cycle before the issue, which
+  // takes the slot and beam select off the multipliers' path. The history of
+  // round m - 2 is complete by then, and the weights and settings, which a
+  // commit can change at the issue, are still read at the issue.
+  logic signed [     XA_W-1:0] pre_xa_i_r  [NUM_PORTS];
+  logic signed [     XA_W-1:0] pre_xa_q_r  [NUM_PORTS];
+  logic        [PWR_EXP_W-1:0] pre_exp_r;
+  logic signed [     YA_W-1:0] pre_ya_re_r;
+  logic signed [     YA_W-1:0] pre_ya_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_pre) begin
+      for (int k = 0; k < NUM_PORTS; k++) begin
+        pre_xa_i_r[k] <= hist_xa_i_r[i_pre_slot][k];
+        pre_xa_q_r[k] <= hist_xa_q_r[i_pre_slot][k];
+      end
+      pre_exp_r   <= hist_exp_r[i_pre_slot];
+      pre_ya_re_r <= hist_ya_re_r[i_pre_slot][i_pre_beam[BEAM_W-1:0]];
+      pre_ya_im_r <= hist_ya_im_r[i_pre_slot][i_pre_beam[BEAM_W-1:0]];
+    end
+  end
+
+  assign issue_ya_re = pre_ya_re_r;
+  assign issue_ya_im = pre_ya_im_r;
 
   logic unused_cfg;
   assign unused_cfg = ^{issue_cfg.keep, issue_cfg.gain_auto, issue_cfg.gain};
@@ -255,12 +280,12 @@ module grd_array_lms
     u0_beam_r <= i_issue_beam;
     u0_ref_r <= issue_cfg.ref_elem;
     u0_shift_r <= NORM_SHIFT_W'(EXP_BIAS + SHIFT_BIAS) - NORM_SHIFT_W'(issue_cfg.step)
-        - NORM_SHIFT_W'(hist_exp_r[i_issue_slot]);
+        - NORM_SHIFT_W'(pre_exp_r);
     for (int k = 0; k < NUM_PORTS; k++) begin
-      u0_rr_r[k] <= hist_xa_i_r[i_issue_slot][k] * issue_ya_re;
-      u0_qi_r[k] <= hist_xa_q_r[i_issue_slot][k] * issue_ya_im;
-      u0_qr_r[k] <= hist_xa_q_r[i_issue_slot][k] * issue_ya_re;
-      u0_ii_r[k] <= hist_xa_i_r[i_issue_slot][k] * issue_ya_im;
+      u0_rr_r[k] <= pre_xa_i_r[k] * issue_ya_re;
+      u0_qi_r[k] <= pre_xa_q_r[k] * issue_ya_im;
+      u0_qr_r[k] <= pre_xa_q_r[k] * issue_ya_re;
+      u0_ii_r[k] <= pre_xa_i_r[k] * issue_ya_im;
     end
   end
 
@@ -357,6 +382,9 @@ module grd_array_lms
   a_issue_beam_present: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_issue |-> 32'(i_issue_beam) < NUM_PORTS)
     else $error("%m: update of an absent beam");
+  a_pre_then_issue: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pre |=> i_issue && i_issue_beam == $past(i_pre_beam) && i_issue_slot == $past(i_pre_slot))
+    else $error("%m: issue without its operand pick");
   a_round_spacing: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_round |-> !sq_valid_r && !pw_valid_r && !avg_valid_r)
     else $error("%m: rounds closer than four cycles");
