@@ -498,6 +498,12 @@ simulation.
        so it also gives the specification's 64 cycles.
      - bounded, 36 steps
      - ``smtbmc bitwuzla``
+   * - ``grd_array_pair``, 2 elements, FIFO heads and head state free
+     - Every slot of a round carries one tag and the round's index, a round
+       fills slots 0 and 1 of its frame, and no round sample falls in the
+       slot of an absent port
+     - full
+     - ``abc pdr``
 
 The proofs of the channel and measurement units assume what channel control
 and the engines guarantee. In ``grd_meas`` every possible member delivers one token per tic,
@@ -532,6 +538,13 @@ runs outside CI (83 s to 342 s), but the fifth, beside another proof, and a
 run in ``bash .ci/run`` were still open at their limits, so ``make formal`` checks it by BMC to 36 steps (about two
 and a half minutes), deep enough for a tic completed by step 20 to wait its
 16 cycles.
+
+The array head's proof leaves every FIFO entry, drop count, live and reset
+state free and runs the round-robin slot itself, so the tags it compares can
+be anything. Its cover task reaches a first round and the round after it. A
+copy of the head that also takes a round when the tags differ fails the
+proof. ``props_top_array`` binds the same properties into the
+``top_array_beams`` case of the small top.
 
 The merge's passage follows one slot and channel, which the proof picks
 freely at reset, so it stands for every token. Simulation follows every slot
