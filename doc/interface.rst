@@ -681,8 +681,9 @@ with step ``STEP``, for every element ``k`` other than ``REF``:
 #. ``WR[j][k] = sat32(WR[j][k] - DR)`` and ``WI[j][k] = sat32(WI[j][k] - DI)``.
 
 This is ``W -= mu x conj(y)`` with ``mu = 2^-STEP / 2^E`` in units of
-``(2^-2 level)^-2``. Any clamp in step 2 or 3 sets the beam's ``WEIGHT_SAT``
-flag.
+``(2^-2 level)^-2``. A clamp in step 2 or 3 of an update that lands sets the
+beam's ``WEIGHT_SAT`` flag, and an update that a commit discards sets
+nothing.
 
 Delay. The update formed from round ``n`` is added after the beams of round
 ``n + D`` have been formed and is first used by round ``n + D + 1``, with
@@ -3529,7 +3530,7 @@ writes (see Commit and snapshot). Weight words hold ``wr`` in bits [15:0] and
 
 The live settings after core reset are those of the shadow's reset values:
 identity weights, fixed, gain exponent 0. In the small build only bit 4 of
-``REF`` is used.
+``REF`` is stored, and bit 5 reads as 0.
 
 ``IRQ_ARRAY_LIMIT`` is set whenever a bit of ``WEIGHT_SAT`` or ``GAIN_LIMIT``
 that was clear is set, so a beam that stays at its limit raises it once until
