@@ -690,8 +690,8 @@ Delay. The update formed from round ``n`` is added after the beams of round
 ``D = 2`` (delayed LMS). Rounds are counted whether or not they are erased, and
 the delay holds whatever the spacing of the rounds in time, also across array
 down and up. Updates of one beam from successive rounds are added in round
-order. A commit of the beam discards its updates from rounds before the commit
-round (see Commit and snapshot).
+order. A commit of the beam discards its updates that have not landed by the
+commit round (see Commit and snapshot).
 
 Largest stable step. The weight error of each eigenvector of the input
 covariance ``R`` (eigenvalue ``lambda``) follows
@@ -795,7 +795,9 @@ Commit. At the commit round ``c`` of beam ``j``:
   resumes adapting from its own weights the same way.
 * The mode, ``REF``, ``STEP``, ``GAIN_AUTO`` and the gain (``GAIN`` clamped)
   take the shadow's values, and ``AG = GAIN_START``.
-* Updates and gain steps of the beam from rounds before ``c`` are discarded.
+* The beam's updates and gain steps formed from rounds ``c - 2`` and
+  ``c - 1``, which have not landed, are discarded. Those of earlier rounds
+  have landed, so a commit with ``KEEP`` keeps them in the weights.
 * Round ``c``'s beam ``j`` is formed with the new settings. The first update
   from round ``c`` is first used by round ``c + 3``.
 * The beam's armed bit clears and its commit is reported to the channels of

@@ -251,8 +251,33 @@ module grd_array
     end
   end
 
+  // A commit is decided when its round is taken and applied to beam j in the
+  // cycle before the beam's issue. By then the beam's update from three rounds
+  // back has landed, as it has for the rounds before, so a commit that keeps
+  // the weights keeps that update too. With array mode off there are no
+  // rounds, and an armed beam commits at once.
+  logic [NUM_PORTS-1:0] commit_decide;
+  logic [NUM_PORTS-1:0] commit_due_r;
+
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_commit
-    assign commit[j] = armed[j] && armed_d_r[j] && (en ? round_done && reached_r[j] : 1'b1);
+    assign commit_decide[j] = en && round_done && armed[j] && armed_d_r[j] && reached_r[j];
+
+    if (j == 0) begin : g_first
+      assign commit[j] = commit_decide[j] || (!en && armed[j] && armed_d_r[j]);
+    end else begin : g_later
+      assign commit[j] = (pre && pre_beam == PORT_W'(j) && commit_due_r[j])
+          || (!en && armed[j] && armed_d_r[j]);
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        commit_due_r[j] <= 1'b0;
+      end else if (round_done) begin
+        commit_due_r[j] <= commit_decide[j];
+      end else if (commit[j]) begin
+        commit_due_r[j] <= 1'b0;
+      end
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -273,12 +298,12 @@ module grd_array
       if (!i_rst_n) begin
         o_commit[j] <= 1'b0;
       end else begin
-        o_commit[j] <= commit[j] && round_done;
+        o_commit[j] <= commit_decide[j];
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (commit[j] && round_done) begin
+      if (commit_decide[j]) begin
         o_commit_index[j] <= in_r.index;
       end
     end
@@ -375,6 +400,7 @@ module grd_array
       .i_cfg          (live_cfg_r),
       .i_commit       (commit),
       .i_commit_weight(shadow_weight),
+      .i_commit_cfg   (shadow_cfg),
       .o_weight       (weight),
       .o_sat          (weight_sat),
       .o_snap_valid   (snap_power),
@@ -497,6 +523,9 @@ module grd_array
   a_issue_onehot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_r |-> issue_onehot_r == NUM_PORTS'(1) << issue_beam_r)
     else $error("%m: one-hot beam select out of step");
+  a_commit_due_applied: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      round_done |-> (commit_due_r & ~commit) == '0)
+    else $error("%m: commit of a round still due at the next round");
   a_commit_armed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       |commit |-> |armed)
     else $error("%m: commit of a beam that is not armed");

@@ -45,6 +45,7 @@ module grd_array_lms
     input beam_cfg_t [NUM_PORTS-1:0]                i_cfg,
     input logic      [NUM_PORTS-1:0]                i_commit,
     input weight_t   [NUM_PORTS-1:0][NUM_PORTS-1:0] i_commit_weight,
+    input beam_cfg_t [NUM_PORTS-1:0]                i_commit_cfg,
 
     output weight_t [NUM_PORTS-1:0][NUM_PORTS-1:0] o_weight,
     output logic    [NUM_PORTS-1:0]                o_sat,
@@ -262,7 +263,9 @@ module grd_array_lms
   logic unused_cfg;
   assign unused_cfg = ^{issue_cfg.keep, issue_cfg.gain_auto, issue_cfg.gain};
 
-  // A commit of a beam drops its updates in flight
+  // A commit of a beam drops its updates in flight. An update in its last
+  // stage at the commit is one that lands before the commit round, so it
+  // still lands unless the commit replaces the weights.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       u0_valid_r <= 1'b0;
@@ -349,11 +352,9 @@ module grd_array_lms
         if (!i_rst_n) begin
           weight_r[j][k].re <= j == k ? WEIGHT_ACC_W'(1 << WEIGHT_ACC_FRAC) : '0;
           weight_r[j][k].im <= '0;
-        end else if (i_commit[j]) begin
-          if (!i_cfg[j].keep) begin
-            weight_r[j][k].re <= {i_commit_weight[j][k].re, {WEIGHT_LOW_W{1'b0}}};
-            weight_r[j][k].im <= {i_commit_weight[j][k].im, {WEIGHT_LOW_W{1'b0}}};
-          end
+        end else if (i_commit[j] && !i_commit_cfg[j].keep) begin
+          weight_r[j][k].re <= {i_commit_weight[j][k].re, {WEIGHT_LOW_W{1'b0}}};
+          weight_r[j][k].im <= {i_commit_weight[j][k].im, {WEIGHT_LOW_W{1'b0}}};
         end else if (take) begin
           weight_r[j][k].re <= sat_acc(next_re);
           weight_r[j][k].im <= sat_acc(next_im);
@@ -372,7 +373,8 @@ module grd_array_lms
       o_sat <= '0;
     end else begin
       for (int j = 0; j < NUM_PORTS; j++) begin
-        o_sat[j] <= (add_sat[j] || (u2_valid_r && u2_sat_r && u2_beam_r == PORT_W'(j))) && !i_commit[j];
+        o_sat[j] <= (add_sat[j] || (u2_valid_r && u2_sat_r && u2_beam_r == PORT_W'(j)))
+            && !(i_commit[j] && !i_commit_cfg[j].keep);
       end
     end
   end

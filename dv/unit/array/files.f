@@ -1,10 +1,6 @@
-rtl/grd_pkg.sv
-rtl/frontend/grd_array_pkg.sv
-rtl/frontend/grd_array_beam.sv
-rtl/frontend/grd_array_lms.sv
-rtl/frontend/grd_array_gain.sv
-rtl/frontend/grd_array_cov.sv
-rtl/frontend/grd_array_regs.sv
-rtl/frontend/grd_array.sv
+-f rtl/grd_gnss_small.f
+-f rtl/sim_macros.f
++incdir+dv/model
+dv/model/grd_model_pkg.sv
 dv/unit/array/tb_array.sv
 dv/unit/array/tb_array_small.sv

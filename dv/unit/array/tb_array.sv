@@ -2,9 +2,11 @@
 // snapshot, covariance and the adaptation's convergence on one jammer
 //
 // Expected beams come from the combiner's formulas evaluated here on 64-bit
-// integers with the weights and gains the test committed. Adaptive weights
-// are not predicted; the adaptive case checks only that the output power
-// falls and that no weight saturates.
+// integers with the weights and gains the test committed. The adaptive case
+// checks only that the output power falls and that no weight saturates. With
+// +CASE=model the transaction-level model of the array predicts every beam of
+// a run with adaptive beams, automatic gains, erasures, commits and
+// snapshots, and the registers at its end.
 module tb_array #(
     parameter int P = 4
 );
@@ -492,6 +494,204 @@ module tb_array #(
     check_beams = 1'b1;
   endtask
 
+  // Every beam against the array model, from reset
+  grd_model_pkg::grd_array_model model;
+  longint tic_period = 40;
+
+  task automatic model_write(input int offset, input logic [31:0] data);
+    logic error;
+    bit   want_error;
+    want_error = model.reg_write(12'(offset), data, longint'(tic_next));
+    reg_write(offset, data, error);
+    if (error != want_error) begin
+      $error("write of 0x%08h to 0x%0h answered %0b, the model says %0b", data, offset, error,
+             want_error);
+      errors++;
+    end
+  endtask
+
+  task automatic model_round(input int xi[P], input int xq[P], input logic erased[P],
+                             input int gap);
+    int x_i[];
+    int x_q[];
+    int z_i[4];
+    int z_q[4];
+    bit z_erased;
+    logic any_erased = 1'b0;
+    x_i = new[P];
+    x_q = new[P];
+    for (int k = 0; k < P; k++) begin
+      x_i[k] = erased[k] ? 0 : xi[k];
+      x_q[k] = erased[k] ? 0 : xq[k];
+      any_erased |= erased[k];
+    end
+    model.round(longint'(next_index), x_i, x_q, any_erased, 1'b0, z_i, z_q, z_erased);
+    for (int j = 0; j < P; j++) begin
+      ref_wr[j][j] = 16384;
+      ref_gain[j]  = 0;
+    end
+    send_model_round(xi, xq, erased, gap, z_i, z_q, z_erased);
+  endtask
+
+  // As send_round, with the expected beams given
+  task automatic send_model_round(input int xi[P], input int xq[P], input logic erased[P],
+                                  input int gap, input int z_i[4], input int z_q[4],
+                                  input bit z_erased);
+    repeat (gap * TDM_SLOTS) begin
+      @(negedge clk);
+      smp_in = '0;
+    end
+    for (int slot = 0; slot < TDM_SLOTS; slot++) begin
+      @(negedge clk);
+      smp_in = '0;
+      if (slot < P) begin
+        expect_t e;
+        smp_in.valid  = 1'b1;
+        smp_in.port   = PORT_W'(slot);
+        smp_in.erased = erased[slot];
+        smp_in.y_i    = erased[slot] ? '0 : ARR_Y_W'(xi[slot]);
+        smp_in.y_q    = erased[slot] ? '0 : ARR_Y_W'(xq[slot]);
+        smp_in.up     = 1'b1;
+        smp_in.index  = SMP_IDX_W'(next_index);
+        e.cycle       = cycle + LAT;
+        e.beam        = slot;
+        e.erased      = z_erased;
+        e.zr          = z_i[slot];
+        e.zi          = z_q[slot];
+        e.index       = next_index;
+        e.mark        = 1'b0;
+        expected.push_back(e);
+      end
+      // The tic moves on once its round has entered, after the edge that took
+      // the round's first element
+      if (slot == 1 && longint'(tic_next) == next_index) begin
+        tic_next = tic_next + SMP_IDX_W'(tic_period);
+      end
+    end
+    next_index++;
+    @(negedge clk);
+    smp_in = '0;
+  endtask
+
+  task automatic check_reg(input int offset);
+    logic [31:0] data;
+    logic [31:0] want;
+    want = model.reg_read(12'(offset));
+    reg_read(offset, data);
+    if (data !== want) begin
+      $error("register 0x%0h reads 0x%08h, the model says 0x%08h", offset, data, want);
+      errors++;
+    end
+  endtask
+
+  task automatic case_model();
+    int xi[P];
+    int xq[P];
+    logic erased[P];
+    real jam_phase[P];
+    real jam_step;
+    real pulse;
+    int jam_amp;
+
+    model = new(P);
+    model.reset();
+    model.tic_en     = 1'b1;
+    model.tic_first  = 1040;
+    model.tic_period = tic_period;
+    tic_next         = SMP_IDX_W'(1040);
+    next_index       = 1000;
+
+    // Beams: 0 adaptive at the largest stable step with automatic gain, 1
+    // adaptive on element 1 at a random step, the rest fixed at random weights
+    // with a random fixed or automatic gain
+    model_write('h000, {24'd0, 4'($urandom_range(15)), 4'd0});
+    for (int j = 0; j < P; j++) begin
+      for (int k = 0; k < P; k++) begin
+        int wr;
+        int wi;
+        wr = j < 2 ? (j == k ? 16384 : 0) : int'($urandom_range(32767)) - 16384;
+        wi = j < 2 ? 0 : int'($urandom_range(32767)) - 16384;
+        model_write('h100 + 'h40 * j + 4 * k, {wi[15:0], wr[15:0]});
+      end
+    end
+    model_write('h110, {11'd0, 5'd0, 3'd0, 1'b1, 4'd1, 2'd0, 2'd0, 2'd0, 2'd1});
+    model_write('h150, {11'd0, 5'd2, 3'd0, 1'b0, 4'($urandom_range(6) + 1), 2'd0, 2'd1, 2'd0, 2'd1
+                });
+    for (int j = 2; j < P; j++) begin
+      model_write(
+          'h110 + 'h40 * j, {
+          11'd0, 5'($urandom_range(8)), 3'd0, 1'($urandom_range(1)), 4'd0, 2'd0, 2'(j), 2'd0, 2'd0
+          });
+    end
+    model_write('h018, (32'd1 << P) - 1);
+    model_write('h040, 32'd25);
+    model_write('h000, {24'd0, 4'($urandom_range(15)), 4'd1});
+
+    // A CW jammer from a random direction, noise, a pulse and erasures
+    jam_step = 0.03 + 0.1 * real'($urandom_range(100)) / 100.0;
+    jam_amp  = 4000 + int'($urandom_range(8000));
+    for (int k = 0; k < P; k++) jam_phase[k] = 6.283 * real'($urandom_range(1000)) / 1000.0;
+    for (int n = 0; n < 1500; n++) begin
+      pulse = (n >= 700 && n < 760) ? 3.0 : 1.0;
+      for (int k = 0; k < P; k++) begin
+        real phase;
+        phase     = jam_step * n + jam_phase[k];
+        xi[k]     = int'(pulse * jam_amp * $cos(phase)) + int'($urandom_range(2000)) - 1000;
+        xq[k]     = int'(pulse * jam_amp * $sin(phase)) + int'($urandom_range(2000)) - 1000;
+        erased[k] = $urandom_range(150) == 0;
+        if (xi[k] > 30720) xi[k] = 30720;
+        if (xi[k] < -30720) xi[k] = -30720;
+        if (xq[k] > 30720) xq[k] = 30720;
+        if (xq[k] < -30720) xq[k] = -30720;
+      end
+
+      // Rearm beam 1 with new settings now and then, and try a refused write
+      if (n % 300 == 150) begin
+        model_write('h140, {16'd0, 16'($urandom_range(32767))});
+        model_write('h150, {
+                    11'd0,
+                    5'($urandom_range(4)),
+                    3'd0,
+                    1'($urandom_range(1)),
+                    4'($urandom_range(6) + 1),
+                    2'd0,
+                    2'd1,
+                    1'b0,
+                    1'($urandom_range(1)),
+                    2'($urandom_range(2))
+                    });
+        model_write('h018, 32'h2);
+        model_write('h144, 32'h1234_5678);
+      end
+      model_round(xi, xq, erased, $urandom_range(4) == 0 ? $urandom_range(2) : 0);
+    end
+    drain();
+
+    check_reg('h000);
+    check_reg('h008);
+    check_reg('h014);
+    check_reg('h018);
+    check_reg('h020);
+    check_reg('h024);
+    check_reg('h028);
+    check_reg('h02C);
+    check_reg('h030);
+    check_reg('h044);
+    for (int i = 0; i < NUM_PAIRS; i++) begin
+      check_reg('h080 + 8 * i);
+      check_reg('h084 + 8 * i);
+    end
+    for (int j = 0; j < P; j++) begin
+      check_reg('h110 + 'h40 * j);
+      check_reg('h114 + 'h40 * j);
+      check_reg('h118 + 'h40 * j);
+      for (int k = 0; k < P; k++) begin
+        check_reg('h100 + 'h40 * j + 4 * k);
+        check_reg('h120 + 'h40 * j + 4 * k);
+      end
+    end
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -511,11 +711,15 @@ module tb_array #(
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    case_identity();
-    case_fixed_weights();
-    case_commit_and_snapshot();
-    case_covariance();
-    case_adaptive();
+    if ($test$plusargs("CASE=model")) begin
+      case_model();
+    end else begin
+      case_identity();
+      case_fixed_weights();
+      case_commit_and_snapshot();
+      case_covariance();
+      case_adaptive();
+    end
 
     if (errors == 0 && beams_seen > 0) begin
       $display("TEST PASSED: %0d beams", beams_seen);
