@@ -328,53 +328,70 @@ module grd_array_lms
     u2_sat_r  <= |step_sat;
   end
 
-  // Weight add, or the commit
-  logic [NUM_PORTS-1:0] add_sat;
+  // Weight add, or the commit. The difference takes one bit more than a
+  // weight, and a sign disagreement between its top two bits is a clamp.
+  localparam int NEXT_W = WEIGHT_ACC_W + 1;
+
+  function automatic logic signed [WEIGHT_ACC_W-1:0] clamp_next(logic signed [NEXT_W-1:0] value);
+    if (value[NEXT_W-1] != value[NEXT_W-2]) begin
+      return {value[NEXT_W-1], {(WEIGHT_ACC_W - 1) {!value[NEXT_W-1]}}};
+    end else begin
+      return value[WEIGHT_ACC_W-1:0];
+    end
+  endfunction
+
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] element_sat_r;
+  logic [NUM_PORTS-1:0]                step_sat_r;
 
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_beam
-    logic [NUM_PORTS-1:0] element_sat;
-
     for (genvar k = 0; k < NUM_PORTS; k++) begin : g_element
-      logic signed [WIDE_W-1:0] next_re;
-      logic signed [WIDE_W-1:0] next_im;
+      logic signed [NEXT_W-1:0] next_re;
+      logic signed [NEXT_W-1:0] next_im;
       logic                     take;
+      logic                     replace;
 
-      assign next_re = WIDE_W'(weight_r[j][k].re) - WIDE_W'(u2_re_r[k]);
-      assign next_im = WIDE_W'(weight_r[j][k].im) - WIDE_W'(u2_im_r[k]);
-      assign take = u2_valid_r && u2_beam_r == PORT_W'(j) && u2_ref_r != PORT_W'(k);
-      assign element_sat[k] = take && (WIDE_W'(sat_acc(
-          next_re
-      )) != next_re || WIDE_W'(sat_acc(
-          next_im
-      )) != next_im);
+      assign next_re = NEXT_W'(weight_r[j][k].re) - NEXT_W'(u2_re_r[k]);
+      assign next_im = NEXT_W'(weight_r[j][k].im) - NEXT_W'(u2_im_r[k]);
+      assign take    = u2_valid_r && u2_beam_r == PORT_W'(j) && u2_ref_r != PORT_W'(k);
+      assign replace = i_commit[j] && !i_commit_cfg[j].keep;
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
           weight_r[j][k].re <= j == k ? WEIGHT_ACC_W'(1 << WEIGHT_ACC_FRAC) : '0;
           weight_r[j][k].im <= '0;
-        end else if (i_commit[j] && !i_commit_cfg[j].keep) begin
+        end else if (replace) begin
           weight_r[j][k].re <= {i_commit_weight[j][k].re, {WEIGHT_LOW_W{1'b0}}};
           weight_r[j][k].im <= {i_commit_weight[j][k].im, {WEIGHT_LOW_W{1'b0}}};
         end else if (take) begin
-          weight_r[j][k].re <= sat_acc(next_re);
-          weight_r[j][k].im <= sat_acc(next_im);
+          weight_r[j][k].re <= clamp_next(next_re);
+          weight_r[j][k].im <= clamp_next(next_im);
+        end
+      end
+
+      // Clamp flags are gathered over the elements a cycle later
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          element_sat_r[j][k] <= 1'b0;
+        end else begin
+          element_sat_r[j][k] <= take && !replace
+              && (next_re[NEXT_W-1] != next_re[NEXT_W-2] || next_im[NEXT_W-1] != next_im[NEXT_W-2]);
         end
       end
 
       assign o_weight[j][k].re = weight_r[j][k].re[WEIGHT_ACC_W-1-:WEIGHT_W];
       assign o_weight[j][k].im = weight_r[j][k].im[WEIGHT_ACC_W-1-:WEIGHT_W];
     end
-
-    assign add_sat[j] = |element_sat;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_sat <= '0;
+      step_sat_r <= '0;
+      o_sat      <= '0;
     end else begin
       for (int j = 0; j < NUM_PORTS; j++) begin
-        o_sat[j] <= (add_sat[j] || (u2_valid_r && u2_sat_r && u2_beam_r == PORT_W'(j)))
+        step_sat_r[j] <= u2_valid_r && u2_sat_r && u2_beam_r == PORT_W'(j)
             && !(i_commit[j] && !i_commit_cfg[j].keep);
+        o_sat[j] <= step_sat_r[j] || |element_sat_r[j];
       end
     end
   end

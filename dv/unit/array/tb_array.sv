@@ -645,6 +645,13 @@ module tb_array #(
         if (xq[k] < -30720) xq[k] = -30720;
       end
 
+      // Drive beam 1 unstable with STEP 0 for a while, so that its weights clamp
+      if (n == 1000) begin
+        for (int k = 0; k < P; k++) model_write('h140 + 4 * k, 32'h8001_7FFF);
+        model_write('h150, {11'd0, 5'd0, 3'd0, 1'b0, 4'd0, 2'd0, 2'd1, 1'b0, 1'b0, 2'd1});
+        model_write('h018, 32'h2);
+      end
+
       // Rearm beam 1 with new settings now and then, and try a refused write
       if (n % 300 == 150) begin
         model_write('h140, {16'd0, 16'($urandom_range(32767))});
@@ -667,6 +674,15 @@ module tb_array #(
     end
     drain();
 
+    begin
+      logic [31:0] flags;
+      reg_read('h008, flags);
+      $display("model run: ARRAY_FLAGS 0x%08h, %0d snapshots", flags, model.snap_seq);
+      if (!flags[1]) begin
+        $error("beam 1 at STEP 0 never clamped a weight, so the clamp went unchecked");
+        errors++;
+      end
+    end
     check_reg('h000);
     check_reg('h008);
     check_reg('h014);
