@@ -22,6 +22,9 @@ bit                round_first;
 // Edge of element k in a round is round's edge plus this offset (an extra clock edge on an
 // element shifts its pairing by one)
 int                elem_offset[NP];
+// An offset that takes effect from a given edge on
+longint unsigned   offset_edge[NP];
+int                offset_next[NP];
 
 // Rounds written to the bound's file while it is open
 int                bound_fd = 0;
@@ -36,6 +39,8 @@ task automatic array_setup(bit twin = 0);
   twin_en = twin;
   for (int p = 0; p < NP; p++) begin
     elem_offset[p] = 0;
+    offset_edge[p] = '1;
+    offset_next[p] = 0;
     smp_phase[p] = 0.37;
     smp_period[p] = SMP_PERIOD / (1.0 + PPM * 1.0e-6);
   end
@@ -181,6 +186,10 @@ function automatic void feed_rounds(longint unsigned last);
   for (longint unsigned e = round_edge; e < last; e++) begin
     string line;
     for (int k = 0; k < NP; k++) begin
+      if (e >= offset_edge[k]) begin
+        elem_offset[k] = offset_next[k];
+        offset_edge[k] = '1;
+      end
       code_i[k] = smp_log[k][e + elem_offset[k]].i;
       code_q[k] = smp_log[k][e + elem_offset[k]].q;
       dropped[k] = 0;

@@ -128,11 +128,9 @@ module tb_top_array_events;
     read_tb_now(now);
     start_all((now + 1500) & ~64'd3, what);
     wait_samples(0, samples);
-    smp_pause();
-    run_array_models();
-    smp_resume();
     stop_all(what);
     smp_pause();
+    run_array_models();
     ring_consume();
     for (int ch = 0; ch < CHANNELS; ch++) compare_array_channel(ch, 0);
     smp_resume();
@@ -330,7 +328,12 @@ module tb_top_array_events;
     read_tb_now(now_before);
     event_edge = smp_edges[0];
     extra_edge(NP - 1);
-    elem_offset[NP-1] -= 1;
+    offset_edge[NP-1] = smp_edges[0];
+    offset_next[NP-1] = elem_offset[NP-1] - 1;
+    begin
+      int shift;
+      if ($value$plusargs("OFFSET=%d", shift)) offset_next[NP-1] = elem_offset[NP-1] + shift;
+    end
     downs++;
     pair_errors++;
     wait_samples(0, 600);
@@ -394,7 +397,8 @@ module tb_top_array_events;
     wait_samples(0, 300);
     if (by_pairing) begin
       extra_edge(NP - 1);
-      elem_offset[NP-1] -= 1;
+      offset_edge[NP-1] = smp_edges[0];
+      offset_next[NP-1] = elem_offset[NP-1] - 1;
     end else smp_rst_req[NP-1] = 0;
     wait (smp_edges[0] >= edge_at(pps_index + 100));
     if (!by_pairing) begin
@@ -427,9 +431,18 @@ module tb_top_array_events;
       counted = 0;
       for (longint unsigned e = old_edge; e < round_edge; e++) if (!smp_log[0][e].in_reset) counted++;
       if (!by_pairing) counted--;
-      check(round_index == old_index + counted,
-            $sformatf("%s: index %0d on return, the count of element 0 gives %0d", what, round_index,
-                      old_index + counted));
+      // Entries of element 0 that its reset flushes from the FIFO are not taken, so they are not
+      // counted; the specification does not say how many, and up to two are allowed here
+      if (by_pairing)
+        check(round_index == old_index + counted,
+              $sformatf("%s: index %0d on return, the count of element 0 gives %0d", what, round_index,
+                        old_index + counted));
+      else
+        check(round_index <= old_index + counted && round_index + 2 >= old_index + counted,
+              $sformatf("%s: index %0d on return, the count of element 0 gives %0d less 0 to 2 flushed", what,
+                        round_index, old_index + counted));
+      note($sformatf("%s: index %0d on return, element 0 had %0d samples since the anchor at %0d", what,
+                     round_index, counted, old_index));
     end
     beam_segment({what, ": back"});
   endtask
@@ -517,11 +530,11 @@ module tb_top_array_events;
     int reads;
     int torn;
     enable("covariance: up");
-    arr_wr(ARR_COV_WINDOW, 700);
+    arr_wr(ARR_COV_WINDOW, 25);
     smp_resume();
     reads = 0;
     torn = 0;
-    while (reads < 40) begin
+    while (reads < 40 || torn < 10) begin
       bit [31:0] seq_before;
       bit [31:0] seq_after;
       bit [31:0] values[2 * ARR_MAX * (ARR_MAX + 1) / 2];
@@ -534,7 +547,10 @@ module tb_top_array_events;
       end
       smp_pause();
       feed_rounds(smp_edges[0]);
-      if (!amodel.bank_history_re.exists(seq_after)) fail($sformatf("covariance: no window %0d in the model", seq_after));
+      if (seq_after == 0)
+        for (int i = 0; i < 2 * int'(amodel.num_pairs()); i++)
+          check(values[i] == 0, $sformatf("covariance: word %0d is 0x%h before the first window", i, values[i]));
+      else if (!amodel.bank_history_re.exists(seq_after)) fail($sformatf("covariance: no window %0d in the model", seq_after));
       else
         for (int i = 0; i < int'(amodel.num_pairs()); i++) begin
           check(values[2*i] == 32'(amodel.bank_history_re[seq_after][i]) &&
