@@ -18,7 +18,11 @@ of the front end. ``P`` is ``NUM_PORTS`` and ``E`` is ``NUM_ENGINES``.
 Front end (``grd_frontend``)
 ----------------------------
 
-Contains ``grd_ingest``, ``grd_sbuf`` and ``grd_timebase``.
+Contains ``grd_ingest``, ``grd_sbuf`` and ``grd_timebase``. The ingest is
+made of one ``grd_ingest_port`` per port (write side, FIFO, head state,
+counters, DC estimate and histogram), the array head ``grd_array_pair``, the
+shared DC-removal and blanking stages, the combiner ``grd_array`` and the
+notch and requantization tail ``grd_ingest_tail``.
 
 .. list-table::
    :header-rows: 1
@@ -70,6 +74,30 @@ Contains ``grd_ingest``, ``grd_sbuf`` and ``grd_timebase``.
        ``SBUF_RD_LAT`` (2) cycles later. ``stale`` is set when
        ``W[port] >= 256 (block + 4)`` in the request cycle. Sample ``k`` of the
        word is at bits ``[9k + 8 : 9k]``.
+   * - ``i_arr_reg_req``, ``o_arr_reg_rsp``
+     - ``reg_req_t``, ``reg_rsp_t``
+     - The 0x4000 window, passed to ``grd_array``
+   * - ``o_arr_commit``, ``o_arr_commit_index``
+     - ``[P]``, ``[P][64]``
+     - Beam commits from ``grd_array``, for the dump flag
+   * - ``o_irq_array_down``, ``o_irq_array_limit``
+     - 1, 1
+     - One-cycle causes for ``IRQ_ARRAY_DOWN`` and ``IRQ_ARRAY_LIMIT``
+
+Array head. In array mode ``grd_array_pair`` replaces the ports' own head
+slots. In the cycle of slot 2 it registers every element's next sample (tag,
+whether it is an erased sample for a drop, whether one is there at all), and
+in the cycle of slot 3 it decides: a round, discards while aligning, a drain,
+or nothing. The decision drives every port's pop, insertion and state update
+in that cycle, and the round's samples enter stage 1 in slots 0 to ``P - 1``
+of the next frame with the round's index. The ports' down pulses of the array
+are made only in a slot-3 cycle and pass a delay line of ``ARRAY_LAT + 12``
+(24) cycles, so that they reach the buffer after the last beam of the round
+before them (written ``ARRAY_LAT + 14`` cycles after its decision) and before
+the first beam of the next up period (``ARRAY_LAT + 15`` cycles after a
+decision at least a frame later). The array count goes to ``grd_timebase``
+with a valid bit while the array is down or its first round is not yet
+written, and the buffer writes a beam at the index it carries.
 
 Array combiner (``grd_array``)
 ------------------------------

@@ -600,6 +600,9 @@ module grd_ingest
   a_no_beam_collision: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(s3_valid_r && !s3_array_r && arr_out.valid))
     else $error("%m: element sample and beam met at the notch input");
+  a_beams_up: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arr_up && !o_arr_time_valid |-> i_port_up != '0)
+    else $error("%m: array up with its beams written but no port up");
   a_beam_slot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       arr_out.valid |-> arr_out.port == s3_port_r)
     else $error("%m: beam left the combiner outside its port's slot");
