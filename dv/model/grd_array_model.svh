@@ -44,6 +44,7 @@ typedef struct {
 // One delayed update of a beam: weight steps and an automatic gain sample
 typedef struct {
   longint unsigned round;
+  bit              clamped;
   bit              has_weights;
   longint          step_re[ARR_MAX];
   longint          step_im[ARR_MAX];
@@ -316,8 +317,8 @@ class grd_array_model;
           return 1;
         end
         if (local_offset == ARR_BEAM_CFG) begin
-          shadow_cfg_word[j] = value & 32'h001F_1F37;
-          shadow_cfg[j] = decode_cfg(value);
+          shadow_cfg_word[j] = value & ((num_elements > 2) ? 32'h001F_1F37 : 32'h001F_1F17);
+          shadow_cfg[j] = decode_cfg(shadow_cfg_word[j]);
         end else begin
           shadow_wr[j][local_offset/4] = int'($signed(value[15:0]));
           shadow_wi[j][local_offset/4] = int'($signed(value[31:16]));
@@ -478,6 +479,7 @@ class grd_array_model;
       for (int j = 0; j < int'(num_elements); j++) begin
         grd_beam_update_t u;
         u.round = rounds;
+        u.clamped = 0;
         u.has_weights = adaptive(j);
         u.has_gain = live[j].gain_auto;
         u.q = q[j];
@@ -506,7 +508,7 @@ class grd_array_model;
             u.step_re[k] = sat32(pr, clamped);
             u.step_im[k] = sat32(pi, clamped);
           end
-          if (clamped) weight_sat[j] = 1;
+          u.clamped = clamped;
         end
         if (u.has_weights || u.has_gain) pending[j].push_back(u);
       end
@@ -523,6 +525,7 @@ class grd_array_model;
       while (pending[j].size() > 0 && pending[j][0].round + ARR_LMS_DELAY <= rounds) begin
         grd_beam_update_t u;
         u = pending[j].pop_front();
+        if (u.has_weights && u.clamped) weight_sat[j] = 1;
         if (u.has_weights)
           for (int k = 0; k < int'(num_elements); k++) begin
             bit clamped;
