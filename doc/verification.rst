@@ -544,7 +544,7 @@ state free and runs the round-robin slot itself, so the tags it compares can
 be anything. Its cover task reaches a first round and the round after it. A
 copy of the head that also takes a round when the tags differ fails the
 proof. ``props_top_array`` binds the same properties into the
-``top_array_beams`` case of the small top.
+``top_array_ident`` case of the small top.
 
 The merge's passage follows one slot and channel, which the proof picks
 freely at reset, so it stands for every token. Simulation follows every slot
