@@ -494,6 +494,66 @@ module tb_array #(
     check_beams = 1'b1;
   endtask
 
+  // Link state and events from the ingest, the enable refusal and the flags
+  int irq_down_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && irq_down) irq_down_count++;
+  end
+
+  task automatic expect_reg(input int offset, input logic [31:0] want, input string what);
+    logic [31:0] data;
+    reg_read(offset, data);
+    if (data !== want) begin
+      $error("%s: register 0x%0h reads 0x%08h, want 0x%08h", what, offset, data, want);
+      errors++;
+    end
+  endtask
+
+  task automatic case_link();
+    logic error;
+    logic [31:0] refused_before;
+    int irq_before;
+
+    reg_read('h014, refused_before);
+    irq_before = irq_down_count;
+    @(negedge clk);
+    link.up       = 1'b1;
+    link.unpaired = 1'b1;
+    expect_reg('h004, 32'h3, "status while up and unpaired");
+    reg_write('h000, 32'h81, error);
+    if (!error) begin
+      $error("enable while unpaired was accepted");
+      errors++;
+    end
+    expect_reg('h000, 32'h80, "control after a refused enable");
+    expect_reg('h014, refused_before + 1, "refusals after a refused enable");
+    expect_reg('h008, 32'h100, "flags after a refused enable");
+
+    // Three downs and two pairing errors, one cycle each
+    for (int i = 0; i < 3; i++) begin
+      @(negedge clk);
+      link.evt_down       = 1'b1;
+      link.evt_pair_error = i < 2;
+      @(negedge clk);
+      link.evt_down       = 1'b0;
+      link.evt_pair_error = 1'b0;
+    end
+    expect_reg('h00C, 32'd3, "downs");
+    expect_reg('h010, 32'd2, "pairing errors");
+    expect_reg('h008, 32'h300, "flags after pairing errors");
+    write_ok('h008, 32'h300);
+    expect_reg('h008, 32'h0, "flags after clearing");
+    if (irq_down_count - irq_before != 4) begin
+      $error("IRQ_ARRAY_DOWN raised %0d times, want 4", irq_down_count - irq_before);
+      errors++;
+    end
+
+    @(negedge clk);
+    link = '0;
+    expect_reg('h004, 32'h0, "status while down and paired");
+  endtask
+
   // Every beam against the array model, from reset
   grd_model_pkg::grd_array_model model;
   longint tic_period = 40;
@@ -735,6 +795,7 @@ module tb_array #(
       case_commit_and_snapshot();
       case_covariance();
       case_adaptive();
+      case_link();
     end
 
     if (errors == 0 && beams_seen > 0) begin
