@@ -516,7 +516,7 @@ module grd_ingest
       .i_rst_n       (i_rst_n),
       .i_smp         (arr_in),
       .o_smp         (arr_out),
-      .i_array_up    (arr_up),
+      .i_array_up    (s3_array_r && s3_up_r),
       .i_link        (arr_link),
       .i_tic_next    (i_tic_next),
       .i_reg_req     (i_arr_reg_req),
