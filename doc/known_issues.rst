@@ -199,3 +199,22 @@ reason. A test that is known to fail is listed here and in
        size meets WC setup by 454.0 ps. The miss shows only in the synthesis of
        the whole top, and it was found at the end of the release work and has
        not been fixed in the RTL. The small top meets the clock by 134.1 ps.
+   * - Array pairing outside the integration rule
+     - Pairing follows each element's count of its sample-clock edges. A
+       sample clock that stops, skips or adds edges on one element while
+       the others run, or element resets released on different edges, is
+       not detected. That element's samples are then paired with the other
+       elements' samples of another instant until every element is reset
+       together. A stop longer than a FIFO's depth leaves every later round
+       erased, with ``DROP_COUNT`` of the other elements rising, and no
+       pairing error is raised.
+   * - Element reset within a core reset
+     - The core sees no sample reset while it is itself in reset, so a reset
+       of one element alone that lies within a core reset, or overlaps its
+       end, leaves ``UNPAIRED`` clear.
+   * - Array count at a failover
+     - When the counting element changes, the count goes on with the new
+       element's samples, so ``T`` can move one sample more or less than a
+       count of the old element would, as at a port failover in array-off
+       mode. While every element is in reset, which is the only way to clear
+       ``UNPAIRED``, ``T`` holds and the tic and PPS wait.
