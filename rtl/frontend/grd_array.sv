@@ -188,19 +188,6 @@ module grd_array
     end
   end
 
-  // One-hot copy of the issued beam for the wide weight select
-  logic [NUM_PORTS-1:0] issue_onehot_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      issue_onehot_r <= '0;
-    end else if (round_done) begin
-      issue_onehot_r <= NUM_PORTS'(1);
-    end else begin
-      issue_onehot_r <= issue_onehot_r << 1;
-    end
-  end
-
   // Operand pick for the next issue, in the cycle before it. When round m is
   // taken, the slot register still holds round m - 1's slot, so round m - 2's
   // is two after it.
@@ -310,7 +297,7 @@ module grd_array
   end
 
   // Beam former
-  weight_t     [   NUM_PORTS-1:0][     NUM_PORTS-1:0] weight;
+  weight_t     [   NUM_PORTS-1:0]                     issue_weight;
   logic signed [   NUM_PORTS-1:0][   BEAM_GAIN_W-1:0] gain;
   logic        [   NUM_PORTS-1:0][GAIN_CHANGES_W-1:0] gain_changes;
   logic                                               ya_valid;
@@ -322,17 +309,6 @@ module grd_array
   logic        [      PORT_W-1:0]                     power_beam;
   logic        [ HIST_SLOT_W-1:0]                     power_slot;
   logic        [GAIN_POWER_W-1:0]                     power;
-
-  weight_t     [   NUM_PORTS-1:0]                     issue_weight;
-
-  always_comb begin
-    issue_weight = '0;
-    for (int j = 0; j < NUM_PORTS; j++) begin
-      if (issue_onehot_r[j]) begin
-        issue_weight = issue_weight | weight[j];
-      end
-    end
-  end
 
   grd_array_beam #(
       .NUM_PORTS(NUM_PORTS),
@@ -401,7 +377,7 @@ module grd_array
       .i_commit       (commit),
       .i_commit_weight(shadow_weight),
       .i_commit_cfg   (shadow_cfg),
-      .o_weight       (weight),
+      .o_weight       (issue_weight),
       .o_sat          (weight_sat),
       .o_snap_valid   (snap_power),
       .o_snap_power   (snap_power_avg),
@@ -520,9 +496,6 @@ module grd_array
   a_round_spacing: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       round_done |-> !round_new_r)
     else $error("%m: rounds closer than four cycles");
-  a_issue_onehot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_r |-> issue_onehot_r == NUM_PORTS'(1) << issue_beam_r)
-    else $error("%m: one-hot beam select out of step");
   a_commit_due_applied: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       round_done |-> (commit_due_r & ~commit) == '0)
     else $error("%m: commit of a round still due at the next round");

@@ -47,8 +47,8 @@ module grd_array_lms
     input weight_t   [NUM_PORTS-1:0][NUM_PORTS-1:0] i_commit_weight,
     input beam_cfg_t [NUM_PORTS-1:0]                i_commit_cfg,
 
-    output weight_t [NUM_PORTS-1:0][NUM_PORTS-1:0] o_weight,
-    output logic    [NUM_PORTS-1:0]                o_sat,
+    output weight_t [NUM_PORTS-1:0] o_weight,
+    output logic    [NUM_PORTS-1:0] o_sat,
 
     // Power average and exponent as a snapshot round left them
     output logic                 o_snap_valid,
@@ -64,8 +64,9 @@ module grd_array_lms
   localparam int WIDE_W = UPDATE_W + 32;
   localparam int EXP_BIAS = 24;
 
-  // Live weights
+  // Live weights and their next values
   weight_acc_t [  NUM_PORTS-1:0][NUM_PORTS-1:0] weight_r;
+  weight_acc_t [  NUM_PORTS-1:0][NUM_PORTS-1:0] weight_d;
 
   // History of the last three rounds
   logic signed [       XA_W-1:0]                hist_xa_i_r  [HIST_SLOTS][NUM_PORTS];
@@ -355,16 +356,23 @@ module grd_array_lms
       assign take    = u2_valid_r && u2_beam_r == PORT_W'(j) && u2_ref_r != PORT_W'(k);
       assign replace = i_commit[j] && !i_commit_cfg[j].keep;
 
+      always_comb begin
+        weight_d[j][k] = weight_r[j][k];
+        if (replace) begin
+          weight_d[j][k].re = {i_commit_weight[j][k].re, {WEIGHT_LOW_W{1'b0}}};
+          weight_d[j][k].im = {i_commit_weight[j][k].im, {WEIGHT_LOW_W{1'b0}}};
+        end else if (take) begin
+          weight_d[j][k].re = clamp_next(next_re);
+          weight_d[j][k].im = clamp_next(next_im);
+        end
+      end
+
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
           weight_r[j][k].re <= j == k ? WEIGHT_ACC_W'(1 << WEIGHT_ACC_FRAC) : '0;
           weight_r[j][k].im <= '0;
-        end else if (replace) begin
-          weight_r[j][k].re <= {i_commit_weight[j][k].re, {WEIGHT_LOW_W{1'b0}}};
-          weight_r[j][k].im <= {i_commit_weight[j][k].im, {WEIGHT_LOW_W{1'b0}}};
-        end else if (take) begin
-          weight_r[j][k].re <= clamp_next(next_re);
-          weight_r[j][k].im <= clamp_next(next_im);
+        end else begin
+          weight_r[j][k] <= weight_d[j][k];
         end
       end
 
@@ -378,8 +386,6 @@ module grd_array_lms
         end
       end
 
-      assign o_weight[j][k].re = weight_r[j][k].re[WEIGHT_ACC_W-1-:WEIGHT_W];
-      assign o_weight[j][k].im = weight_r[j][k].im[WEIGHT_ACC_W-1-:WEIGHT_W];
     end
   end
 
@@ -392,6 +398,18 @@ module grd_array_lms
         step_sat_r[j] <= u2_valid_r && u2_sat_r && u2_beam_r == PORT_W'(j)
             && !(i_commit[j] && !i_commit_cfg[j].keep);
         o_sat[j] <= step_sat_r[j] || |element_sat_r[j];
+      end
+    end
+  end
+
+  // Weights of the next issued beam, picked from the next weight values in
+  // the cycle before its issue, so that a commit or update written in that
+  // cycle is in them
+  always_ff @(posedge i_clk) begin
+    if (i_pre) begin
+      for (int k = 0; k < NUM_PORTS; k++) begin
+        o_weight[k].re <= weight_d[i_pre_beam[BEAM_W-1:0]][k].re[WEIGHT_ACC_W-1-:WEIGHT_W];
+        o_weight[k].im <= weight_d[i_pre_beam[BEAM_W-1:0]][k].im[WEIGHT_ACC_W-1-:WEIGHT_W];
       end
     end
   end
