@@ -5,9 +5,9 @@
 // and registered, and in its last cycle a round is taken when every tag
 // agrees, the older samples are discarded while the array aligns, or every
 // element is drained while the array is down. A round's samples leave in the
-// next frame, element k in slot k, all with the round's index. The count of
-// the reference element's samples runs whatever the state, and feeds the
-// time base while no beam is being written.
+// next frame, element k in slot k, all with the round's index. We count the
+// samples taken from the reference element (or the lowest live one), and the
+// count feeds the time base while no beam is being written.
 module grd_array_pair
   import grd_pkg::*;
 #(
@@ -249,8 +249,9 @@ module grd_array_pair
     end
   end
 
-  // Elements that are not live: entries from before a reset, then the entry
-  // that makes the element live
+  // Actions on each element
+  // An element that is not live drops the entries from before its reset, then
+  // takes the entry that makes it live, in every state that decides.
   always_comb begin
     o_pop         = '0;
     o_insert      = '0;
