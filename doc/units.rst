@@ -140,9 +140,11 @@ and is used only in array mode. Types are those of
      - One-cycle causes for ``IRQ_ARRAY_DOWN`` and ``IRQ_ARRAY_LIMIT``
 
 Schedule. A round is taken in the cycle ``b`` in which its last element
-reaches the input register. Beam ``j`` is issued at ``b + 1 + j``: its
-products, three adder levels, the gain shift and the rounding take one stage
-each, and a delay line brings the beam to the fixed latency. In the same issue
+reaches the input register. Beam ``j`` is issued at ``b + 1 + j``. Its weights,
+and the history operands of its update, are picked at ``b + j`` from the
+weights' next values, so the products start from registers. The products,
+three adder levels, the gain shift and the rounding take one stage each, and
+a delay line brings the beam to the fixed latency. In the same issue
 slot the update of round ``m - 2`` (for round ``m`` taken at ``b``) runs for
 beam ``j`` from a history of three rounds (reduced samples, power exponent,
 reduced beams and output powers): products, sums, the normalizing shift and the
@@ -150,8 +152,8 @@ weight add, one stage each, written at ``b + 4 + j``. The automatic gain step
 runs in two stages beside it. Both land before the beam's next issue, which
 comes no earlier than ``b + 5 + j`` because rounds are at least four cycles
 apart. A commit is decided in cycle ``b`` from a target compare registered in
-the cycle before, loads the live weights and settings at the end of ``b``, and
-drops the beam's updates in flight. The power estimate runs in four stages
+the cycle before, and loads beam ``j``'s weights and settings at the end of
+``b + j``, after the beam's update from round ``m - 3`` has been written. The power estimate runs in four stages
 after ``b`` and the covariance in three.
 
 Engine (``grd_engine``)
