@@ -260,7 +260,7 @@ module grd_array
       if (!i_rst_n) begin
         commit_due_r[j] <= 1'b0;
       end else if (round_done) begin
-        commit_due_r[j] <= commit_decide[j];
+        commit_due_r[j] <= commit_decide[j] && j != 0;
       end else if (commit[j]) begin
         commit_due_r[j] <= 1'b0;
       end

@@ -727,7 +727,19 @@ module tb_array #(
                     1'($urandom_range(1)),
                     2'($urandom_range(2))
                     });
-        model_write('h018, 32'h2);
+        model_write('h110, {
+                    11'd0,
+                    5'($urandom_range(4)),
+                    3'd0,
+                    1'($urandom_range(1)),
+                    4'($urandom_range(6) + 1),
+                    2'd0,
+                    2'd0,
+                    1'b0,
+                    1'($urandom_range(1)),
+                    2'($urandom_range(2))
+                    });
+        model_write('h018, 32'h3);
         model_write('h144, 32'h1234_5678);
       end
       model_round(xi, xq, erased, $urandom_range(4) == 0 ? $urandom_range(2) : 0);
