@@ -416,9 +416,9 @@ Aligning
   from element 0 is ``o_k = ((t_k - t_0 + 128) mod 256) - 128``, and every
   element with ``o_k`` below the largest offset gives up its next sample. The
   others keep theirs. For example, next tags 17, 18, 17 and 16 discard the
-  samples of elements 0, 2 and 3. If the next tags are then 18, 19, 18 and 17,
-  elements 0, 2 and 3 again discard, and with 19, 19, 19 and 18 element 3
-  does. With 19 everywhere the first round is taken. Each frame discards at
+  samples of elements 0, 2 and 3. The next tags are then 18, 18, 18 and 17,
+  so element 3 discards again, and with 18 everywhere the first round is
+  taken. Each frame discards at
   most one sample of an element, and an element delivers one every 12.2
   cycles, so any skew that the FIFOs can hold is removed within a few frames.
 
@@ -478,10 +478,11 @@ Array count
   of the reference port (``REF_PORT``) while it is live, and otherwise the
   lowest-numbered live element. Every sample of the counting element that
   the head takes, whether in a round, discarded while aligning or drained
-  while the array is down, and whether an entry or an erased sample inserted
-  for a drop, adds one to ``A``. ``A`` holds while no element is live. When
-  array mode is enabled, ``A`` is loaded with ``T`` at the end of the enable
-  guard (see Array up and down). A failover from one counting element to
+  while the array is down, and whether an entry, a discarded restart mark or
+  an erased sample inserted for a drop, adds one to ``A``. The entry that
+  makes an element live is not counted. ``A`` holds while no element is
+  live. When array mode is enabled, ``A`` is loaded with ``T`` at the end of
+  the enabling state (see Array up and down). A failover from one counting element to
   another continues the count with the new element's samples, so it can
   differ by one sample from a count of the old element, as a port failover
   does in array-off mode.
@@ -497,9 +498,8 @@ Round index
   counting element while the array is up.
 
 Time base
-  While array mode is enabled and the array is not up, and during the
-  disable guard, ``T`` follows ``A`` with the two-cycle delay that it has on
-  ``W`` in array-off mode. ``TB_STATUS`` then reports the counting element as
+  From the end of enabling until the array is up, and while disabling, ``T``
+  follows ``A`` a few cycles late, as it follows ``W`` in array-off mode. ``TB_STATUS`` then reports the counting element as
   the active reference, and ``LIVE`` is set while some element is live. When
   the array comes up, ``T`` holds the first round's index until that round's
   beams are written, and then follows ``W`` of the active reference port as in
@@ -526,9 +526,9 @@ Time mark
 Array up and down
 ~~~~~~~~~~~~~~~~~
 
-The head has four array states: off, enabling, down and up, plus a disabling
-guard on the way back to off. In the off state it is the array-off head of
-Sample path, and ``ARRAY_CTRL.EN`` moves it between the states.
+The head has five array states: off, enabling, down, up and disabling. In
+the off state it is the array-off head of Sample path, and ``ARRAY_CTRL.EN``
+moves it between the states.
 
 .. list-table::
    :header-rows: 1
