@@ -322,7 +322,7 @@ task automatic bound_open(string name);
 `else
   simulator = "sim";
 `endif
-  bound_path = $sformatf("%s/array_bound/%s_%s_%0d.txt", array_build_dir(), name, simulator, seed);
+  bound_path = $sformatf("%s/array_bound/%s_%0dp_%s_%0d.txt", array_build_dir(), name, NP, simulator, seed);
   void'($system({"mkdir -p \"$(dirname '", bound_path, "')\""}));
   bound_fd = $fopen(bound_path, "w");
   if (bound_fd == 0) begin
