@@ -27,29 +27,6 @@ module grd_array_cov
   localparam int PROD_W = 2 * XA_W;
   localparam int TERM_W = PROD_W + 1;
 
-  typedef struct packed {
-    logic [PORT_W-1:0] first;
-    logic [PORT_W-1:0] second;
-  } pair_t;
-
-  // Pairs k <= l in row order
-  function automatic pair_t pair_of(int index);
-    pair_t pair;
-    int    count;
-    pair  = '0;
-    count = 0;
-    for (int k = 0; k < NUM_PORTS; k++) begin
-      for (int l = k; l < NUM_PORTS; l++) begin
-        if (count == index) begin
-          pair.first  = PORT_W'(k);
-          pair.second = PORT_W'(l);
-        end
-        count++;
-      end
-    end
-    return pair;
-  endfunction
-
   logic                           term_valid_r;
   logic signed [      TERM_W-1:0] term_re_r    [NUM_PAIRS];
   logic signed [      TERM_W-1:0] term_im_r    [NUM_PAIRS];
@@ -66,24 +43,27 @@ module grd_array_cov
     end
   end
 
-  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair
-    localparam pair_t PAIR = pair_of(p);
+  // Pair (k, l) with k <= l takes number k (2P - k + 1) / 2 + l - k, row by row
+  for (genvar k = 0; k < NUM_PORTS; k++) begin : g_row
+    for (genvar l = k; l < NUM_PORTS; l++) begin : g_pair
+      localparam int PAIR = k * (2 * NUM_PORTS - k + 1) / 2 + l - k;
 
-    always_ff @(posedge i_clk) begin
-      term_re_r[p] <= TERM_W'($signed(
-          i_xa_i[PAIR.first]
-      ) * $signed(
-          i_xa_i[PAIR.second]
-      )) + TERM_W'($signed(
-          i_xa_q[PAIR.first]
-      ) * $signed(
-          i_xa_q[PAIR.second]
-      ));
-      if (PAIR.first == PAIR.second) begin
-        term_im_r[p] <= '0;
-      end else begin
-        term_im_r[p] <= TERM_W'($signed(i_xa_q[PAIR.first]) * $signed(i_xa_i[PAIR.second])) -
-            TERM_W'($signed(i_xa_i[PAIR.first]) * $signed(i_xa_q[PAIR.second]));
+      always_ff @(posedge i_clk) begin
+        term_re_r[PAIR] <= TERM_W'($signed(
+            i_xa_i[k]
+        ) * $signed(
+            i_xa_i[l]
+        )) + TERM_W'($signed(
+            i_xa_q[k]
+        ) * $signed(
+            i_xa_q[l]
+        ));
+        if (k == l) begin
+          term_im_r[PAIR] <= '0;
+        end else begin
+          term_im_r[PAIR] <= TERM_W'($signed(i_xa_q[k]) * $signed(i_xa_i[l])) -
+              TERM_W'($signed(i_xa_i[k]) * $signed(i_xa_q[l]));
+        end
       end
     end
   end
