@@ -445,7 +445,11 @@ Pairing error
   counted, the array goes down and it comes back up through aligning from
   the next decision on. A restart mark (a drop run of 65,535) at the head of
   an element's FIFO while the array is up is also a pairing error, and the
-  entry is discarded.
+  entry is discarded. Tags show only what the FIFOs carry. A sample clock
+  that adds or loses an edge on one element shifts that element's count for
+  good and gives no pairing error. The element's samples are then paired
+  with the other elements' samples of the instant before or after, which the
+  integration rule excludes.
 
 FIFO overflow
   A sample dropped at a full FIFO is replaced by an erased sample with its
@@ -485,7 +489,13 @@ Array count
   the enabling state (see Array up and down). A failover from one counting element to
   another continues the count with the new element's samples, so it can
   differ by one sample from a count of the old element, as a port failover
-  does in array-off mode.
+  does in array-off mode. When the counting element's sample domain goes into
+  reset, its entries that the head has not taken by the cycle in which the
+  core sees the reset are discarded uncounted. They are at most two, because
+  the head takes one sample of every element per frame while the element is
+  live. For example, when every element is reset together, the count (and
+  ``T``) holds from that cycle, between zero and two samples short of the
+  counting element's edges before its reset.
 
 Round index
   A round's index is the value of ``A`` at its decision, before the round's
