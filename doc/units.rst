@@ -146,7 +146,7 @@ weights' next values, so the products start from registers. The products,
 three adder levels, the gain shift and the rounding take one stage each, and
 a delay line brings the beam to the fixed latency. In the same issue
 slot the update of round ``m - 2`` (for round ``m`` taken at ``b``) runs for
-beam ``j`` from a history of three rounds (reduced samples, power exponent,
+beam ``j`` from a history of four rounds (reduced samples, power exponent,
 reduced beams and output powers): products, sums, the normalizing shift and the
 weight add, one stage each, written at ``b + 4 + j``. The automatic gain step
 runs in two stages beside it. Both land before the beam's next issue, which

@@ -454,7 +454,7 @@ module grd_engine
 
   logic [     MAX_PORTS-1:0]                beam_seen_r;
   logic [     MAX_PORTS-1:0][SMP_IDX_W-1:0] beam_index_r;
-  logic [LOCAL_CHANNELS-1:0]                beam_pending_r;
+  logic [(1 << LOCAL_W)-1:0]                beam_pending_r;
   logic [     SMP_IDX_W-1:0]                beam_index;
   logic [     SMP_IDX_W-1:0]                beam_dump_index;
   logic [       LOCAL_W-1:0]                beam_local;

@@ -104,7 +104,7 @@ module grd_array
   logic        [HIST_SLOT_W-1:0]           next_slot;
   logic                                    round_erased;
 
-  assign next_slot    = round_slot_r == HIST_SLOT_W'(HIST_SLOTS - 1) ? '0 : round_slot_r + HIST_SLOT_W'(1);
+  assign next_slot    = round_slot_r + HIST_SLOT_W'(1);
   assign round_erased = in_r.erased || |collect_erased_r[NUM_PORTS-2:0];
 
   always_ff @(posedge i_clk) begin
@@ -190,7 +190,7 @@ module grd_array
 
   // Operand pick for the next issue, in the cycle before it. When round m is
   // taken, the slot register still holds round m - 1's slot, so round m - 2's
-  // is two after it.
+  // is one behind it.
   logic                   pre;
   logic [     PORT_W-1:0] pre_beam;
   logic [HIST_SLOT_W-1:0] pre_slot;
@@ -201,15 +201,15 @@ module grd_array
     pre_slot = update_slot;
     if (round_done) begin
       pre = 1'b1;
-      pre_slot = round_slot_r == '0 ? HIST_SLOT_W'(HIST_SLOTS - 1) : round_slot_r - HIST_SLOT_W'(1);
+      pre_slot = round_slot_r - HIST_SLOT_W'(LMS_DELAY - 1);
     end else if (issue_r && issue_beam_r != PORT_W'(NUM_PORTS - 1)) begin
       pre      = 1'b1;
       pre_beam = issue_beam_r + PORT_W'(1);
     end
   end
 
-  // Round m - 2 sits in the slot after round m's
-  assign update_slot = round_slot_r == HIST_SLOT_W'(HIST_SLOTS - 1) ? '0 : round_slot_r + HIST_SLOT_W'(1);
+  // Round m - 2 sits two slots behind round m's
+  assign update_slot = round_slot_r - HIST_SLOT_W'(LMS_DELAY);
 
   // Live settings, arming and commit
   logic                                       en;
@@ -323,7 +323,7 @@ module grd_array
       .i_x_i        (round_x_i_r),
       .i_x_q        (round_x_q_r),
       .i_weight     (issue_weight),
-      .i_gain       (gain[issue_beam_r]),
+      .i_gain       (gain[issue_beam_r[BEAM_W-1:0]]),
       .i_mark       (round_mark_r[issue_beam_r[BEAM_W-1:0]]),
       .i_realign    (round_realign_r[issue_beam_r[BEAM_W-1:0]]),
       .i_up         (round_up_r[issue_beam_r[BEAM_W-1:0]]),
@@ -347,7 +347,7 @@ module grd_array
   logic [    PWR_W-1:0] snap_power_avg;
   logic [PWR_EXP_W-1:0] snap_power_exp;
 
-  assign issue_en = slot_valid_r[update_slot] && holdoff_r[issue_beam_r] == '0;
+  assign issue_en = slot_valid_r[update_slot] && holdoff_r[issue_beam_r[BEAM_W-1:0]] == '0;
 
   grd_array_lms #(
       .NUM_PORTS(NUM_PORTS)
@@ -459,7 +459,7 @@ module grd_array
       .i_snap_beam     (issue_r && round_snap_r),
       .i_snap_beam_id  (issue_beam_r),
       .i_snap_weight   (issue_weight),
-      .i_snap_gain     (gain[issue_beam_r]),
+      .i_snap_gain     (gain[issue_beam_r[BEAM_W-1:0]]),
       .i_snap_power    (snap_power),
       .i_snap_power_avg(snap_power_avg),
       .i_snap_power_exp(snap_power_exp),

@@ -54,26 +54,26 @@ module grd_array_gain
 
   always_ff @(posedge i_clk) begin
     if (i_power_valid) begin
-      hist_power_r[i_power_slot][i_power_beam] <= i_power;
+      hist_power_r[i_power_slot][i_power_beam[BEAM_W-1:0]] <= i_power;
     end
   end
 
   // Average of the round, one beam a cycle
   logic [GAIN_AVG_W-1:0] issue_avg;
-  assign issue_avg = avg_r[i_issue_beam];
+  assign issue_avg = avg_r[i_issue_beam[BEAM_W-1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_valid_r <= 1'b0;
     end else begin
-      step_valid_r <= i_issue && i_issue_en && i_cfg[i_issue_beam].gain_auto && !i_commit[i_issue_beam[BEAM_W-1:0]];
+      step_valid_r <= i_issue && i_issue_en && i_cfg[i_issue_beam[BEAM_W-1:0]].gain_auto && !i_commit[i_issue_beam[BEAM_W-1:0]];
     end
   end
 
   always_ff @(posedge i_clk) begin
     step_beam_r <= i_issue_beam;
     step_avg_r  <= issue_avg - (issue_avg >> GAIN_AVG_SHIFT)
-        + GAIN_AVG_W'(hist_power_r[i_issue_slot][i_issue_beam]);
+        + GAIN_AVG_W'(hist_power_r[i_issue_slot][i_issue_beam[BEAM_W-1:0]]);
   end
 
   // Step with hysteresis, and the average rescaled to the new gain
@@ -136,6 +136,6 @@ module grd_array_gain
 
   // Beam numbers are wider than the beam count in the small build
   logic unused_beam;
-  assign unused_beam = ^{i_issue_beam};
+  assign unused_beam = ^{i_issue_beam, i_power_beam};
 
 endmodule

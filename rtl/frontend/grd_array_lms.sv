@@ -1,7 +1,7 @@
 // Weights, input power estimate and the delayed LMS update of the beams
 //
 // Each round's reduced element samples, its power exponent and every beam's
-// reduced output are kept in a history of three rounds. When round m is taken,
+// reduced output are kept in a history of four rounds. When round m is taken,
 // the update of round m - 2 runs for each beam in that beam's issue cycle:
 // products, sums, the normalizing shift and the weight add, one stage each.
 // It lands before the beam's next issue, so the update of round n is first
@@ -68,7 +68,7 @@ module grd_array_lms
   weight_acc_t [  NUM_PORTS-1:0][NUM_PORTS-1:0] weight_r;
   weight_acc_t [  NUM_PORTS-1:0][NUM_PORTS-1:0] weight_d;
 
-  // History of the last three rounds
+  // History of the last four rounds
   logic signed [       XA_W-1:0]                hist_xa_i_r  [HIST_SLOTS][NUM_PORTS];
   logic signed [       XA_W-1:0]                hist_xa_q_r  [HIST_SLOTS][NUM_PORTS];
   logic        [ HIST_SLOTS-1:0][PWR_EXP_W-1:0] hist_exp_r;
@@ -234,7 +234,7 @@ module grd_array_lms
   logic signed [        YA_W-1:0] issue_ya_re;
   logic signed [        YA_W-1:0] issue_ya_im;
 
-  assign issue_cfg   = i_cfg[i_issue_beam];
+  assign issue_cfg   = i_cfg[i_issue_beam[BEAM_W-1:0]];
   assign issue_adapt = i_issue && i_issue_en && issue_cfg.mode == BEAM_ADAPTIVE;
   // The history operands are picked in the cycle before the issue, which
   // takes the slot and beam select off the multipliers' path. The history of

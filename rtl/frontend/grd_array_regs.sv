@@ -139,6 +139,13 @@ module grd_array_regs
   assign arm_refuse = arm_write && |(arm_bits & armed_r);
   assign enable_refuse = write && addr == A_CTRL && i_reg_req.wdata[0] && i_link.unpaired;
 
+  // Beam and element numbers cut to the build's widths, used once their range
+  // has been checked
+  logic [BEAM_W-1:0] beam_index;
+  logic [BEAM_W-1:0] element_index;
+  assign beam_index    = beam[BEAM_W-1:0];
+  assign element_index = beam_word[BEAM_W-1:0];
+
   // Control and covariance window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -177,8 +184,8 @@ module grd_array_regs
           shadow_cfg_r[j].gain_auto <= i_reg_req.wdata[12];
           shadow_cfg_r[j].gain      <= i_reg_req.wdata[20:16];
         end else begin
-          shadow_weight_r[j][beam_word[1:0]].re <= i_reg_req.wdata[15:0];
-          shadow_weight_r[j][beam_word[1:0]].im <= i_reg_req.wdata[31:16];
+          shadow_weight_r[j][element_index].re <= i_reg_req.wdata[15:0];
+          shadow_weight_r[j][element_index].im <= i_reg_req.wdata[31:16];
         end
       end
     end
@@ -268,13 +275,30 @@ module grd_array_regs
         snap_seq_r   <= snap_seq_r + 32'd1;
       end
       if (i_snap_beam) begin
-        snap_gain_r[i_snap_beam_id]   <= i_snap_gain;
-        snap_weight_r[i_snap_beam_id] <= i_snap_weight;
+        snap_gain_r[i_snap_beam_id[BEAM_W-1:0]]   <= i_snap_gain;
+        snap_weight_r[i_snap_beam_id[BEAM_W-1:0]] <= i_snap_weight;
       end
       if (i_snap_power) begin
         snap_power_r <= i_snap_power_avg;
         snap_exp_r   <= i_snap_power_exp;
       end
+    end
+  end
+
+  // Covariance pairs padded to the 16 that the address can name
+  localparam int COV_PAIR_W = 4;
+  logic [       COV_PAIR_W-1:0]            cov_pair;
+  logic [(1 << COV_PAIR_W)-1:0][COV_W-1:0] cov_re_pad;
+  logic [(1 << COV_PAIR_W)-1:0][COV_W-1:0] cov_im_pad;
+
+  assign cov_pair = COV_PAIR_W'((addr - ADDR_W'(COV_BASE)) >> 1);
+
+  always_comb begin
+    cov_re_pad = '0;
+    cov_im_pad = '0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      cov_re_pad[p] = i_cov_re[p];
+      cov_im_pad[p] = i_cov_im[p];
     end
   end
 
@@ -286,25 +310,25 @@ module grd_array_regs
     if (beam_sel) begin
       if (beam_present) begin
         if (beam_word[3:2] == 2'b00 && element_present) begin
-          rdata = shadow_weight_r[beam][beam_word[1:0]];
+          rdata = shadow_weight_r[beam_index][element_index];
         end else if (beam_word[3:2] == 2'b10 && element_present) begin
-          rdata = snap_weight_r[beam][beam_word[1:0]];
+          rdata = snap_weight_r[beam_index][element_index];
         end else if (beam_word == B_CFG) begin
-          rdata[1:0]       = shadow_cfg_r[beam].mode;
-          rdata[2]         = shadow_cfg_r[beam].keep;
-          rdata[4+:PORT_W] = shadow_cfg_r[beam].ref_elem;
-          rdata[11:8]      = shadow_cfg_r[beam].step;
-          rdata[12]        = shadow_cfg_r[beam].gain_auto;
-          rdata[20:16]     = shadow_cfg_r[beam].gain;
+          rdata[1:0]       = shadow_cfg_r[beam_index].mode;
+          rdata[2]         = shadow_cfg_r[beam_index].keep;
+          rdata[4+:PORT_W] = shadow_cfg_r[beam_index].ref_elem;
+          rdata[11:8]      = shadow_cfg_r[beam_index].step;
+          rdata[12]        = shadow_cfg_r[beam_index].gain_auto;
+          rdata[20:16]     = shadow_cfg_r[beam_index].gain;
         end else if (beam_word == B_GAIN_STATUS) begin
-          rdata[4:0]   = i_gain[beam];
-          rdata[31:16] = i_changes[beam];
+          rdata[4:0]   = i_gain[beam_index];
+          rdata[31:16] = i_changes[beam_index];
         end else if (beam_word == B_SNAP_GAIN) begin
-          rdata[4:0] = snap_gain_r[beam];
+          rdata[4:0] = snap_gain_r[beam_index];
         end
       end
     end else if (addr >= ADDR_W'(COV_BASE) && addr < ADDR_W'(COV_BASE + 2 * NUM_PAIRS)) begin
-      rdata = addr[0] ? i_cov_im[(addr - ADDR_W'(COV_BASE)) >> 1] : i_cov_re[(addr - ADDR_W'(COV_BASE)) >> 1];
+      rdata = addr[0] ? cov_im_pad[cov_pair] : cov_re_pad[cov_pair];
     end else begin
       case (addr)
         A_CTRL: begin
@@ -371,6 +395,6 @@ module grd_array_regs
 
   // Beam numbers are wider than the beam count in the small build
   logic unused_beam;
-  assign unused_beam = ^{beam};
+  assign unused_beam = ^{beam, i_snap_beam_id};
 
 endmodule
