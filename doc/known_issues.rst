@@ -218,3 +218,22 @@ reason. A test that is known to fail is listed here and in
        count of the old element would, as at a port failover in array-off
        mode. While every element is in reset, which is the only way to clear
        ``UNPAIRED``, ``T`` holds and the tic and PPS wait.
+   * - Beam commit dump flag
+     - The engines keep only the last commit of each port. When two commits
+       of one beam come less than 1,024 samples apart, a dump whose
+       integration spans only the earlier one can miss ``BEAM_COMMIT``.
+       Commits armed from the tic interrupt are a tic period apart, so this
+       needs arms made with ``TIC_NEXT`` already passed or while ``TIC_EN``
+       is clear.
+   * - Arm close to a tic
+     - The arm's target is ``TIC_NEXT`` when the write is accepted, and
+       rounds reach the combiner a few rounds before the time base counts
+       them. An arm accepted less than 64 samples before ``TIC_NEXT`` can
+       find the tic's round already past the combiner and commit at the
+       next round instead. The specification makes the 64 samples a rule.
+   * - Reduced samples in the adaptation
+     - The update and the power estimate use the elements rounded to 2^-2
+       level and the beam at unit gain clamped to 128 levels. A beam whose
+       unit-gain output passes 128 levels (weights near 2 on strong inputs)
+       adapts on a clamped error, and elements far below a level rms are
+       resolved coarsely. Neither case was measured.
