@@ -1,5 +1,5 @@
 // Array mode under events: enable and disable with channels running, element resets alone and
-// together, a refused enable, a pairing error, tic and PPS while the array is down, the largest
+// together, a refused enable, an extra clock edge, tic and PPS while the array is down, the largest
 // step under a full-scale jammer and pulses, the covariance swap and a core reset; the large
 // build defines GRD_TOP_LARGE first
 module tb_top_array_events;
@@ -14,6 +14,7 @@ module tb_top_array_events;
   string case_name;
   longint unsigned event_edge;
   int unsigned downs;
+  // No stimulus at the pins gives a pairing error under the integration rule, so this stays 0
   int unsigned pair_errors;
 
   task automatic events_scene();
@@ -316,41 +317,30 @@ module tb_top_array_events;
     smp_clk[p] = 1'b0;
   endtask
 
-  task automatic pairing_case();
+  // An extra edge on the last element's clock shifts its count for good without a pairing error:
+  // the array stays up, and the element's samples pair with the others' of the next instant
+  task automatic extra_edge_case();
     longint unsigned now;
-    longint unsigned now_before;
+    int shift;
     enable("first up");
     beam_segment("first up");
-    read_tb_now(now);
-    start_all((now + 1200) & ~64'd3, "pairing error");
-    wait_samples(0, 3000);
     clear_irqs();
-    read_tb_now(now_before);
+    smp_resume();
     event_edge = smp_edges[0];
     extra_edge(NP - 1);
     offset_edge[NP-1] = smp_edges[0];
     offset_next[NP-1] = elem_offset[NP-1] - 1;
-    begin
-      int shift;
-      if ($value$plusargs("OFFSET=%d", shift)) offset_next[NP-1] = elem_offset[NP-1] + shift;
-    end
-    downs++;
-    pair_errors++;
+    if ($value$plusargs("SHIFT=%d", shift)) offset_next[NP-1] = elem_offset[NP-1] + shift;
     wait_samples(0, 600);
-    check_array(1, 0, "after the pairing error");
-    check_irq(IRQ_ARRAY_DOWN, 1, "pairing error");
-    check_counts("pairing error");
-    rd_expect(REG_ARRAY + 16'(ARR_FLAGS), 32'h200, "pairing error PAIR_ERROR flag", 32'h200);
-    check_stopped("pairing error", 1);
-    check_ports(1, "after the pairing error");
+    check_array(1, 0, "after the extra edge");
+    check_irq(IRQ_ARRAY_DOWN, 0, "extra edge");
+    check_irq(IRQ_PORT_DOWN, 0, "extra edge");
+    check_counts("extra edge");
+    check_ports(1, "after the extra edge");
     smp_pause();
-    run_array_models(event_edge);
-    settle_runs((now_before & ~64'hFF) - 256);
-    ring_consume();
-    for (int ch = 0; ch < CHANNELS; ch++) compare_array_channel(ch, 0);
-    smp_resume();
-    anchor_array("after the pairing error");
-    beam_segment("after the pairing error");
+    feed_rounds(event_edge);
+    anchor_array("after the extra edge");
+    beam_segment("after the extra edge");
   endtask
 
   // The tic and PPS follow element 0's count while the array is down
@@ -367,7 +357,7 @@ module tb_top_array_events;
       fail($sformatf("%s at cycle %0d, expected in (%0d, %0d]", what, event_cycle, lo, hi));
   endtask
 
-  task automatic tic_case(bit by_pairing);
+  task automatic tic_case();
     longint unsigned tic_index;
     longint unsigned pps_index;
     bit [31:0] tic_before;
@@ -376,7 +366,7 @@ module tb_top_array_events;
     string what;
     longint unsigned old_index;
     longint unsigned old_edge;
-    what = by_pairing ? "pairing error" : $sformatf("element %0d reset alone", NP - 1);
+    what = $sformatf("element %0d reset alone", NP - 1);
     enable("tic: up");
     old_index = round_index;
     old_edge = round_edge;
@@ -395,16 +385,10 @@ module tb_top_array_events;
     wr(REG_IRQ_ENABLE, 32'(1) << IRQ_TIC);
     smp_resume();
     wait_samples(0, 300);
-    if (by_pairing) begin
-      extra_edge(NP - 1);
-      offset_edge[NP-1] = smp_edges[0];
-      offset_next[NP-1] = elem_offset[NP-1] - 1;
-    end else smp_rst_req[NP-1] = 0;
+    smp_rst_req[NP-1] = 0;
     wait (smp_edges[0] >= edge_at(pps_index + 100));
-    if (!by_pairing) begin
-      check_array(0, 0, {what, ", held"});
-      smp_rst_req[NP-1] = 1;
-    end
+    check_array(0, 0, {what, ", held"});
+    smp_rst_req[NP-1] = 1;
     wait_samples(0, 300);
     rd_expect(REG_TIC_COUNT, tic_before + 1, {what, ": TIC_COUNT"});
     check(irq_rise.size() == 1, $sformatf("%s: %0d tic interrupts", what, irq_rise.size()));
@@ -420,25 +404,18 @@ module tb_top_array_events;
     // Index on return: the count went on with element 0's samples. After a reset alone every
     // element is reset together, the count holds while all are in reset, and element 0's first
     // entry after the release is its restart mark, which makes it live and is not a sample.
-    if (!by_pairing) begin
-      reset_elements('1, 60);
-      wait_array_up();
-      wait_samples(0, 200);
-    end
+    reset_elements('1, 60);
+    wait_array_up();
+    wait_samples(0, 200);
     anchor_array({what, ": back"});
     begin
       longint unsigned counted;
       counted = 0;
       for (longint unsigned e = old_edge; e < round_edge; e++) if (!smp_log[0][e].in_reset) counted++;
-      if (!by_pairing) counted--;
-      // Entries of element 0 that its reset flushes from the FIFO are not taken, so they are not
-      // counted; the specification does not say how many, and up to two are allowed here
-      if (by_pairing)
-        check(round_index == old_index + counted,
-              $sformatf("%s: index %0d on return, the count of element 0 gives %0d", what, round_index,
-                        old_index + counted));
-      else
-        check(round_index <= old_index + counted && round_index + 2 >= old_index + counted,
+      counted--;
+      // Up to two entries of element 0 that the head has not taken when its reset is seen are
+      // discarded uncounted
+      check(round_index <= old_index + counted && round_index + 2 >= old_index + counted,
               $sformatf("%s: index %0d on return, the count of element 0 gives %0d less 0 to 2 flushed", what,
                         round_index, old_index + counted));
       note($sformatf("%s: index %0d on return, element 0 had %0d samples since the anchor at %0d", what,
@@ -609,9 +586,8 @@ module tb_top_array_events;
     case (case_name)
       "enable": enable_case();
       "unpaired": unpaired_case();
-      "pairing": pairing_case();
-      "tic_reset": tic_case(0);
-      "tic_pairing": tic_case(1);
+      "extra_edge": extra_edge_case();
+      "tic_reset": tic_case();
       "step": step_case();
       "covariance": covariance_case();
       "core_reset": core_reset_case();
