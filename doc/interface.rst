@@ -4090,8 +4090,9 @@ Order of meeting requests
        first window after a ``COV_WINDOW`` write, and change ``PWR_SHIFT``
        while array mode is off.
    * - Weight update and commit of one beam in the same round
-     - The commit wins, and the updates from rounds before the commit round
-       are discarded.
+     - The commit's weights are used from the commit round on. The beam's
+       updates from the two rounds before it are discarded, and earlier
+       ones have landed (see Commit and snapshot).
 
 Errors
 ------
