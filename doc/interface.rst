@@ -732,21 +732,26 @@ Automatic gain. For each round ``n`` that is not erased, with the beam's output
 squared, at most 32,768) and ``AG = AG - (AG >> 8) + q`` (unsigned 24 bits).
 Then:
 
-* If ``AG >= GAIN_HIGH = 786,432`` and ``g > GAIN_MIN``, ``g`` falls by one and
+* If ``AG >= GAIN_HIGH = 196,608`` and ``g > GAIN_MIN``, ``g`` falls by one and
   ``AG = AG >> 2``.
-* Else if ``AG < GAIN_LOW = 131,072`` and ``g < GAIN_MAX``, ``g`` rises by one
+* Else if ``AG < GAIN_LOW = 32,768`` and ``g < GAIN_MAX``, ``g`` rises by one
   and ``AG = AG << 2``.
 * Else nothing changes.
 
 ``AG / 256`` follows the mean of ``q`` over about 256 rounds. The two
 thresholds are 7.8 dB apart, more than the 6 dB of one step, which gives the
-hysteresis. The best loading of the 16-level requantizer for Gaussian noise
-(about 6 levels rms per component, ``q`` near 1,150) lies between them. The
-rescale of ``AG`` at each step keeps the average consistent with the new gain.
+hysteresis. They hold the beam between 2 and 4.9 levels rms per component,
+below the best loading of the 16-level requantizer for Gaussian noise (about 6
+levels rms, ``q`` near 1,150). We load lower because a beam's residual after
+nulling a wideband jammer is heavy-tailed (the elements' converters clip on
+the jammer's peaks, and the beam does not cancel that), and the requantizer
+then loses less at a lower loading. For Gaussian noise the requantizer loses
+at most 0.35 dB anywhere in the band. The rescale of ``AG`` at each step keeps
+the average consistent with the new gain.
 Each change adds one to the beam's ``GAIN_CHANGES`` (16 bits, wraps). A round
 in which ``AG`` asks for a step past ``GAIN_MIN`` or ``GAIN_MAX`` sets the
-beam's ``GAIN_LIMIT`` flag. A commit sets ``AG = GAIN_START = 262,144`` (the
-average of a beam near the best loading).
+beam's ``GAIN_LIMIT`` flag. A commit sets ``AG = GAIN_START = 65,536`` (the
+average of a beam in the middle of the band).
 
 The gain step formed from round ``n`` has the same delay as a weight update:
 it is applied after the beams of round ``n + 2`` and first used by round

@@ -42,9 +42,9 @@ package grd_array_pkg;
   localparam int GAIN_SHIFT_W = 5;
   localparam int GAIN_AVG_W = 24;
   localparam int GAIN_AVG_SHIFT = 8;
-  localparam int GAIN_LOW = 1 << 17;
-  localparam int GAIN_HIGH = 3 << 18;
-  localparam int GAIN_START = 1 << 18;
+  localparam int GAIN_LOW = 1 << 15;
+  localparam int GAIN_HIGH = 3 << 16;
+  localparam int GAIN_START = 1 << 16;
   localparam int GAIN_POWER_W = 16;
   localparam int GAIN_CHANGES_W = 16;
 
