@@ -500,8 +500,9 @@ simulation.
      - ``smtbmc bitwuzla``
    * - ``grd_array_pair``, 2 elements, FIFO heads and head state free
      - Every slot of a round carries one tag and the round's index, a round
-       fills slots 0 and 1 of its frame, and no round sample falls in the
-       slot of an absent port
+       fills slots 0 and 1 of its frame, no round sample falls in the slot
+       of an absent port, and each round of an up period is one index after
+       the last
      - full
      - ``abc pdr``
 
@@ -541,9 +542,10 @@ and a half minutes), deep enough for a tic completed by step 20 to wait its
 
 The array head's proof leaves every FIFO entry, drop count, live and reset
 state free and runs the round-robin slot itself, so the tags it compares can
-be anything. Its cover task reaches a first round and the round after it. A
-copy of the head that also takes a round when the tags differ fails the
-proof. ``props_top_array`` binds the same properties into the
+be anything. Its cover task reaches a first round and the round after it.
+Two copies of the head with a one-line fault each fail the proof: one that
+also takes a round when the tags differ, and one whose count steps by two.
+The proof took 247 s on two cores of the loaded build machine. ``props_top_array`` binds the same properties into the
 ``top_array_ident`` case of the small top.
 
 The merge's passage follows one slot and channel, which the proof picks

@@ -130,6 +130,7 @@ module top
       .i_rst_n     (i_rst_n),
       .i_slot      (slot_r),
       .o_emit_valid(o_emit_valid),
+      .o_emit_first(o_emit_first),
       .o_emit_tag  (o_emit_tag),
       .o_emit_index(o_emit_index)
   );

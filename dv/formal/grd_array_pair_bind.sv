@@ -6,6 +6,7 @@ bind grd_array_pair grd_array_pair_props #(
     .i_rst_n     (i_rst_n),
     .i_slot      (i_slot),
     .o_emit_valid(o_emit_valid),
+    .o_emit_first(o_emit_first),
     .o_emit_tag  (o_emit_tag),
     .o_emit_index(o_emit_index)
 );
