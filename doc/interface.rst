@@ -418,9 +418,9 @@ Aligning
   others keep theirs. For example, next tags 17, 18, 17 and 16 discard the
   samples of elements 0, 2 and 3. The next tags are then 18, 18, 18 and 17,
   so element 3 discards again, and with 18 everywhere the first round is
-  taken. Each frame discards at
-  most one sample of an element, and an element delivers one every 12.2
-  cycles, so any skew that the FIFOs can hold is removed within a few frames.
+  taken. Each frame discards at most one sample of an element, and an
+  element delivers one every 12.2 cycles, so any skew that the FIFOs can
+  hold is removed within a few frames.
 
 Pairing state
   Tags are comparable only while every element's count started on one edge.
@@ -486,10 +486,10 @@ Array count
   an erased sample inserted for a drop, adds one to ``A``. The entry that
   makes an element live is not counted. ``A`` holds while no element is
   live. When array mode is enabled, ``A`` is loaded with ``T`` at the end of
-  the enabling state (see Array up and down). A failover from one counting element to
-  another continues the count with the new element's samples, so it can
-  differ by one sample from a count of the old element, as a port failover
-  does in array-off mode. When the counting element's sample domain goes into
+  the enabling state (see Array up and down). A failover from one counting
+  element to another continues the count with the new element's samples, so
+  it can differ by one sample from a count of the old element, as a port
+  failover does in array-off mode. When the counting element's sample domain goes into
   reset, its entries that the head has not taken by the cycle in which the
   core sees the reset are discarded uncounted. They are at most two, because
   the head takes one sample of every element per frame while the element is
@@ -509,8 +509,9 @@ Round index
 
 Time base
   From the end of enabling until the array is up, and while disabling, ``T``
-  follows ``A`` a few cycles late, as it follows ``W`` in array-off mode. ``TB_STATUS`` then reports the counting element as
-  the active reference, and ``LIVE`` is set while some element is live. When
+  follows ``A`` a few cycles late, as it follows ``W`` in array-off mode.
+  ``TB_STATUS`` then reports the counting element as the active reference,
+  and ``LIVE`` is set while some element is live. When
   the array comes up, ``T`` holds the first round's index until that round's
   beams are written, and then follows ``W`` of the active reference port as in
   array-off mode. While every element is down, for example while every
@@ -595,15 +596,15 @@ describes. A restart mark at the head of a live element's FIFO is discarded
 too. When ``EN`` is set, ``UNPAIRED`` is clear and every element is live, the
 decision aligns instead, as Pairing describes, and takes the first round
 once the tags agree. A pairing error therefore brings the array back up
-within a few frames, and a down caused by an element's reset or stopped
-clock ends when that element is live again, unless the array is then
-unpaired.
+within a few frames, and a down caused by an element's stopped clock ends
+when that element is live again. A reset of one element alone leaves the
+array unpaired.
 
 The array going down while ``EN`` stays set, and ``UNPAIRED`` being set while
 ``EN`` is set, set ``IRQ_ARRAY_DOWN``. A write that sets ``EN`` while
 ``UNPAIRED`` is set is refused by the array registers (see Array (0x4000)).
-``EN`` set while the array is already unpaired keeps the array down, and it
-comes up by itself once every element has been in reset together.
+If ``UNPAIRED`` is set while ``EN`` is set, the array stays down and comes up
+by itself once every element has been in reset together.
 
 Only the samples of rounds pass DC removal and blanking, so samples drained
 or discarded update no DC estimate, are not counted in the histograms and
@@ -611,9 +612,10 @@ are never blanked. An erased sample inserted for a drop is counted in the
 element's ``DROP_COUNT`` whether it is drained or part of a round.
 
 Array mode adds the decision frame and the combiner to the pipeline. A
-round's samples reach the buffer ``ARRAY_LAT`` plus 4 to 8 core cycles later
-than an element's sample would in array-off mode, and array-off mode keeps
-its latency cycle for cycle.
+round's samples reach the buffer ``ARRAY_LAT`` plus 0 to 8 core cycles later
+than an element's sample would in array-off mode, or later while the round
+waits for its last element, and array-off mode keeps its latency cycle for
+cycle.
 
 Combiner
 ~~~~~~~~
