@@ -4,9 +4,9 @@ localparam int ARR_MAX = 4;
 localparam int ARR_LMS_DELAY = 2;
 localparam int ARR_GAIN_MIN = -8;
 localparam int ARR_GAIN_MAX = 12;
-localparam longint ARR_GAIN_LOW = 131072;
-localparam longint ARR_GAIN_HIGH = 786432;
-localparam longint ARR_GAIN_START = 262144;
+localparam longint ARR_GAIN_LOW = 32768;
+localparam longint ARR_GAIN_HIGH = 196608;
+localparam longint ARR_GAIN_START = 65536;
 localparam int ARR_DFLAG_BEAM_COMMIT = 4;
 
 // Array register offsets in the 0x4000 window
