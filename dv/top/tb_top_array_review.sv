@@ -1,0 +1,594 @@
+// Array mode against the review's cases: a forced pairing error, a FIFO overflow on one element, and
+// one element reset alone then every element together; the large build defines GRD_TOP_LARGE first
+module tb_top_array_review;
+  `include "grd_top_harness.svh"
+  `include "grd_e2e.svh"
+  `include "grd_top_array.svh"
+
+  localparam int CHANNELS = 2 * NP;
+  localparam bit [31:0] PORT_DC = 32'h0000_0031;
+  localparam int LATENCY_SAMPLES = 3;
+  localparam int VICTIM = NP - 1;
+
+  string case_name;
+  longint unsigned event_edge;
+  int unsigned downs;
+  int unsigned pair_errors;
+
+  // Element drop range for the model rounds, in element 0's edges
+  longint unsigned drop_first = '1;
+  longint unsigned drop_last = 0;
+
+  // Beam writes into the sample buffer, per port
+  longint unsigned beam_writes[NP];
+  initial foreach (beam_writes[p]) beam_writes[p] = 0;
+  always @(posedge clk)
+    if (rst_n && dut.u_gnss.u_frontend.u_sbuf.i_wr_valid && int'(dut.u_gnss.u_frontend.u_sbuf.i_wr_port) < NP)
+      beam_writes[dut.u_gnss.u_frontend.u_sbuf.i_wr_port]++;
+
+  // The victim element's write side: entry, valid and ready
+  `define VICTIM_PORT dut.u_gnss.u_frontend.u_ingest.g_port[VICTIM].g_present.u_port
+
+  task automatic review_scene();
+    real azimuth[8] = '{10.0, 80.0, 150.0, 220.0, 290.0, 330.0, 45.0, 200.0};
+    real elevation[8] = '{70.0, 40.0, 55.0, 25.0, 60.0, 35.0, 80.0, 50.0};
+    for (int s = 0; s < 8; s++) begin
+      grd_array_src src;
+      src = agen.add_sat_dir(s, 256 + 97 * s, 50.0, -2500.0 + 1100.0 * s, azimuth[s], elevation[s]);
+      sats[s] = src.sat;
+      sat_rho[s] = 0.15 + 0.04 * s;
+      sats[s].chip_rate = sat_rho[s] * GRD_FS_NOMINAL * (1.0 + PPM * 1.0e-6);
+      load_code(s, sats[s].code, image);
+    end
+    void'(agen.add_noise_jammer(20.0, 120.0, 20.0));
+    agen.random_mismatch(1.0, 10.0);
+    agen.set_loading(4.5, 1.0);
+  endtask
+
+  task automatic review_init();
+    bring_up();
+    review_scene();
+    for (int p = 0; p < NP; p++) wait_port_up(p);
+    setup_ring();
+    array_channels(CHANNELS);
+    for (int p = 0; p < NP; p++) begin
+      wr(port_reg(p, REG_PORT_CTRL), PORT_DC);
+      fe.ports[p].set_port_ctrl(PORT_DC);
+    end
+    wr(REG_IRQ_ENABLE, 32'hFFFF);
+    downs = 0;
+    pair_errors = 0;
+  endtask
+
+  // Checks
+  task automatic check_irq(int bit_index, bit expected, string what);
+    bit [31:0] value;
+    rd(REG_IRQ_STATUS, value);
+    check(value[bit_index] == expected, $sformatf("%s: IRQ_STATUS bit %0d is %0d (0x%h)", what, bit_index,
+                                                  value[bit_index], value));
+  endtask
+
+  task automatic check_ports(bit up, string what);
+    bit [31:0] value;
+    for (int p = 0; p < NP; p++) begin
+      rd(port_reg(p, REG_PORT_STATUS), value);
+      check(value[0] == up, $sformatf("%s: port %0d status 0x%h", what, p, value));
+    end
+  endtask
+
+  task automatic check_array(bit up, bit unpaired, string what);
+    bit is_up;
+    bit is_unpaired;
+    bit [3:0] armed;
+    array_status(is_up, is_unpaired, armed);
+    check(is_up == up && is_unpaired == unpaired,
+          $sformatf("%s: ARRAY_STATUS UP %0d UNPAIRED %0d, expected %0d and %0d", what, is_up, is_unpaired, up,
+                    unpaired));
+  endtask
+
+  task automatic check_counts(string what);
+    rd_expect(REG_ARRAY + 16'(ARR_DOWNS), downs, {what, " ARRAY_DOWNS"});
+    rd_expect(REG_ARRAY + 16'(ARR_PAIR_ERRORS), pair_errors, {what, " PAIR_ERRORS"});
+  endtask
+
+  task automatic check_stopped(string what);
+    bit [31:0] value;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      rd(ch_reg(ch, REG_CH_STATE), value);
+      check(value[0] == 0 && value[3:1] == STOP_PORT, $sformatf("%s: channel %0d CH_STATE 0x%h", what, ch, value));
+    end
+  endtask
+
+  task automatic check_running(string what);
+    bit [31:0] value;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      rd(ch_reg(ch, REG_CH_STATE), value);
+      check(value[0] == 1, $sformatf("%s: channel %0d CH_STATE 0x%h, expected running", what, ch, value));
+    end
+  endtask
+
+  // Channels
+  task automatic start_all(longint unsigned target, string what);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      send(start_words(ch, target, 0.0), $sformatf("%s: START of channel %0d", what, ch));
+      cmds.running[ch] = 1;
+    end
+  endtask
+
+  task automatic settle_runs(longint unsigned settle);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      run_settle[ch].push_back(settle);
+      cmds.running[ch] = 0;
+    end
+  endtask
+
+  task automatic stop_all(string what);
+    longint unsigned now;
+    read_tb_now(now);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      send(make_cmd(OP_STOP, ch, 0, 0, 0, 0, 0, 0, 0), $sformatf("%s: STOP of channel %0d", what, ch));
+      runners[ch].stop_valid = 1;
+      runners[ch].stop_block = (now >> 8) + 1;
+      cmds.running[ch] = 0;
+    end
+    settle_runs(256 * ((now >> 8) - 3));
+    wait_samples(0, 1200);
+  endtask
+
+  // Rounds of every edge from round_edge up to last, with the victim's drops erased
+  function automatic void feed_review(longint unsigned last);
+    bit [3:0] code_i[];
+    bit [3:0] code_q[];
+    bit dropped[];
+    smp_t beams[ARR_MAX];
+    code_i = new[NP];
+    code_q = new[NP];
+    dropped = new[NP];
+    for (longint unsigned e = round_edge; e < last; e++) begin
+      for (int k = 0; k < NP; k++) begin
+        code_i[k] = smp_log[k][e].i;
+        code_q[k] = smp_log[k][e].q;
+        dropped[k] = (k == VICTIM) && e >= drop_first && e <= drop_last;
+      end
+      afe.round(round_index, code_i, code_q, dropped, round_first, beams);
+      round_index++;
+      round_first = 0;
+    end
+    if (last > round_edge) round_edge = last;
+    for (int p = 0; p < NP; p++) if (last > fed_edge[p]) fed_edge[p] = last;
+  endfunction
+
+  task automatic run_review_models(longint unsigned last = 0);
+    feed_review((last != 0) ? last : smp_edges[0]);
+    for (int ch = 0; ch < NC; ch++) begin
+      if (runners[ch].cmds.size() == 0) continue;
+      runners[ch].run(fe.ports, (fe.ports[cfgs[ch].port].w >> 8) - 1);
+    end
+  endtask
+
+  task automatic compare_all(string what);
+    ring_consume();
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      compare_array_channel(ch, 0);
+      check(got[ch].size() >= 2, $sformatf("%s: channel %0d has %0d records", what, ch, got[ch].size()));
+    end
+  endtask
+
+  // Channels on every beam from the anchor, identity beams against the model
+  task automatic beam_segment(string what, int samples = 6000);
+    longint unsigned now;
+    smp_resume();
+    read_tb_now(now);
+    start_all((now + 1500) & ~64'd3, what);
+    wait_samples(0, samples);
+    stop_all(what);
+    smp_pause();
+    run_review_models();
+    compare_all(what);
+    smp_resume();
+  endtask
+
+  task automatic enable(string what);
+    arr_wr(ARR_CTRL, 32'h81);
+    wait_array_up();
+    wait_samples(0, 300);
+    check_ports(1, {what, " up"});
+    anchor_array(what);
+  endtask
+
+  // Index of element 0's edge e while the count runs on from the anchor
+  function automatic longint unsigned index_of(longint unsigned e);
+    return round_index + (e - round_edge);
+  endfunction
+
+  function automatic longint unsigned edge_of(longint unsigned index);
+    return round_edge + (index - round_index);
+  endfunction
+
+  // A tic or PPS edge follows the count: it comes after the sample before its index is captured,
+  // within the time base's latency
+  task automatic check_follows(longint unsigned event_cycle, longint unsigned index, string what);
+    longint unsigned lo;
+    longint unsigned hi;
+    lo = smp_log[0][edge_of(index - 1)].core_cycle;
+    hi = lo + longint'($ceil(LATENCY_SAMPLES * SMP_PERIOD / CORE_PERIOD));
+    if (event_cycle <= lo || event_cycle > hi)
+      fail($sformatf("%s at cycle %0d, expected in (%0d, %0d]", what, event_cycle, lo, hi));
+  endtask
+
+  // Tic and PPS around an index; the tic interrupt only, so that irq rises are tics
+  task automatic arm_tic_pps(longint unsigned tic_index, longint unsigned pps_index);
+    tic_at(tic_index);
+    wr(REG_PPS_NEXT_LO, pps_index[31:0]);
+    wr(REG_PPS_NEXT_HI, pps_index[63:32]);
+    wr(REG_PPS_WIDTH, 40);
+    wr(REG_TB_CTRL, 32'h30);
+    irq_rise.delete();
+    pps_rise.delete();
+    pps_fall.delete();
+    wr(REG_IRQ_ENABLE, 32'(1) << IRQ_TIC);
+  endtask
+
+  task automatic check_tic_pps(longint unsigned tic_index, longint unsigned pps_index, bit [31:0] tic_before,
+                               string what);
+    rd_expect(REG_TIC_COUNT, tic_before + 1, {what, ": TIC_COUNT"});
+    check(irq_rise.size() == 1, $sformatf("%s: %0d tic interrupts", what, irq_rise.size()));
+    if (irq_rise.size() == 1) check_follows(irq_rise[0], tic_index, {what, ": tic"});
+    check(pps_rise.size() == 1 && pps_fall.size() == 1,
+          $sformatf("%s: %0d PPS rises, %0d falls", what, pps_rise.size(), pps_fall.size()));
+    if (pps_rise.size() == 1 && pps_fall.size() == 1) begin
+      check_follows(pps_rise[0], pps_index, {what, ": PPS rise"});
+      check_follows(pps_fall[0], pps_index + 40, {what, ": PPS fall"});
+    end
+    wr(REG_TB_CTRL, 32'h0);
+    wr(REG_IRQ_ENABLE, 32'hFFFF);
+  endtask
+
+  // Which sample the victim's write side holds: at a falling edge its entry carries the sample of
+  // edge (last edge - lag), and is written at the next rising edge
+  int entry_lag;
+  task automatic learn_entry_lag();
+    int hits[4];
+    int samples;
+    foreach (hits[l]) hits[l] = 0;
+    samples = 0;
+    repeat (64) begin
+      longint unsigned last;
+      fe_entry_t entry;
+      @(negedge smp_clk[VICTIM]);
+      #1;
+      last = smp_edges[VICTIM] - 1;
+      entry = `VICTIM_PORT.wr_entry;
+      samples++;
+      for (int l = 0; l < 4; l++)
+        if (last >= longint'(l) && entry.i == RAW_W'(smp_log[VICTIM][last-l].i) &&
+            entry.q == RAW_W'(smp_log[VICTIM][last-l].q))
+          hits[l]++;
+    end
+    entry_lag = -1;
+    for (int l = 0; l < 4; l++) if (hits[l] == samples) entry_lag = l;
+    check(entry_lag >= 0, $sformatf("testbench: no fixed lag of the write side's entry (%p of %0d)", hits, samples));
+    note($sformatf("write side entry lags the pins by %0d edges", entry_lag));
+  endtask
+
+  fe_entry_t forced_entry;
+
+  // A pairing error: one entry of the victim with its tag one behind, under traffic, with a tic
+  // and a PPS edge close after it
+  task automatic pairing_case();
+    longint unsigned now_before;
+    longint unsigned old_index;
+    longint unsigned old_edge;
+    longint unsigned force_edge;
+    longint unsigned tic_index;
+    longint unsigned pps_index;
+    bit [31:0] tic_before;
+    bit [31:0] value;
+    bit [31:0] down_before[NP];
+    enable("pairing: up");
+    beam_segment("pairing: first up");
+    for (int p = 0; p < NP; p++) rd(port_reg(p, REG_DOWN_COUNT), down_before[p]);
+
+    // Channels running, then the forced tag
+    read_tb_now(now_before);
+    start_all((now_before + 1200) & ~64'd3, "pairing");
+    wait_samples(0, 3000);
+    wr(REG_IRQ_STATUS, 32'hFFFF);
+    smp_pause();
+    old_index = round_index;
+    old_edge = round_edge;
+    force_edge = smp_edges[0] + 200;
+    tic_index = (index_of(force_edge) + 7) & ~64'd3;
+    pps_index = index_of(force_edge) + 3;
+    rd(REG_TIC_COUNT, tic_before);
+    arm_tic_pps(tic_index, pps_index);
+    read_tb_now(now_before);
+    event_edge = smp_edges[0];
+    smp_resume();
+    wait (smp_edges[VICTIM] >= force_edge);
+    @(negedge smp_clk[VICTIM]);
+    #1;
+    forced_entry = `VICTIM_PORT.wr_entry;
+    forced_entry.tag = forced_entry.tag - 1'b1;
+    force `VICTIM_PORT.wr_entry = forced_entry;
+    @(negedge smp_clk[VICTIM]);
+    release `VICTIM_PORT.wr_entry;
+    pair_errors++;
+    downs++;
+    wait_samples(0, 600);
+    wr(REG_IRQ_ENABLE, 32'hFFFF);
+    check_irq(IRQ_ARRAY_DOWN, 1, "pairing error");
+    check_irq(IRQ_PORT_DOWN, 1, "pairing error");
+    check_counts("pairing error");
+    arr_rd(ARR_FLAGS, value);
+    check(value[9] == 1'b1, $sformatf("pairing error: ARRAY_FLAGS 0x%h without PAIR_ERROR", value));
+    check_stopped("pairing error");
+    for (int p = 0; p < NP; p++)
+      rd_expect(port_reg(p, REG_DOWN_COUNT), down_before[p] + 1, $sformatf("pairing error: DOWN_COUNT %0d", p));
+    check_array(1, 0, "after the pairing error");
+    check_ports(1, "after the pairing error");
+    wait (smp_edges[0] >= edge_of(pps_index + 100));
+    check_tic_pps(tic_index, pps_index, tic_before, "pairing error");
+
+    // Dumps before the error against the model, then the index on return: element 0 lost no
+    // sample, so the count ran on one per edge
+    smp_pause();
+    run_review_models(event_edge);
+    settle_runs((now_before & ~64'hFF) - 256);
+    compare_all("before the pairing error");
+    smp_resume();
+    anchor_array("after the pairing error");
+    check(round_index == old_index + (round_edge - old_edge),
+          $sformatf("pairing error: index %0d on return, the count of element 0 gives %0d", round_index,
+                    old_index + (round_edge - old_edge)));
+    beam_segment("after the pairing error");
+  endtask
+
+  // The victim's write side drops a run of samples as at a full FIFO, with the array up and channels
+  // running: those rounds are erased in every beam
+  task automatic overflow_case();
+    localparam int DROPS = 6;
+    longint unsigned now;
+    longint unsigned start_edge;
+    bit [31:0] drops_before;
+    bit [31:0] value;
+    enable("overflow: up");
+    smp_resume();
+    learn_entry_lag();
+    rd(port_reg(VICTIM, REG_DROP_COUNT), drops_before);
+    read_tb_now(now);
+    start_all((now + 1200) & ~64'd3, "overflow");
+    wait_samples(0, 2500);
+    wr(REG_IRQ_STATUS, 32'hFFFF);
+    @(negedge smp_clk[VICTIM]);
+    #1;
+    start_edge = smp_edges[VICTIM] - 1;
+    force `VICTIM_PORT.wr_valid = 1'b0;
+    force `VICTIM_PORT.wr_ready = 1'b0;
+    repeat (DROPS) @(negedge smp_clk[VICTIM]);
+    release `VICTIM_PORT.wr_valid;
+    release `VICTIM_PORT.wr_ready;
+    // Entries of edges start_edge + 1 .. start_edge + DROPS were not written; each carried the
+    // sample of its edge less the lag
+    drop_first = start_edge + 1 - longint'(entry_lag);
+    drop_last = start_edge + longint'(DROPS) - longint'(entry_lag);
+    note($sformatf("overflow: samples of edges %0d to %0d dropped on element %0d", drop_first, drop_last, VICTIM));
+    wait_samples(0, 600);
+    rd_expect(port_reg(VICTIM, REG_DROP_COUNT), drops_before + DROPS, "overflow: DROP_COUNT");
+    rd(port_reg(VICTIM, REG_PORT_STATUS), value);
+    check(value[1] == 1'b1, $sformatf("overflow: PORT_STATUS 0x%h without OVERFLOW", value));
+    check_irq(IRQ_FIFO_OVERFLOW, 1, "overflow");
+    check_irq(IRQ_ARRAY_DOWN, 0, "overflow");
+    check_irq(IRQ_PORT_DOWN, 0, "overflow");
+    check_counts("overflow");
+    check_array(1, 0, "overflow");
+    check_ports(1, "overflow");
+    check_running("overflow");
+    wait_samples(0, 4000);
+    stop_all("overflow");
+    smp_pause();
+    run_review_models();
+    compare_all("overflow");
+    for (int j = 0; j < NP; j++) begin
+      int erased;
+      erased = 0;
+      foreach (fe.ports[j].written[n]) erased += int'(fe.ports[j].written[n].sample.erased);
+      check(erased == DROPS, $sformatf("overflow: the model erased %0d samples of beam %0d", erased, j));
+    end
+    smp_resume();
+  endtask
+
+  // A read and a write presented in the first core cycle after the sample reset's release edge
+  task automatic first_cycle_after_smp(bit [NP-1:0] which, bit [31:0] scratch, string what);
+    longint unsigned present_cycle;
+    bit ar_done;
+    bit aw_done;
+    bit w_done;
+    bit r_done;
+    bit b_done;
+    longint unsigned ar_cycle;
+    longint unsigned aw_cycle;
+    int first;
+    host_lock();
+    for (int p = 0; p < NP; p++) if (which[p]) smp_rst_req[p] = 1;
+    // The domain leaves reset at the first edge that samples the reset high
+    wait ((smp_rst_n & which) == which);
+    for (int p = NP - 1; p >= 0; p--) if (which[p]) first = p;
+    @(posedge smp_clk[first]);
+    @(posedge clk);
+    present_cycle = cycle;
+    s_araddr <= REG_ARRAY + 16'(ARR_DOWNS);
+    s_arvalid <= 1'b1;
+    s_awaddr <= REG_SCRATCH;
+    s_awvalid <= 1'b1;
+    s_wdata <= scratch;
+    s_wstrb <= 4'hF;
+    s_wvalid <= 1'b1;
+    s_rready <= 1'b1;
+    s_bready <= 1'b1;
+    ar_done = 0;
+    aw_done = 0;
+    w_done = 0;
+    r_done = 0;
+    b_done = 0;
+    while (!(ar_done && aw_done && w_done && r_done && b_done) && cycle < present_cycle + 50) begin
+      @(posedge clk);
+      if (!ar_done && s_arready) begin
+        ar_done = 1;
+        ar_cycle = cycle;
+        s_arvalid <= 1'b0;
+      end
+      if (!aw_done && s_awready) begin
+        aw_done = 1;
+        aw_cycle = cycle;
+        s_awvalid <= 1'b0;
+      end
+      if (!w_done && s_wready) begin
+        w_done = 1;
+        s_wvalid <= 1'b0;
+      end
+      if (!r_done && s_rvalid) begin
+        r_done = 1;
+        check(s_rresp == AXI_RESP_OKAY, $sformatf("%s: first-cycle read answered %0d", what, s_rresp));
+        s_rready <= 1'b0;
+      end
+      if (!b_done && s_bvalid) begin
+        b_done = 1;
+        check(s_bresp == AXI_RESP_OKAY, $sformatf("%s: first-cycle write answered %0d", what, s_bresp));
+        s_bready <= 1'b0;
+      end
+    end
+    s_arvalid <= 1'b0;
+    s_awvalid <= 1'b0;
+    s_wvalid <= 1'b0;
+    check(ar_done && aw_done && w_done && r_done && b_done, $sformatf("%s: first-cycle access not completed", what));
+    if (ar_done && aw_done)
+      check(ar_cycle == present_cycle + 1 && aw_cycle == present_cycle + 1,
+            $sformatf("%s: first-cycle access taken %0d (AR) and %0d (AW) cycles after the release", what,
+                      ar_cycle - present_cycle, aw_cycle - present_cycle));
+    @(posedge clk);
+    host_unlock();
+    rd_expect(REG_SCRATCH, scratch, {what, ": SCRATCH written in the first cycle"});
+  endtask
+
+  function automatic bit [NP-1:0] all_elements();
+    return '1;
+  endfunction
+
+  // One element's sample domain reset alone under traffic: the array stays down and unpaired, no
+  // beam is written and every write index holds while T goes on; then every element together
+  task automatic sn1_case();
+    longint unsigned now_before;
+    longint unsigned now;
+    longint unsigned t_down;
+    longint unsigned t_down_edge;
+    longint unsigned old_index;
+    longint unsigned old_edge;
+    longint unsigned reset_edge;
+    longint unsigned tic_index;
+    longint unsigned pps_index;
+    longint unsigned writes[NP];
+    bit [SMP_IDX_W-1:0] w_hold[NP];
+    bit [31:0] tic_before;
+    bit [31:0] down_before[NP];
+    string what;
+    what = $sformatf("element %0d reset alone", VICTIM);
+    enable("sn1: up");
+    beam_segment("sn1: first up");
+    for (int p = 0; p < NP; p++) rd(port_reg(p, REG_DOWN_COUNT), down_before[p]);
+
+    read_tb_now(now_before);
+    start_all((now_before + 1200) & ~64'd3, what);
+    wait_samples(0, 3000);
+    wr(REG_IRQ_STATUS, 32'hFFFF);
+    smp_pause();
+    old_index = round_index;
+    old_edge = round_edge;
+    reset_edge = smp_edges[0] + 100;
+    tic_index = (index_of(reset_edge) + 800) & ~64'd3;
+    pps_index = index_of(reset_edge) + 1000;
+    rd(REG_TIC_COUNT, tic_before);
+    arm_tic_pps(tic_index, pps_index);
+    read_tb_now(now_before);
+    event_edge = smp_edges[0];
+    smp_resume();
+    wait (smp_edges[0] >= reset_edge);
+    smp_rst_req[VICTIM] = 0;
+    wait_samples(0, 200);
+
+    // Down: nothing written from here on, while T counts element 0
+    check_array(0, 0, {what, ", in reset"});
+    check_ports(0, {what, ", in reset"});
+    check_irq(IRQ_ARRAY_DOWN, 1, {what, ", in reset"});
+    foreach (writes[p]) writes[p] = beam_writes[p];
+    foreach (w_hold[p]) w_hold[p] = dut.u_gnss.u_frontend.u_sbuf.o_wr_index[p];
+    read_tb_now(t_down);
+    t_down_edge = smp_edges[0];
+    wait (smp_edges[0] >= edge_of(pps_index + 100));
+    first_cycle_after_smp(NP'(1) << VICTIM, 32'h5A5A_0001, {what, ", release"});
+    wait_samples(0, 300);
+    downs += 2;
+    check_array(0, 1, {what, ", released"});
+    check_stopped(what);
+    check_counts(what);
+    check_ports(0, {what, ", released"});
+    for (int p = 0; p < NP; p++)
+      rd_expect(port_reg(p, REG_DOWN_COUNT), down_before[p] + 1, $sformatf("%s: DOWN_COUNT %0d", what, p));
+    check_tic_pps(tic_index, pps_index, tic_before, what);
+    wait_samples(0, 1500);
+    check_array(0, 1, {what, ", later"});
+    for (int p = 0; p < NP; p++) begin
+      check(beam_writes[p] == writes[p], $sformatf("%s: %0d beam samples written to port %0d while down", what,
+                                                   beam_writes[p] - writes[p], p));
+      check(dut.u_gnss.u_frontend.u_sbuf.o_wr_index[p] == w_hold[p],
+            $sformatf("%s: write index of port %0d moved from %0d to %0d while down", what, p, w_hold[p],
+                      dut.u_gnss.u_frontend.u_sbuf.o_wr_index[p]));
+    end
+    // T counts element 0 one per edge; a read takes a few samples' time at most
+    read_tb_now(now);
+    check(now + 8 >= t_down + (smp_edges[0] - t_down_edge) && now <= t_down + (smp_edges[0] - t_down_edge) + 8,
+          $sformatf("%s: T went from %0d to %0d over %0d edges of element 0 while down", what, t_down, now,
+                    smp_edges[0] - t_down_edge));
+    smp_pause();
+    run_review_models(event_edge);
+    settle_runs((now_before & ~64'hFF) - 256);
+    compare_all(what);
+    smp_resume();
+
+    // Every element together: back up at the count's index, beams equal their elements
+    for (int p = 0; p < NP; p++) smp_rst_req[p] = 0;
+    wait_samples(0, 60);
+    first_cycle_after_smp(all_elements(), 32'h5A5A_0002, "every element reset, release");
+    wait_array_up();
+    wait_samples(0, 200);
+    check_array(1, 0, "every element reset");
+    check_ports(1, "every element reset");
+    anchor_array("every element reset");
+    begin
+      longint unsigned counted;
+      counted = 0;
+      for (longint unsigned e = old_edge; e < round_edge; e++) if (!smp_log[0][e].in_reset) counted++;
+      counted--;
+      check(round_index <= old_index + counted && round_index + 2 >= old_index + counted,
+            $sformatf("every element reset: index %0d on return, the count of element 0 gives %0d less 0 to 2",
+                      round_index, old_index + counted));
+      note($sformatf("every element reset: index %0d on return, %0d by the count", round_index, old_index + counted));
+    end
+    beam_segment("every element reset");
+  endtask
+
+  initial begin
+    watchdog_cycles = 4_000_000;
+    if (!$value$plusargs("CASE=%s", case_name)) case_name = "pairing";
+    #1;
+    array_e2e_init();
+    review_init();
+    case (case_name)
+      "pairing": pairing_case();
+      "overflow": overflow_case();
+      "sn1": sn1_case();
+      default: fail({"unknown case ", case_name});
+    endcase
+    finish_test();
+  end
+endmodule
