@@ -11,6 +11,7 @@ module tb_top_array_review;
   localparam int VICTIM = NP - 1;
 
   string case_name;
+  int active = CHANNELS;
   longint unsigned event_edge;
   int unsigned downs;
   int unsigned pair_errors;
@@ -93,7 +94,7 @@ module tb_top_array_review;
 
   task automatic check_stopped(string what);
     bit [31:0] value;
-    for (int ch = 0; ch < CHANNELS; ch++) begin
+    for (int ch = 0; ch < active; ch++) begin
       rd(ch_reg(ch, REG_CH_STATE), value);
       check(value[0] == 0 && value[3:1] == STOP_PORT, $sformatf("%s: channel %0d CH_STATE 0x%h", what, ch, value));
     end
@@ -101,22 +102,37 @@ module tb_top_array_review;
 
   task automatic check_running(string what);
     bit [31:0] value;
-    for (int ch = 0; ch < CHANNELS; ch++) begin
+    for (int ch = 0; ch < active; ch++) begin
       rd(ch_reg(ch, REG_CH_STATE), value);
       check(value[0] == 1, $sformatf("%s: channel %0d CH_STATE 0x%h, expected running", what, ch, value));
     end
   endtask
 
-  // Channels
+  // Channels; with one_sat every channel takes satellite 0 with one carrier phase
+  bit one_sat = 0;
   task automatic start_all(longint unsigned target, string what);
-    for (int ch = 0; ch < CHANNELS; ch++) begin
-      send(start_words(ch, target, 0.0), $sformatf("%s: START of channel %0d", what, ch));
+    bit [47:0] carr_phase;
+    carr_phase = 48'(test_rng.next64());
+    for (int ch = 0; ch < active; ch++) begin
+      grd_cmd_words_t words;
+      words = start_words(ch, target, 0.0);
+      if (one_sat) begin
+        bit [63:0] code;
+        bit [47:0] code_rate;
+        code = code_phase_at(0, cfgs[ch].port, target, 0.0);
+        code_rate = rate_word(sat_rho[0]);
+        words = make_cmd(OP_START, ch, target,
+                         48'(longint'(sats[0].carr_freq / (GRD_FS_NOMINAL * (1.0 + PPM * 1.0e-6)) * 281474976710656.0)),
+                         code_rate, 48'(code_rate * cfgs[ch].boc_ratio), carr_phase, code,
+                         {16'(cfgs[ch].boc_ratio * code[63:48]), 48'h0});
+      end
+      send(words, $sformatf("%s: START of channel %0d", what, ch));
       cmds.running[ch] = 1;
     end
   endtask
 
   task automatic settle_runs(longint unsigned settle);
-    for (int ch = 0; ch < CHANNELS; ch++) begin
+    for (int ch = 0; ch < active; ch++) begin
       run_settle[ch].push_back(settle);
       cmds.running[ch] = 0;
     end
@@ -125,7 +141,7 @@ module tb_top_array_review;
   task automatic stop_all(string what);
     longint unsigned now;
     read_tb_now(now);
-    for (int ch = 0; ch < CHANNELS; ch++) begin
+    for (int ch = 0; ch < active; ch++) begin
       send(make_cmd(OP_STOP, ch, 0, 0, 0, 0, 0, 0, 0), $sformatf("%s: STOP of channel %0d", what, ch));
       runners[ch].stop_valid = 1;
       runners[ch].stop_block = (now >> 8) + 1;
@@ -168,7 +184,7 @@ module tb_top_array_review;
 
   task automatic compare_all(string what);
     ring_consume();
-    for (int ch = 0; ch < CHANNELS; ch++) begin
+    for (int ch = 0; ch < active; ch++) begin
       compare_array_channel(ch, 0);
       check(got[ch].size() >= 2, $sformatf("%s: channel %0d has %0d records", what, ch, got[ch].size()));
     end
@@ -273,6 +289,17 @@ module tb_top_array_review;
 
   fe_entry_t forced_entry;
 
+  // One entry of the victim written with its tag one behind
+  task automatic force_tag_behind();
+    @(negedge smp_clk[VICTIM]);
+    #1;
+    forced_entry = `VICTIM_PORT.wr_entry;
+    forced_entry.tag = forced_entry.tag - 1'b1;
+    force `VICTIM_PORT.wr_entry = forced_entry;
+    @(negedge smp_clk[VICTIM]);
+    release `VICTIM_PORT.wr_entry;
+  endtask
+
   // A pairing error: one entry of the victim with its tag one behind, under traffic, with a tic
   // and a PPS edge close after it
   task automatic pairing_case();
@@ -306,13 +333,7 @@ module tb_top_array_review;
     event_edge = smp_edges[0];
     smp_resume();
     wait (smp_edges[VICTIM] >= force_edge);
-    @(negedge smp_clk[VICTIM]);
-    #1;
-    forced_entry = `VICTIM_PORT.wr_entry;
-    forced_entry.tag = forced_entry.tag - 1'b1;
-    force `VICTIM_PORT.wr_entry = forced_entry;
-    @(negedge smp_clk[VICTIM]);
-    release `VICTIM_PORT.wr_entry;
+    force_tag_behind();
     pair_errors++;
     downs++;
     wait_samples(0, 600);
@@ -577,6 +598,300 @@ module tb_top_array_review;
     beam_segment("every element reset");
   endtask
 
+
+  // Channels of one satellite on every beam, one START, measured at a tic: every record shares the
+  // tic's index and the phases are equal across beams, and every beam's dumps match the model,
+  // which writes every beam of an edge at one index
+  localparam bit [31:0] MEAS_BASE = 32'h9000_0000;
+  localparam int MEAS_LOG2 = 12;
+
+  task automatic snapshot_round(int number, string what);
+    longint unsigned now;
+    longint unsigned target;
+    longint unsigned k_tic;
+    bit [31:0] seq_before;
+    bit [31:0] lo;
+    bit [31:0] hi;
+    grd_meas_rec recs[$];
+    smp_resume();
+    read_tb_now(now);
+    target = (now + 1200) & ~64'd3;
+    k_tic = (target + 1500) & ~64'd3;
+    arr_rd(ARR_SNAP_SEQ, seq_before);
+    tic_at(k_tic);
+    wr(REG_TB_CTRL, 32'h10);
+    start_all(target, what);
+    wait_index(k_tic + 1500);
+    wr(REG_TB_CTRL, 32'h0);
+    meas_got.delete();
+    meas_ring_consume();
+    foreach (meas_got[n]) if (meas_got[n].ch != 127) recs.push_back(meas_got[n]);
+    check(recs.size() == active, $sformatf("%s: %0d snapshot records at the tic, expected %0d", what, recs.size(),
+                                           active));
+    foreach (recs[n]) begin
+      check(recs[n].tic == k_tic, $sformatf("%s: channel %0d snapshot at index %0d, the tic at %0d", what,
+                                            recs[n].ch, recs[n].tic, k_tic));
+      if (n > 0)
+        check(recs[n].code_phase == recs[0].code_phase && recs[n].carr_phase == recs[0].carr_phase &&
+              recs[n].carr_cycles == recs[0].carr_cycles && recs[n].epoch == recs[0].epoch,
+              $sformatf("%s: channel %0d code phase 0x%h carrier 0x%h %0d epoch %0d, channel %0d 0x%h 0x%h %0d %0d",
+                        what, recs[n].ch, recs[n].code_phase, recs[n].carr_phase, recs[n].carr_cycles,
+                        recs[n].epoch, recs[0].ch, recs[0].code_phase, recs[0].carr_phase, recs[0].carr_cycles,
+                        recs[0].epoch));
+    end
+    arr_rd(ARR_SNAP_INDEX_LO, lo);
+    arr_rd(ARR_SNAP_INDEX_HI, hi);
+    check({hi, lo} == k_tic, $sformatf("%s: SNAP_INDEX %0d, the tic at %0d", what, {hi, lo}, k_tic));
+    rd_expect(REG_ARRAY + 16'(ARR_SNAP_SEQ), seq_before + 1, {what, ": SNAP_SEQ"});
+    for (int j = 0; j < NP; j++)
+      for (int k = 0; k < NP; k++)
+        rd_expect(REG_ARRAY + 16'(beam_reg(j, ARR_SNAP_W + 12'(4 * k))), (j == k) ? 32'h4000 : 32'h0,
+                  $sformatf("%s: SNAP_W %0d %0d of identity beams", what, j, k));
+    stop_all(what);
+    smp_pause();
+    run_review_models();
+    compare_all(what);
+    smp_resume();
+  endtask
+
+  task automatic snapshot_case();
+    active = NP;
+    one_sat = 1;
+    for (int ch = 0; ch < NP; ch++) begin
+      cfgs[ch] = default_cfg(ch, 0, sats[0].len);
+      cfgs[ch].shift = 3;
+      write_shadow(ch, cfgs[ch]);
+      cmds.shadow[ch] = to_shadow(cfgs[ch]);
+    end
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    enable("snapshot: up");
+    snapshot_round(0, "snapshot, first up");
+
+    // Down and up by a pairing error
+    force_tag_behind();
+    pair_errors++;
+    downs++;
+    wait_samples(0, 400);
+    check_counts("snapshot, pairing error");
+    check_array(1, 0, "snapshot, after the pairing error");
+    anchor_array("snapshot, after the pairing error");
+    snapshot_round(1, "snapshot, after the pairing error");
+
+    // Down and up by every element reset together, EN set
+    for (int p = 0; p < NP; p++) smp_rst_req[p] = 0;
+    wait_samples(0, 60);
+    for (int p = 0; p < NP; p++) smp_rst_req[p] = 1;
+    wait_samples(0, 4);
+    downs++;
+    wait_array_up();
+    wait_samples(0, 300);
+    check_counts("snapshot, every element reset");
+    anchor_array("snapshot, every element reset");
+    snapshot_round(2, "snapshot, every element reset");
+
+    // Disable and enable
+    arr_wr(ARR_CTRL, 32'h80);
+    wait_samples(0, 400);
+    check_array(0, 0, "snapshot, disabled");
+    enable("snapshot, enabled again");
+    snapshot_round(3, "snapshot, enabled again");
+    check_counts("snapshot, end");
+  endtask
+
+  // Flags of the recorded dumps against the commit rounds, from the records' own indexes: a
+  // channel's dump carries BEAM_COMMIT exactly when a commit of its beam lies strictly between its
+  // previous dump (or START) and it
+  task automatic check_commit_flags(longint unsigned start_target, longint unsigned commits[NP][$], string what,
+                                    output int flagged[NC]);
+    for (int ch = 0; ch < active; ch++) begin
+      longint unsigned s;
+      s = start_target;
+      flagged[ch] = 0;
+      foreach (got[ch][k]) begin
+        bit expected;
+        expected = 0;
+        foreach (commits[cfgs[ch].port][m])
+          if (s < commits[cfgs[ch].port][m] && commits[cfgs[ch].port][m] < got[ch][k].index) expected = 1;
+        check(got[ch][k].flags[ARR_DFLAG_BEAM_COMMIT] == expected,
+              $sformatf("%s: channel %0d dump at %0d (previous %0d) BEAM_COMMIT %0d, expected %0d", what, ch,
+                        got[ch][k].index, s, got[ch][k].flags[ARR_DFLAG_BEAM_COMMIT], expected));
+        flagged[ch] += int'(got[ch][k].flags[ARR_DFLAG_BEAM_COMMIT]);
+        s = got[ch][k].index;
+      end
+    end
+  endtask
+
+  // Weight commits on a fixed beam (0) and an adaptive beam (1) while channels on every beam track
+  task automatic commit_case();
+    longint unsigned k_tic;
+    longint unsigned target;
+    longint unsigned commits[NP][$];
+    bit [31:0] value;
+    bit [31:0] refused;
+    int flagged[NC];
+    int w0_re[];
+    int w0_im[];
+    int w_re[];
+    int w_im[];
+    w0_re = new[NP];
+    w0_im = new[NP];
+    w_re = new[NP];
+    w_im = new[NP];
+    enable("commit: up");
+    k_tic = (round_index + 3000) & ~64'd3;
+    array_tics(k_tic, 32736);
+    wr(REG_TB_CTRL, 32'h10);
+    refused = 0;
+
+    // Beam 0 fixed on new weights, beam 1 adaptive from identity, armed together for the tic
+    for (int k = 0; k < NP; k++) begin
+      w0_re[k] = test_rng.range(-9000, 9000);
+      w0_im[k] = test_rng.range(-9000, 9000);
+      w_re[k] = (k == 1) ? 16384 : 0;
+      w_im[k] = 0;
+    end
+    w0_re[0] = 16384;
+    write_beam(0, w0_re, w0_im, beam_cfg_word(0, 0, 0, 0, 1));
+    write_beam(1, w_re, w_im, beam_cfg_word(1, 1, 4, 0, 1));
+    arr_wr(ARR_ARM, 32'h3);
+    // Writes to an armed shadow are refused and counted
+    arr_wr(beam_reg(0, 12'h4), 32'h1111_2222, 1);
+    arr_wr(beam_reg(1, ARR_BEAM_CFG), beam_cfg_word(0, 1, 0, 0, 0), 1);
+    arr_wr(ARR_ARM, 32'h1, 1);
+    refused += 3;
+    rd_expect(REG_ARRAY + 16'(ARR_REFUSED), refused, "commit: ARRAY_REFUSED after writes to armed shadows");
+    arr_rd(ARR_STATUS, value);
+    check(value[11:8] == 4'h3, $sformatf("commit: ARRAY_STATUS 0x%h, beams 0 and 1 armed", value));
+    target = k_tic - 1200;
+    smp_resume();
+    start_all(target, "commit");
+    commits[0].push_back(k_tic);
+    commits[1].push_back(k_tic);
+
+    // First tic: the power estimate is taken from its snapshot, everything else is predicted
+    wait_index(k_tic + 300);
+    smp_pause();
+    arr_rd(ARR_SNAP_POWER, value);
+    amodel.power_sync = 1;
+    amodel.power_sync_index = k_tic;
+    amodel.power_sync_avg = value;
+    arr_rd(ARR_SNAP_POWER_EXP, value);
+    amodel.power_sync_exp = value[4:0];
+    arr_rd(ARR_STATUS, value);
+    check(value[11:8] == 4'h0, $sformatf("commit: ARRAY_STATUS 0x%h after the tic", value));
+    for (int k = 0; k < NP; k++)
+      rd_expect(REG_ARRAY + 16'(beam_reg(0, ARR_SNAP_W + 12'(4 * k))), {16'(w0_im[k]), 16'(w0_re[k])},
+                $sformatf("commit: SNAP_W 0 %0d at the commit tic", k));
+    run_review_models();
+    check_array_regs("commit, first tic");
+    smp_resume();
+
+    // A shadow write without an arm on beam 0, then beam 1 frozen with KEEP at the second tic
+    wait_index(k_tic + 32736 - 3000);
+    for (int k = 0; k < NP; k++) begin
+      w_re[k] = test_rng.range(-9000, 9000);
+      w_im[k] = test_rng.range(-9000, 9000);
+    end
+    write_beam(0, w_re, w_im, beam_cfg_word(1, 0, 2, 1, 3));
+    write_beam(1, w_re, w_im, beam_cfg_word(2, 1, 4, 0, 1, 1));
+    arr_wr(ARR_ARM, 32'h2);
+    commits[1].push_back(k_tic + 32736);
+    wait_index(k_tic + 32736 + 2500);
+    smp_pause();
+    for (int k = 0; k < NP; k++)
+      rd_expect(REG_ARRAY + 16'(beam_reg(0, ARR_SNAP_W + 12'(4 * k))), {16'(w0_im[k]), 16'(w0_re[k])},
+                $sformatf("commit: SNAP_W 0 %0d at the second tic, shadow not armed", k));
+    rd_expect(REG_ARRAY + 16'(beam_reg(0, ARR_GAIN_STATUS)), 32'h1, "commit: GAIN_STATUS 0, shadow not armed",
+              32'h1F);
+    run_review_models();
+    check_array_regs("commit, second tic");
+    smp_resume();
+    stop_all("commit");
+    smp_pause();
+    run_review_models();
+    compare_all("commit");
+    check_commit_flags(target, commits, "commit", flagged);
+    for (int ch = 0; ch < active; ch++)
+      check(flagged[ch] == ((cfgs[ch].port == 0) ? 1 : (cfgs[ch].port == 1) ? 2 : 0),
+            $sformatf("commit: channel %0d on beam %0d has %0d flagged dumps", ch, cfgs[ch].port, flagged[ch]));
+    check(amodel.weight_sat == 0, $sformatf("commit: weight saturation 0x%h in the model", amodel.weight_sat));
+    smp_resume();
+  endtask
+
+  // A wideband jammer switched on at full scale and a pulsed interferer, every beam adaptive at the
+  // largest stable step: no weight saturates, the output power settles, and everything stays
+  // bit-exact to the model
+  task automatic sn5_case();
+    longint unsigned k_tic;
+    bit [31:0] value;
+    int w_re[];
+    int w_im[];
+    grd_array_src jam;
+    grd_array_src pulse;
+    real power[$];
+    w_re = new[NP];
+    w_im = new[NP];
+    jam = agen.add_noise_jammer(40.0, 250.0, 15.0);
+    pulse = agen.add_pulse_jammer(38.0, 0.9e6, 50.0e-6, 3.0e-6, 170.0, 10.0);
+    agen.set_loading(9.0, 0.5);
+    jam.t_on = 1.0e9;
+    enable("sn5: up");
+    k_tic = (round_index + 3000) & ~64'd3;
+    array_tics(k_tic, 32736);
+    wr(REG_TB_CTRL, 32'h10);
+    for (int j = 0; j < NP; j++) begin
+      for (int k = 0; k < NP; k++) begin
+        w_re[k] = (k == j) ? 16384 : 0;
+        w_im[k] = 0;
+      end
+      write_beam(j, w_re, w_im, beam_cfg_word(1, j, 1, 1, 0));
+    end
+    arr_wr(ARR_ARM, (32'(1) << NP) - 1);
+    // Full scale from 6,000 rounds after the tic
+    jam.t_on = (smp_next_due[0] + (real'(k_tic + 6000 - round_index) - 0.5) * smp_period[0]) * 1.0e-9;
+    smp_resume();
+    start_all(k_tic - 1000, "sn5");
+    wait_index(k_tic + 200);
+    smp_pause();
+    arr_rd(ARR_SNAP_POWER, value);
+    amodel.power_sync = 1;
+    amodel.power_sync_index = k_tic;
+    amodel.power_sync_avg = value;
+    arr_rd(ARR_SNAP_POWER_EXP, value);
+    amodel.power_sync_exp = value[4:0];
+    smp_resume();
+    for (int m = 0; m < 7; m++) begin
+      longint unsigned first;
+      longint unsigned sum;
+      wait_samples(0, 4000);
+      smp_pause();
+      first = fe.ports[0].written.size();
+      run_review_models();
+      sum = 0;
+      for (int n = int'(first); n < fe.ports[0].written.size(); n++) begin
+        int level_i;
+        int level_q;
+        level_i = 2 * int'(fe.ports[0].written[n].sample.i) - 15;
+        level_q = 2 * int'(fe.ports[0].written[n].sample.q) - 15;
+        sum += longint'(level_i * level_i + level_q * level_q);
+      end
+      power.push_back(real'(sum) / real'(fe.ports[0].written.size() - first));
+      check_array_regs($sformatf("sn5, segment %0d", m), 0);
+      arr_rd(ARR_FLAGS, value);
+      check(value[3:0] == 4'h0, $sformatf("sn5, segment %0d: ARRAY_FLAGS 0x%h, a weight saturated", m, value));
+      smp_resume();
+    end
+    check(amodel.weight_sat == 0, $sformatf("sn5: weight saturation 0x%h in the model", amodel.weight_sat));
+    note($sformatf("sn5: beam 0 power per 4,000 samples %p (code levels squared)", power));
+    check(power[$] < 1.26 * power[$-1] && power[$] > 0.79 * power[$-1],
+          $sformatf("sn5: beam 0 power %0.2f after %0.2f, not settled", power[$], power[$-1]));
+    stop_all("sn5");
+    smp_pause();
+    run_review_models();
+    compare_all("sn5");
+    smp_resume();
+  endtask
+
   initial begin
     watchdog_cycles = 4_000_000;
     if (!$value$plusargs("CASE=%s", case_name)) case_name = "pairing";
@@ -587,6 +902,9 @@ module tb_top_array_review;
       "pairing": pairing_case();
       "overflow": overflow_case();
       "sn1": sn1_case();
+      "snapshot": snapshot_case();
+      "commit": commit_case();
+      "sn5": sn5_case();
       default: fail({"unknown case ", case_name});
     endcase
     finish_test();
