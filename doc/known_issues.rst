@@ -237,3 +237,30 @@ reason. A test that is known to fail is listed here and in
        unit-gain output passes 128 levels (weights near 2 on strong inputs)
        adapts on a clamped error, and elements far below a level rms are
        resolved coarsely. Neither case was measured.
+   * - Spread of the nulling figures
+     - ``make nulling`` measures 4 ms after the 1 ms of adaptation, to keep
+       each run to a few minutes in CI. At J/N 40 dB the elements' 4-bit
+       quantization noise sits some 23 dB above the thermal noise, so even
+       the double-precision beam gives about -5 dB per 1 ms dump, and the
+       spread of each SNR estimate over 4 ms is 0.3 to 2.3 dB against the
+       0.2 dB that targets 1 and 2 ask for. A spread under 0.2 dB needs
+       about 30 ms per case (``make nulling NULLING_MS=30``), which has not
+       been run. The ``top_array_null_*`` runs of targets 1 and 2 therefore
+       fail on the spread, whatever their loss and gain. In
+       ``top_array_null_wb3_large`` one satellite also loses 1.46 dB over
+       4 ms (spread 0.95 dB), and 0.44 dB over 12 ms.
+   * - Extra edge on one element
+     - ``top_array_extra_edge`` adds one edge to the last element's sample
+       clock. As specified, no pairing error follows and the array stays
+       up, but the beam of that element (identity weights) then matches
+       the element's samples at none of the shifts -2 to +1 against the
+       other elements, where the specification pairs it one sample early.
+   * - Array tests not written
+     - A pairing error cannot be produced at the pins under the
+       integration rule, so no test raises one. Not written either: channels
+       of one satellite on every beam checked through the measurement
+       records of one tic across array down and up (the dumps on every beam
+       and the equal write indexes cover the alignment), FIFO overflow on
+       one element in array mode, and an access in the first cycle after
+       every element's reset together. The array tests have been run on
+       the simulator only, not under Verilator.

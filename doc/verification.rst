@@ -311,6 +311,65 @@ throughput, ``grd_gnss_large``.
        and the switch sample is answered SLVERR, counted in
        ``FROZEN_WRITES``, sets ``IRQ_FROZEN_WRITE`` and leaves the shadow
        unchanged, and the same write is taken after the switch.
+   * - ``top_array_ident`` (both builds)
+     - Array mode with identity weights and unit gain writes the same buffer
+       samples as array mode off. Channels on every port run first with the
+       array off and then with it on, DC removal on and notch 0 of port 0
+       on, and every dump of both runs is compared with one port model fed
+       with the element samples. Every port reads the same write index.
+   * - ``top_array_beams`` (both builds)
+     - Beam 0 fixed on random weights, the other beams adaptive (one with
+       automatic gain) from a commit at a tic, with satellites, a wideband
+       and a CW jammer and mismatched elements. Dumps of channels on every
+       beam, the weights, gains, ``GAIN_STATUS``, the snapshots of two tics,
+       the covariance bank and ``BEAM_COMMIT`` on dumps that span a commit
+       are compared with the array model. A write to an armed shadow is
+       refused and counted, a new commit of beam 0 lands at the next tic, and
+       a shadow written without an arm changes nothing.
+   * - ``top_array_enable`` (both builds)
+     - Array enable and disable with channels running: every channel stops
+       with ``PORT``, every port goes down once and comes back, the time base
+       runs on, beams after the enable and element samples after the disable
+       are bit-exact in the dumps.
+   * - ``top_array_unpaired`` (both builds)
+     - Each element's sample reset alone under traffic: the array goes down
+       and ``UNPAIRED`` is set at the release, ``IRQ_ARRAY_DOWN``, channels
+       stopped, every port down and staying down, ``ARRAY_DOWNS``, and
+       ``ARRAY_STATUS`` read in the first access after the release. After
+       element 0 the array is disabled and an enable is refused (SLVERR,
+       ``REFUSED``, ``ARRAY_REFUSED``, ``IRQ_ARRAY_DOWN``). Every element is
+       then reset together, and the array comes back (by itself while
+       ``EN`` stays set) with every beam bit-exact to its element.
+   * - ``top_array_extra_edge``
+     - One extra edge on the last element's sample clock, outside the
+       integration rule: no pairing error, no port down, the counts
+       unchanged, and that element's beam (identity weights) equal to the
+       element one sample earlier against the others. Known to fail (see
+       the known issues).
+   * - ``top_array_tic_reset`` (both builds)
+     - The last element's reset alone with the tic and PPS due while the
+       array is down: both follow element 0's count to within the latency
+       of ``top_port_reset``. After every element is reset together, the
+       index on return is element 0's count less its restart mark and the
+       zero to two entries that its reset discards uncounted.
+   * - ``top_array_step`` (both builds)
+     - Every beam adaptive at ``STEP`` 1, the largest stable step, with a CW
+       jammer switched on at full scale and a pulsed interferer under the
+       blanking threshold: no weight saturates, beam 0's power settles, and
+       beams, weights, gains and snapshots stay bit-exact to the model.
+   * - ``top_array_covariance`` (both builds)
+     - Covariance banks of 25-round windows read while windows complete:
+       every read with equal ``COV_SEQ`` before and after matches the
+       model's bank of that window, and at least ten reads meet a swap.
+   * - ``top_array_core_reset``
+     - A core reset under traffic in array mode with an access in its first
+       cycle: ``ARRAY_CTRL`` and ``ARRAY_STATUS`` at their reset values, the
+       array enabled at once afterwards (the elements' counts ran on) and
+       every beam bit-exact to its element.
+   * - ``top_array_null_*``
+     - The nulling targets (see Targets), with the weights, gains and
+       snapshots of every tic and the dumps of a channel on beam 0 checked
+       against the model.
 
 Resets
 ------
@@ -354,6 +413,20 @@ behave alike in both builds; ports 2 and 3 exist only in the large build.
      - ``top_port_reset_large``
      - ``top_e2e_reset_large`` (eight channels on each port)
      - ``top_port_reset_large``, as in the small build
+   * - Core, array mode
+     - ``top_array_core_reset``
+     - ``top_array_core_reset`` (samples flowing, the array up)
+     - ``top_array_core_reset``: a read and a write taken at the first edge
+   * - Sample domain of one element alone, array mode
+     - ``top_array_unpaired``, ``top_array_tic_reset`` (both builds)
+     - ``top_array_unpaired`` (channels on every beam)
+     - ``top_array_unpaired``: ``ARRAY_STATUS`` read right after the
+       release
+   * - Sample domains of every element together, array mode
+     - ``top_array_unpaired``, ``top_array_tic_reset``
+     - ``top_array_unpaired``
+     - Not tested: the first access is made a few samples after the
+       release
 
 The AXI4 master has no request outstanding in the first cycle after a core
 reset, because the interconnect is reset with the core, so no response can
@@ -600,8 +673,22 @@ Testbench models
 
 The signal generator produces several satellites through a 4-bit ADC, with
 seeded random memory codes, BOC subcarriers, Doppler and code Doppler, data,
-multipath, CW tones, pulses, noise and a sample clock with a ppm offset. The
-correlation-level plant computes the band-limited two-dimensional correlation
+multipath, CW tones, pulses, noise and a sample clock with a ppm offset. For
+array mode it has an antenna array (``dv/top/gen/grd_array_gen.svh``): a 2x2
+square at half a wavelength in the large build and two elements on an east
+line in the small one, a gain and phase mismatch per element, satellites and
+jammers with an azimuth and elevation, wideband noise, CW and pulsed jammers
+given by their J/N, unit thermal noise per element, and a 4-bit ADC per
+element with its own loading. Every element runs from one sample clock, and
+every reset is released on one edge of it. For each instant the generator
+also makes a twin sample without the satellites from the same noise draws,
+which the nulling figures use. The array model
+(``dv/model/grd_array_model.svh``) predicts the beams, weights, gains, power
+estimate, covariance, commits and snapshots bit for bit from the register
+writes and the element samples. The NumPy bound of the nulling targets is
+described under Targets.
+
+The correlation-level plant computes the band-limited two-dimensional correlation
 surface by the frequency-domain method and adds noise correlated across
 closely spaced taps ("Advanced Receiver Design for Modernised GNSS Signals",
 section 3.2). It is needed for the loop targets only. The AXI memory adds
@@ -815,6 +902,37 @@ The figures are those of the requirements and are not changed by results.
      - ``make test T=perf_large_10ms``, ``make test T=perf_loop_10ms``
      - passes; with the loops closed the worst wait for a pass is 1,505
        cycles against the budget of 3,620
+   * - Nulling, SNR
+     - After 1 ms of adaptation from identity weights, the post-correlation
+       SNR of every 45 dB-Hz satellite at least 30 degrees from every jammer,
+       on beam 0's buffer stream, within 1 dB of the double-precision
+       power-inversion beam on the same samples, with an estimate spread
+       under 0.2 dB; one, two and three wideband jammers and CW jammers at
+       J/N 30 and 40 dB (one jammer in the small build)
+     - ``make nulling``
+     - missed on the spread. Loss against the bound per satellite, seed 1,
+       4 ms: one wideband jammer -0.02 to 0.35 dB (small build) and 0.11 to
+       0.68 dB (large), two -0.28 to 0.90 dB, three -0.09 to 1.46 dB with one satellite near the
+       jammers' nulls at -4.98 dB (spread 2.9 dB), CW at J/N 30 dB -0.16 to
+       0.06 dB, CW at 40 dB -0.37 to 0.30 dB. The 1.46 dB of three jammers
+       (spread 0.95 dB) became 0.44 dB over 12 ms (``NULLING_MS=12``),
+       where the four satellites lose -1.24 to 0.78 dB. Estimate spreads
+       0.4 to 2.9 dB at 4 ms and 0.46 to 1.9 dB at 12 ms, never under
+       0.2 dB
+   * - Nulling, gain over the element
+     - With one wideband jammer at J/N 40 dB, that SNR at least 15 dB above
+       the reference element's
+     - ``make nulling``
+     - 15.7 to 22.0 dB over the four satellites (seed 1, 4 ms); the
+       spreads of 0.7 to 2.3 dB are over 0.2 dB, so the target counts as
+       missed
+   * - Nulling, settling
+     - A jammer at J/N 40 dB switched on mid-run brings beam 0's output
+       power within 1 dB of its final value within 1 ms
+     - ``make nulling``
+     - met: within 1 dB of the final power from 0.031 ms after the switch
+       (seed 1), with the gain fixed at 1 so that the buffer codes show the
+       power
 
 The SNR figure comes from 200 single dumps, each with its own satellite on an
 otherwise noisy port. Integration lengths are drawn log-uniformly from 512
@@ -834,6 +952,28 @@ ratio of the two sums in dB. A gain or phase error of the table that is
 constant over a dump biases the coherent signal and is not counted as noise.
 The script also recomputes every tap in integers and fails when the reference
 noise strays more than 15% from its prediction.
+
+The nulling figures come from the array's top-level runs. Beam 0 adapts in
+power inversion (``STEP`` 4, reference element 0, automatic gain) from a
+commit at a tic, and the measured window starts 32,736 rounds later. The
+testbench writes the 4-bit samples of every element over the window, with
+beam 0's buffer samples from the array model, which the same run checks
+against the design through the weights, gains and snapshots of every tic and
+the dumps of a channel on beam 0. ``dv/array/pi_bound.py`` forms the bound
+``w = R^-1 e_ref`` with ``R`` the sample covariance of the same 4-bit samples.
+For each satellite it correlates beam 0, the bound and the reference element
+in 1 ms dumps with the generator's exact replica. The noise power is taken
+from 128 correlations at other code delays. The signal power is taken from
+the prompt correlation minus that of the stream's twin without the
+satellites, which removes nearly all of the noise from the signal estimate.
+The script prints every figure with its spread and its limit. At J/N 40 dB
+the 4-bit quantization noise of the elements lies about 23 dB above the
+thermal noise, so even the bound's SNR is near -5 dB per 1 ms dump, and the
+spread of an estimate over 4 ms is 0.5 to 2 dB. A spread under 0.2 dB needs
+about 30 ms per case, which ``make nulling NULLING_MS=30`` runs outside CI.
+The satellites sit at least 30 degrees from every jammer. In the small
+build the two elements cannot tell apart directions with the same east
+component, so the satellites are placed off the jammer's cone there.
 
 The loop accuracy figure runs ``grd_loop`` in closed loop with the
 correlation-level plant: the band-limited two-dimensional correlation surface
