@@ -12,6 +12,8 @@ module tb_top_array_review;
 
   string case_name;
   int active = CHANNELS;
+  // Element reset alone in the sn1 case; a failover of the count moves it by a sample
+  int reset_victim = NP - 1;
   longint unsigned event_edge;
   int unsigned downs;
   int unsigned pair_errors;
@@ -223,11 +225,13 @@ module tb_top_array_review;
 
   // A tic or PPS edge follows the count: it comes after the sample before its index is captured,
   // within the time base's latency
+  int follow_slack = 0;
   task automatic check_follows(longint unsigned event_cycle, longint unsigned index, string what);
     longint unsigned lo;
     longint unsigned hi;
-    lo = smp_log[0][edge_of(index - 1)].core_cycle;
-    hi = lo + longint'($ceil(LATENCY_SAMPLES * SMP_PERIOD / CORE_PERIOD));
+    lo = smp_log[0][edge_of(index - 1 - longint'(follow_slack))].core_cycle;
+    hi = smp_log[0][edge_of(index - 1 + longint'(follow_slack))].core_cycle +
+         longint'($ceil(LATENCY_SAMPLES * SMP_PERIOD / CORE_PERIOD));
     if (event_cycle <= lo || event_cycle > hi)
       fail($sformatf("%s at cycle %0d, expected in (%0d, %0d]", what, event_cycle, lo, hi));
   endtask
@@ -511,9 +515,11 @@ module tb_top_array_review;
     longint unsigned writes[NP];
     bit [SMP_IDX_W-1:0] w_hold[NP];
     bit [31:0] tic_before;
+    bit [31:0] value;
     bit [31:0] down_before[NP];
     string what;
-    what = $sformatf("element %0d reset alone", VICTIM);
+    what = $sformatf("element %0d reset alone", reset_victim);
+    note(what);
     enable("sn1: up");
     beam_segment("sn1: first up");
     for (int p = 0; p < NP; p++) rd(port_reg(p, REG_DOWN_COUNT), down_before[p]);
@@ -534,19 +540,22 @@ module tb_top_array_review;
     event_edge = smp_edges[0];
     smp_resume();
     wait (smp_edges[0] >= reset_edge);
-    smp_rst_req[VICTIM] = 0;
+    smp_rst_req[reset_victim] = 0;
     wait_samples(0, 200);
 
     // Down: nothing written from here on, while T counts element 0
     check_array(0, 0, {what, ", in reset"});
     check_ports(0, {what, ", in reset"});
     check_irq(IRQ_ARRAY_DOWN, 1, {what, ", in reset"});
+    rd(REG_TB_STATUS, value);
+    check(value[2:0] == {1'b1, 2'((reset_victim == 0) ? 1 : 0)},
+          $sformatf("%s: TB_STATUS 0x%h, expected the counting element live", what, value));
     foreach (writes[p]) writes[p] = beam_writes[p];
     foreach (w_hold[p]) w_hold[p] = dut.u_gnss.u_frontend.u_sbuf.o_wr_index[p];
     read_tb_now(t_down);
     t_down_edge = smp_edges[0];
     wait (smp_edges[0] >= edge_of(pps_index + 100));
-    first_cycle_after_smp(NP'(1) << VICTIM, 32'h5A5A_0001, {what, ", release"});
+    first_cycle_after_smp(NP'(1) << reset_victim, 32'h5A5A_0001, {what, ", release"});
     wait_samples(0, 300);
     downs += 2;
     check_array(0, 1, {what, ", released"});
@@ -588,11 +597,24 @@ module tb_top_array_review;
     begin
       longint unsigned counted;
       counted = 0;
-      for (longint unsigned e = old_edge; e < round_edge; e++) if (!smp_log[0][e].in_reset) counted++;
+      // Edges at which some element was out of reset, less the restart mark of the release.
+      // Up to two entries are flushed uncounted at each reset of the counting element, and each
+      // failover can move the count by one.
+      for (longint unsigned e = old_edge; e < round_edge; e++) begin
+        bit all_in_reset;
+        all_in_reset = 1;
+        for (int k = 0; k < NP; k++) if (!smp_log[k][e].in_reset) all_in_reset = 0;
+        if (!all_in_reset) counted++;
+      end
       counted--;
-      check(round_index <= old_index + counted && round_index + 2 >= old_index + counted,
-            $sformatf("every element reset: index %0d on return, the count of element 0 gives %0d less 0 to 2",
-                      round_index, old_index + counted));
+      if (reset_victim == 0)
+        check(round_index <= old_index + counted + 2 && round_index + 4 >= old_index + counted,
+              $sformatf("every element reset: index %0d on return, the count gives %0d, -4 to +2 for the failovers",
+                        round_index, old_index + counted));
+      else
+        check(round_index <= old_index + counted && round_index + 2 >= old_index + counted,
+              $sformatf("every element reset: index %0d on return, the count of element 0 gives %0d less 0 to 2",
+                        round_index, old_index + counted));
       note($sformatf("every element reset: index %0d on return, %0d by the count", round_index, old_index + counted));
     end
     beam_segment("every element reset");
@@ -621,7 +643,7 @@ module tb_top_array_review;
     tic_at(k_tic);
     wr(REG_TB_CTRL, 32'h10);
     start_all(target, what);
-    wait_index(k_tic + 1500);
+    wait_index(k_tic + 4000);
     wr(REG_TB_CTRL, 32'h0);
     meas_got.delete();
     meas_ring_consume();
@@ -892,9 +914,168 @@ module tb_top_array_review;
     smp_resume();
   endtask
 
+  // Port models from the element samples while the array is off
+  task automatic anchor_elements(string what);
+    longint unsigned w[NP];
+    bit [31:0] value;
+    smp_pause();
+    read_write_indexes(32'h0, w);
+    for (int p = 0; p < NP; p++) begin
+      rd(port_reg(p, REG_DC_EST), value);
+      fe.ports[p].dc_i = int'($signed(value[15:0]));
+      fe.ports[p].dc_q = int'($signed(value[31:16]));
+      check_aligned(0, w[0], p, w[p], what);
+      anchor_edge[p] = smp_edges[p];
+      anchor_w[p] = w[p];
+      fe.ports[p].come_up(w[p]);
+      fed_edge[p] = smp_edges[p];
+    end
+  endtask
+
+  // STARTs accepted just before the enable, and just before the disable, with targets after the
+  // ports come back: each START waits for its port and then runs on what the port now carries
+  task automatic queued_case();
+    longint unsigned now;
+    longint unsigned target;
+    longint unsigned w_end[NP];
+    bit [31:0] down_before[NP];
+
+    // Array off, STARTs queued, then the enable
+    anchor_elements("queued: array off");
+    smp_resume();
+    for (int p = 0; p < NP; p++) rd(port_reg(p, REG_DOWN_COUNT), down_before[p]);
+    read_tb_now(now);
+    target = (now + 2500) & ~64'd3;
+    start_all(target, "queued before the enable");
+    arr_wr(ARR_CTRL, 32'h81);
+    wait_array_up();
+    anchor_array("queued: enabled");
+    check(round_index + 200 < target, $sformatf("testbench: array up at %0d, the STARTs at %0d", round_index, target));
+    for (int p = 0; p < NP; p++)
+      rd_expect(port_reg(p, REG_DOWN_COUNT), down_before[p] + 1, $sformatf("queued, enable: DOWN_COUNT %0d", p));
+    smp_resume();
+    wait_index(target + 200);
+    check_running("queued STARTs after the enable");
+    wait_samples(0, 6000);
+    stop_all("queued, enabled");
+    smp_pause();
+    run_review_models();
+    compare_all("queued STARTs on the beams");
+    smp_resume();
+
+    // Array on, STARTs queued, then the disable
+    for (int p = 0; p < NP; p++) rd(port_reg(p, REG_DOWN_COUNT), down_before[p]);
+    read_tb_now(now);
+    target = (now + 2500) & ~64'd3;
+    start_all(target, "queued before the disable");
+    arr_wr(ARR_CTRL, 32'h80);
+    wait_samples(0, 200);
+    check_array(0, 0, "queued, disabled");
+    check_ports(1, "queued, disabled");
+    for (int p = 0; p < NP; p++)
+      rd_expect(port_reg(p, REG_DOWN_COUNT), down_before[p] + 1, $sformatf("queued, disable: DOWN_COUNT %0d", p));
+    anchor_elements("queued: disabled");
+    for (int p = 0; p < NP; p++)
+      check(anchor_w[p] + 200 < target, $sformatf("testbench: port %0d up at %0d, the STARTs at %0d", p, anchor_w[p],
+                                                  target));
+    smp_resume();
+    wait_index(target + 200);
+    check_running("queued STARTs after the disable");
+    wait_samples(0, 6000);
+    stop_all("queued, disabled");
+    smp_pause();
+    run_models(w_end);
+    ring_consume();
+    for (int ch = 0; ch < active; ch++) begin
+      compare_channel(ch, 0);
+      check(got[ch].size() >= 2, $sformatf("queued, disabled: channel %0d has %0d records", ch, got[ch].size()));
+    end
+    smp_resume();
+  endtask
+
+  // A fixed beam armed while the array is down and unpaired: its target tic passes while down, the
+  // arm waits, and the shadow is applied at the first round of the next up period
+  task automatic commit_down_case();
+    longint unsigned now;
+    longint unsigned k_tic;
+    bit [31:0] value;
+    bit [31:0] tic_before;
+    bit [31:0] seq_before;
+    bit [31:0] lo;
+    bit [31:0] hi;
+    int w_re[];
+    int w_im[];
+    w_re = new[NP];
+    w_im = new[NP];
+    enable("commit while down: up");
+    smp_resume();
+    read_tb_now(now);
+    k_tic = (now + 2500) & ~64'd3;
+    tic_at(k_tic);
+    wr(REG_TB_CTRL, 32'h10);
+    rd(REG_TIC_COUNT, tic_before);
+    arr_rd(ARR_SNAP_SEQ, seq_before);
+
+    // Element reset alone: down and unpaired, then the arm
+    smp_rst_req[VICTIM] = 0;
+    wait_samples(0, 150);
+    smp_rst_req[VICTIM] = 1;
+    wait_samples(0, 100);
+    check_array(0, 1, "commit while down: unpaired");
+    for (int k = 0; k < NP; k++) begin
+      w_re[k] = test_rng.range(-9000, 9000);
+      w_im[k] = test_rng.range(-9000, 9000);
+    end
+    write_beam(0, w_re, w_im, beam_cfg_word(0, 0, 0, 0, 2));
+    read_tb_now(now);
+    check(now + 64 <= k_tic, $sformatf("testbench: arm at T = %0d, the tic at %0d", now, k_tic));
+    arr_wr(ARR_ARM, 32'h1);
+    arr_wr(beam_reg(0, ARR_BEAM_CFG), 32'h0, 1);
+    wait_index(k_tic + 600);
+    rd_expect(REG_TIC_COUNT, tic_before + 1, "commit while down: TIC_COUNT");
+    rd_expect(REG_ARRAY + 16'(ARR_SNAP_SEQ), seq_before, "commit while down: SNAP_SEQ with no round at the tic");
+    arr_rd(ARR_STATUS, value);
+    check(value[8] == 1'b1, $sformatf("commit while down: ARRAY_STATUS 0x%h, beam 0 no longer armed", value));
+    rd_expect(REG_ARRAY + 16'(beam_reg(0, ARR_GAIN_STATUS)), 32'h0, "commit while down: gain in use", 32'h1F);
+
+    // Every element together: the arm applies at the first round
+    for (int p = 0; p < NP; p++) smp_rst_req[p] = 0;
+    wait_samples(0, 60);
+    for (int p = 0; p < NP; p++) smp_rst_req[p] = 1;
+    wait_array_up();
+    arr_rd(ARR_STATUS, value);
+    check(value[8] == 1'b0, $sformatf("commit while down: ARRAY_STATUS 0x%h, beam 0 still armed once up", value));
+    rd_expect(REG_ARRAY + 16'(beam_reg(0, ARR_GAIN_STATUS)), 32'h2, "commit while down: gain in use once up",
+              32'h1F);
+    wait_samples(0, 200);
+    anchor_array("commit while down: back up");
+
+    // A snapshot of the committed weights, and channels on every beam against the model
+    read_tb_now(now);
+    k_tic = (now + 1500) & ~64'd3;
+    arr_rd(ARR_SNAP_SEQ, seq_before);
+    tic_at(k_tic);
+    smp_resume();
+    wait_index(k_tic + 200);
+    arr_rd(ARR_SNAP_INDEX_LO, lo);
+    arr_rd(ARR_SNAP_INDEX_HI, hi);
+    check({hi, lo} == k_tic, $sformatf("commit while down: SNAP_INDEX %0d, the tic at %0d", {hi, lo}, k_tic));
+    rd_expect(REG_ARRAY + 16'(ARR_SNAP_SEQ), seq_before + 1, "commit while down: SNAP_SEQ");
+    for (int k = 0; k < NP; k++)
+      rd_expect(REG_ARRAY + 16'(beam_reg(0, ARR_SNAP_W + 12'(4 * k))), {16'(w_im[k]), 16'(w_re[k])},
+                $sformatf("commit while down: SNAP_W 0 %0d", k));
+    rd_expect(REG_ARRAY + 16'(beam_reg(0, ARR_SNAP_GAIN)), 32'h2, "commit while down: SNAP_GAIN 0");
+    wr(REG_TB_CTRL, 32'h0);
+    smp_pause();
+    run_review_models();
+    check_array_regs("commit while down", 0);
+    beam_segment("commit while down: back up");
+  endtask
+
   initial begin
     watchdog_cycles = 4_000_000;
     if (!$value$plusargs("CASE=%s", case_name)) case_name = "pairing";
+    if ($value$plusargs("RESET_VICTIM=%d", reset_victim)) follow_slack = (reset_victim == 0) ? 1 : 0;
     #1;
     array_e2e_init();
     review_init();
@@ -905,6 +1086,8 @@ module tb_top_array_review;
       "snapshot": snapshot_case();
       "commit": commit_case();
       "sn5": sn5_case();
+      "queued": queued_case();
+      "commit_down": commit_down_case();
       default: fail({"unknown case ", case_name});
     endcase
     finish_test();
