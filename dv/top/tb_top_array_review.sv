@@ -264,32 +264,6 @@ module tb_top_array_review;
     wr(REG_IRQ_ENABLE, 32'hFFFF);
   endtask
 
-  // Which sample the victim's write side holds: at a falling edge its entry carries the sample of
-  // edge (last edge - lag), and is written at the next rising edge
-  int entry_lag;
-  task automatic learn_entry_lag();
-    int hits[4];
-    int samples;
-    foreach (hits[l]) hits[l] = 0;
-    samples = 0;
-    repeat (64) begin
-      longint unsigned last;
-      fe_entry_t entry;
-      @(negedge smp_clk[VICTIM]);
-      #1;
-      last = smp_edges[VICTIM] - 1;
-      entry = `VICTIM_PORT.wr_entry;
-      samples++;
-      for (int l = 0; l < 4; l++)
-        if (last >= longint'(l) && entry.i == RAW_W'(smp_log[VICTIM][last-l].i) &&
-            entry.q == RAW_W'(smp_log[VICTIM][last-l].q))
-          hits[l]++;
-    end
-    entry_lag = -1;
-    for (int l = 0; l < 4; l++) if (hits[l] == samples) entry_lag = l;
-    check(entry_lag >= 0, $sformatf("testbench: no fixed lag of the write side's entry (%p of %0d)", hits, samples));
-    note($sformatf("write side entry lags the pins by %0d edges", entry_lag));
-  endtask
 
   fe_entry_t forced_entry;
 
@@ -379,7 +353,6 @@ module tb_top_array_review;
     bit [31:0] value;
     enable("overflow: up");
     smp_resume();
-    learn_entry_lag();
     rd(port_reg(VICTIM, REG_DROP_COUNT), drops_before);
     read_tb_now(now);
     start_all((now + 1200) & ~64'd3, "overflow");
@@ -393,10 +366,10 @@ module tb_top_array_review;
     repeat (DROPS) @(negedge smp_clk[VICTIM]);
     release `VICTIM_PORT.wr_valid;
     release `VICTIM_PORT.wr_ready;
-    // Entries of edges start_edge + 1 .. start_edge + DROPS were not written; each carried the
-    // sample of its edge less the lag
-    drop_first = start_edge + 1 - longint'(entry_lag);
-    drop_last = start_edge + longint'(DROPS) - longint'(entry_lag);
+    // The write side writes each sample at the edge that captures it, so the samples of the edges
+    // with valid and ready held low are dropped
+    drop_first = start_edge + 1;
+    drop_last = start_edge + longint'(DROPS);
     note($sformatf("overflow: samples of edges %0d to %0d dropped on element %0d", drop_first, drop_last, VICTIM));
     wait_samples(0, 600);
     rd_expect(port_reg(VICTIM, REG_DROP_COUNT), drops_before + DROPS, "overflow: DROP_COUNT");
@@ -1072,6 +1045,93 @@ module tb_top_array_review;
     beam_segment("commit while down: back up");
   endtask
 
+  // Adaptive beams, automatic gains and the covariance running through a pairing error: the round
+  // of the forced edge is lost, every later round keeps its index, and the weights, gains,
+  // snapshots and covariance carry on by the round count, bit-exact to the model
+  task automatic pairing_adapt_case();
+    longint unsigned now;
+    longint unsigned now_before;
+    longint unsigned k_tic;
+    longint unsigned lost_edge;
+    longint unsigned w[NP];
+    bit [31:0] value;
+    int w_re[];
+    int w_im[];
+    w_re = new[NP];
+    w_im = new[NP];
+    enable("pairing, adaptive: up");
+    k_tic = (round_index + 3000) & ~64'd3;
+    array_tics(k_tic, 32736);
+    wr(REG_TB_CTRL, 32'h10);
+    arr_wr(ARR_COV_WINDOW, 1200);
+    for (int k = 0; k < NP; k++) begin
+      w_re[k] = test_rng.range(-12000, 12000);
+      w_im[k] = test_rng.range(-12000, 12000);
+    end
+    w_re[0] = 16384;
+    write_beam(0, w_re, w_im, beam_cfg_word(0, 0, 0, 0, 1));
+    for (int j = 1; j < NP; j++) begin
+      for (int k = 0; k < NP; k++) begin
+        w_re[k] = (k == j) ? 16384 : 0;
+        w_im[k] = 0;
+      end
+      write_beam(j, w_re, w_im, beam_cfg_word(1, j, (j == 1) ? 3 : 5, 1, 0));
+    end
+    arr_wr(ARR_ARM, (32'(1) << NP) - 1);
+    smp_resume();
+    start_all(k_tic - 1200, "pairing, adaptive");
+    wait_index(k_tic + 300);
+    smp_pause();
+    arr_rd(ARR_SNAP_POWER, value);
+    amodel.power_sync = 1;
+    amodel.power_sync_index = k_tic;
+    amodel.power_sync_avg = value;
+    arr_rd(ARR_SNAP_POWER_EXP, value);
+    amodel.power_sync_exp = value[4:0];
+    run_review_models();
+    check_array_regs("pairing, adaptive, first tic");
+    smp_resume();
+
+    // The forced entry is the one written at the edge between the two falling edges, and its
+    // round is lost
+    wait_samples(0, 3000);
+    read_tb_now(now_before);
+    force_tag_behind();
+    lost_edge = smp_edges[VICTIM] - 1;
+    pair_errors++;
+    downs++;
+    wait_samples(0, 400);
+    check_counts("pairing, adaptive");
+    check_array(1, 0, "pairing, adaptive, back up");
+    check_stopped("pairing, adaptive");
+    smp_pause();
+    settle_runs((now_before & ~64'hFF) - 256);
+    run_review_models(lost_edge);
+    round_edge++;
+    round_index++;
+    round_first = 1;
+    feed_review(smp_edges[0]);
+    read_write_indexes(32'h10, w);
+    for (int p = 0; p < NP; p++)
+      check(w[p] == round_index, $sformatf("pairing, adaptive: beam %0d at index %0d, the model at %0d", p, w[p],
+                                           round_index));
+    ring_consume();
+    for (int ch = 0; ch < active; ch++) compare_array_channel(ch, 0);
+    smp_resume();
+
+    // Channels again, through the next tic
+    read_tb_now(now);
+    start_all((now + 1200) & ~64'd3, "pairing, adaptive, after");
+    wait_index(k_tic + 32736 + 2000);
+    stop_all("pairing, adaptive, after");
+    smp_pause();
+    run_review_models();
+    check_array_regs("pairing, adaptive, second tic");
+    check_covariance("pairing, adaptive, second tic");
+    compare_all("pairing, adaptive, after");
+    smp_resume();
+  endtask
+
   initial begin
     watchdog_cycles = 4_000_000;
     if (!$value$plusargs("CASE=%s", case_name)) case_name = "pairing";
@@ -1088,6 +1148,7 @@ module tb_top_array_review;
       "sn5": sn5_case();
       "queued": queued_case();
       "commit_down": commit_down_case();
+      "pairing_adapt": pairing_adapt_case();
       default: fail({"unknown case ", case_name});
     endcase
     finish_test();
