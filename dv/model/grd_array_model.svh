@@ -361,7 +361,7 @@ class grd_array_model;
         return {16'(shadow_wi[j][local_offset/4]), 16'(shadow_wr[j][local_offset/4])};
       if (local_offset == ARR_BEAM_CFG) return shadow_cfg_word[j];
       if (local_offset == ARR_GAIN_STATUS) return {16'(gain_changes[j]), 11'h0, 5'(gain[j])};
-      if (local_offset == ARR_SNAP_GAIN) return 32'(5'(snap_gain[j]));
+      if (local_offset == ARR_SNAP_GAIN) return {27'h0, 5'(snap_gain[j])};
       if (local_offset >= ARR_SNAP_W && local_offset < ARR_SNAP_W + 4 * int'(num_elements))
         return {16'(snap_wi[j][(local_offset-ARR_SNAP_W)/4]), 16'(snap_wr[j][(local_offset-ARR_SNAP_W)/4])};
     end
