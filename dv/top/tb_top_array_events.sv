@@ -325,7 +325,6 @@ module tb_top_array_events;
     enable("first up");
     beam_segment("first up");
     clear_irqs();
-    smp_resume();
     event_edge = smp_edges[0];
     extra_edge(NP - 1);
     offset_edge[NP-1] = smp_edges[0];
