@@ -264,3 +264,13 @@ reason. A test that is known to fail is listed here and in
        one element in array mode, and an access in the first cycle after
        every element's reset together. The array tests have been run on
        the simulator only, not under Verilator.
+   * - Small top timing before layout
+     - ``make synth UNIT=grd_gnss_small SIZE=small`` with array mode built
+       misses 2.5 ns by 26.1 ps at five endpoints of the acquisition engine's
+       ``grd_acq_finish`` (from its state register through the divider's
+       borrow). That RTL is unchanged since the release, whose small top met
+       the clock by 134.1 ps, and a run of the same top an hour earlier met it
+       by 43.7 ps with its worst path in a notch filter. The combiner's worst
+       endpoint in the top is at +52.6 ps. ``grd_frontend`` laid out alone
+       meets WC setup by 431.7 ps (small) and 423.0 ps (large). The miss has
+       not been fixed in the RTL.
