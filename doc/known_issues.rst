@@ -198,7 +198,8 @@ reason. A test that is known to fail is listed here and in
        met the clock by 87.9 ps, and ``grd_loop`` laid out at the small build's
        size meets WC setup by 454.0 ps. The miss shows only in the synthesis of
        the whole top, and it was found at the end of the release work and has
-       not been fixed in the RTL. The small top meets the clock by 134.1 ps.
+       not been fixed in the RTL. The small top met the clock by 134.1 ps at
+       the release (see the next row for the array RTL).
    * - Array pairing outside the integration rule
      - Pairing follows each element's count of its sample-clock edges. A
        sample clock that stops, skips or adds edges on one element while
@@ -269,8 +270,8 @@ reason. A test that is known to fail is listed here and in
        misses 2.5 ns by 26.1 ps at five endpoints of the acquisition engine's
        ``grd_acq_finish`` (from its state register through the divider's
        borrow). That RTL is unchanged since the release, whose small top met
-       the clock by 134.1 ps, and a run of the same top an hour earlier met it
-       by 43.7 ps with its worst path in a notch filter. The combiner's worst
+       the clock by 134.1 ps, and a run on the array RTL before its last
+       changes met it by 43.7 ps with its worst path in a notch filter. The combiner's worst
        endpoint in the top is at +52.6 ps. ``grd_frontend`` laid out alone
        meets WC setup by 431.7 ps (small) and 423.0 ps (large). The miss has
        not been fixed in the RTL.
