@@ -199,7 +199,7 @@ reason. A test that is known to fail is listed here and in
        size meets WC setup by 454.0 ps. The miss shows only in the synthesis of
        the whole top, and it was found at the end of the release work and has
        not been fixed in the RTL. The small top met the clock by 134.1 ps at
-       the release (see the next row for the array RTL).
+       the release (see "Small top timing before layout" for the array RTL).
    * - Array pairing outside the integration rule
      - Pairing follows each element's count of its sample-clock edges. A
        sample clock that stops, skips or adds edges on one element while
