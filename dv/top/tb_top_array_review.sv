@@ -9,6 +9,9 @@ module tb_top_array_review;
   localparam bit [31:0] PORT_DC = 32'h0000_0031;
   localparam int LATENCY_SAMPLES = 3;
   localparam int VICTIM = NP - 1;
+  localparam bit [11:0] ARR_RESET_ZERO[13] = '{ARR_STATUS, ARR_FLAGS, ARR_DOWNS, ARR_PAIR_ERRORS, ARR_REFUSED, ARR_ARM,
+                                              ARR_SNAP_INDEX_LO, ARR_SNAP_INDEX_HI, ARR_SNAP_SEQ, ARR_SNAP_POWER,
+                                              ARR_SNAP_POWER_EXP, ARR_COV_WINDOW, ARR_COV_SEQ};
 
   string case_name;
   int active = CHANNELS;
@@ -1132,6 +1135,192 @@ module tb_top_array_review;
     smp_resume();
   endtask
 
+  // A tic and an arm at the index of the first round after a pairing error, with STARTs queued for
+  // that index: the tic fires before the round enters the combiner, so it takes no snapshot, the
+  // commit applies at that round, and the channels start on it with no commit flag
+  task automatic pairing_tic_case();
+    longint unsigned force_edge;
+    longint unsigned k_tic;
+    longint unsigned lost_edge;
+    longint unsigned commits[NP][$];
+    longint unsigned w[NP];
+    bit [31:0] tic_before;
+    bit [31:0] seq_before;
+    bit [31:0] value;
+    int flagged[NC];
+    int w_re[];
+    int w_im[];
+    w_re = new[NP];
+    w_im = new[NP];
+    enable("pairing tic: up");
+    force_edge = smp_edges[0] + 2000;
+    while (index_of(force_edge + 1) % 4 != 0) force_edge++;
+    k_tic = index_of(force_edge + 1);
+    array_tics(k_tic, 32736);
+    wr(REG_TB_CTRL, 32'h10);
+    rd(REG_TIC_COUNT, tic_before);
+    arr_rd(ARR_SNAP_SEQ, seq_before);
+    for (int k = 0; k < NP; k++) begin
+      w_re[k] = test_rng.range(-9000, 9000);
+      w_im[k] = test_rng.range(-9000, 9000);
+    end
+    w_re[0] = 16384;
+    write_beam(0, w_re, w_im, beam_cfg_word(0, 0, 0, 0, 0));
+    arr_wr(ARR_ARM, 32'h1);
+    start_all(k_tic, "pairing tic");
+    commits[0].push_back(k_tic);
+
+    // The entry written at force_edge has its tag one behind, so that round is lost and the
+    // next is the first of the new up period
+    smp_resume();
+    wait (smp_edges[VICTIM] >= force_edge);
+    force_tag_behind();
+    lost_edge = force_edge;
+    pair_errors++;
+    downs++;
+    wait_samples(0, 2000);
+    check_counts("pairing tic");
+    check_array(1, 0, "pairing tic, back up");
+    rd_expect(REG_TIC_COUNT, tic_before + 1, "pairing tic: TIC_COUNT");
+    rd_expect(REG_ARRAY + 16'(ARR_SNAP_SEQ), seq_before, "pairing tic: SNAP_SEQ, no snapshot at the first round");
+    arr_rd(ARR_STATUS, value);
+    check(value[11:8] == 4'h0, $sformatf("pairing tic: ARRAY_STATUS 0x%h, beam 0 still armed", value));
+    check_running("pairing tic");
+    smp_pause();
+    feed_review(lost_edge);
+    // The lost round's index is never written. The channels start after it, in a new word, but
+    // the channel model wants every sample of the block, so it gets an erased stand-in.
+    for (int p = 0; p < NP; p++) begin
+      smp_t stand_in;
+      stand_in = '0;
+      stand_in.erased = 1'b1;
+      fe.ports[p].push_written(round_index, stand_in);
+    end
+    round_edge++;
+    round_index++;
+    round_first = 1;
+    check(round_index == k_tic, $sformatf("testbench: first round at %0d, the tic at %0d", round_index, k_tic));
+    feed_review(smp_edges[0]);
+    read_write_indexes(32'h10, w);
+    for (int p = 0; p < NP; p++)
+      check(w[p] == round_index, $sformatf("pairing tic: beam %0d at index %0d, the model at %0d", p, w[p],
+                                           round_index));
+    check_array_regs("pairing tic");
+    smp_resume();
+    wait_samples(0, 4000);
+    stop_all("pairing tic");
+    smp_pause();
+    run_review_models();
+    compare_all("pairing tic");
+    check_commit_flags(k_tic, commits, "pairing tic", flagged);
+    smp_resume();
+  endtask
+
+  // Register map of the array window from the table alone, with the array off: reset values,
+  // field masks, read-only and unmapped addresses, strobes, and the arm that applies at once while
+  // EN is clear, with the gain clamped to its range
+  task automatic reg_write_expect(bit [15:0] addr, bit [31:0] value, bit [1:0] expected, string what,
+                                  bit [3:0] strb = 4'hF);
+    bit [1:0] resp;
+    axil_write(addr, value, resp, strb);
+    check(resp == expected, $sformatf("%s: write of 0x%h to 0x%h answered %0d, expected %0d", what, value, addr, resp,
+                                      expected));
+  endtask
+
+  task automatic regs_case();
+    bit [31:0] cfg_mask;
+    bit [31:0] value;
+    int pairs;
+    pairs = NP * (NP + 1) / 2;
+    cfg_mask = (NP > 2) ? 32'h001F_1F37 : 32'h001F_1F17;
+
+    // Reset values
+    rd_expect(REG_ARRAY + 16'(ARR_CTRL), 32'h80, "reset ARRAY_CTRL");
+    foreach (ARR_RESET_ZERO[i]) rd_expect(REG_ARRAY + 16'(ARR_RESET_ZERO[i]), 0, $sformatf("reset 0x%h", ARR_RESET_ZERO[i]));
+    for (int i = 0; i < ARR_MAX * (ARR_MAX + 1) / 2; i++) begin
+      rd_expect(REG_ARRAY + 16'(ARR_COV + 12'(8 * i)), 0, $sformatf("reset COV_RE %0d", i));
+      rd_expect(REG_ARRAY + 16'(ARR_COV + 12'(8 * i + 4)), 0, $sformatf("reset COV_IM %0d", i));
+    end
+    for (int j = 0; j < ARR_MAX; j++) begin
+      bit mapped;
+      mapped = j < NP;
+      for (int k = 0; k < ARR_MAX; k++) begin
+        rd_expect(REG_ARRAY + 16'(beam_reg(j, 12'(4 * k))), (mapped && k < NP && k == j) ? 32'h4000 : 32'h0,
+                  $sformatf("reset W_SHADOW %0d %0d", j, k));
+        rd_expect(REG_ARRAY + 16'(beam_reg(j, ARR_SNAP_W + 12'(4 * k))), 0, $sformatf("reset SNAP_W %0d %0d", j, k));
+      end
+      rd_expect(REG_ARRAY + 16'(beam_reg(j, ARR_BEAM_CFG)), mapped ? (32'(j) << 4) & cfg_mask : 32'h0,
+                $sformatf("reset BEAM_CFG %0d", j));
+      rd_expect(REG_ARRAY + 16'(beam_reg(j, ARR_GAIN_STATUS)), 0, $sformatf("reset GAIN_STATUS %0d", j));
+      rd_expect(REG_ARRAY + 16'(beam_reg(j, ARR_SNAP_GAIN)), 0, $sformatf("reset SNAP_GAIN %0d", j));
+    end
+
+    // Field masks of the RW registers
+    reg_write_expect(REG_ARRAY + 16'(ARR_CTRL), 32'hFFFF_FFFE, AXI_RESP_OKAY, "ARRAY_CTRL");
+    rd_expect(REG_ARRAY + 16'(ARR_CTRL), 32'hF0, "ARRAY_CTRL fields");
+    reg_write_expect(REG_ARRAY + 16'(ARR_CTRL), 32'h80, AXI_RESP_OKAY, "ARRAY_CTRL");
+    reg_write_expect(REG_ARRAY + 16'(ARR_COV_WINDOW), 32'hFFFF_FFFF, AXI_RESP_OKAY, "COV_WINDOW");
+    rd_expect(REG_ARRAY + 16'(ARR_COV_WINDOW), 32'hFFFF, "COV_WINDOW fields");
+    reg_write_expect(REG_ARRAY + 16'(ARR_COV_WINDOW), 32'h0, AXI_RESP_OKAY, "COV_WINDOW");
+    for (int j = 0; j < NP; j++) begin
+      reg_write_expect(REG_ARRAY + 16'(beam_reg(j, ARR_BEAM_CFG)), 32'hFFFF_FFFF, AXI_RESP_OKAY, "BEAM_CFG");
+      rd_expect(REG_ARRAY + 16'(beam_reg(j, ARR_BEAM_CFG)), cfg_mask, $sformatf("BEAM_CFG %0d fields", j));
+      reg_write_expect(REG_ARRAY + 16'(beam_reg(j, 12'h0)), 32'hA5C3_5A3C, AXI_RESP_OKAY, "W_SHADOW");
+      rd_expect(REG_ARRAY + 16'(beam_reg(j, 12'h0)), 32'hA5C3_5A3C, $sformatf("W_SHADOW %0d 0", j));
+    end
+
+    // Read-only registers ignore writes
+    foreach (ARR_RESET_ZERO[i]) begin
+      if (ARR_RESET_ZERO[i] == ARR_FLAGS || ARR_RESET_ZERO[i] == ARR_ARM || ARR_RESET_ZERO[i] == ARR_COV_WINDOW)
+        continue;
+      reg_write_expect(REG_ARRAY + 16'(ARR_RESET_ZERO[i]), 32'hFFFF_FFFF, AXI_RESP_OKAY, "read-only");
+      rd_expect(REG_ARRAY + 16'(ARR_RESET_ZERO[i]), 0, $sformatf("read-only 0x%h after a write", ARR_RESET_ZERO[i]));
+    end
+    reg_write_expect(REG_ARRAY + 16'(ARR_FLAGS), 32'hFFFF_FFFF, AXI_RESP_OKAY, "ARRAY_FLAGS");
+    rd_expect(REG_ARRAY + 16'(ARR_FLAGS), 0, "ARRAY_FLAGS after a write of ones");
+
+    // Unmapped addresses read 0 and ignore writes
+    for (int a = 'h034; a < 'h040; a += 4) begin
+      reg_write_expect(REG_ARRAY + 16'(a), 32'hFFFF_FFFF, AXI_RESP_OKAY, "unmapped");
+      rd_expect(REG_ARRAY + 16'(a), 0, $sformatf("unmapped 0x%h", a));
+    end
+    for (int i = pairs; i < ARR_MAX * (ARR_MAX + 1) / 2; i++)
+      rd_expect(REG_ARRAY + 16'(ARR_COV + 12'(8 * i)), 0, $sformatf("unmapped COV_RE %0d", i));
+    rd_expect(REG_ARRAY + 16'h0FFC, 0, "unmapped 0xFFC");
+    for (int j = 0; j < ARR_MAX; j++)
+      for (int k = 0; k < ARR_MAX; k++) begin
+        if (j < NP && k < NP) continue;
+        reg_write_expect(REG_ARRAY + 16'(beam_reg(j, 12'(4 * k))), 32'h1234_5678, AXI_RESP_OKAY, "unmapped weight");
+        rd_expect(REG_ARRAY + 16'(beam_reg(j, 12'(4 * k))), 0, $sformatf("unmapped W_SHADOW %0d %0d", j, k));
+      end
+
+    // Strobes other than all four are refused and write nothing
+    reg_write_expect(REG_ARRAY + 16'(beam_reg(0, 12'h0)), 32'h0000_1111, AXI_RESP_SLVERR, "two strobes", 4'h3);
+    rd_expect(REG_ARRAY + 16'(beam_reg(0, 12'h0)), 32'hA5C3_5A3C, "W_SHADOW 0 0 after a refused strobe");
+    reg_write_expect(REG_ARRAY + 16'(ARR_ARM), 32'h1, AXI_RESP_SLVERR, "ARRAY_ARM with one strobe", 4'h1);
+    rd_expect(REG_ARRAY + 16'(beam_reg(0, ARR_GAIN_STATUS)), 0, "GAIN_STATUS 0 after a refused arm");
+
+    // With EN clear an arm applies at once, the gain clamped to -8..12
+    begin
+      int gains[4] = '{-16, 15, -8, 5};
+      int expect_gain[4] = '{-8, 12, -8, 5};
+      foreach (gains[g]) begin
+        for (int j = 0; j < NP; j++) begin
+          reg_write_expect(REG_ARRAY + 16'(beam_reg(j, 12'(4 * j))), 32'h4000, AXI_RESP_OKAY, "identity");
+          reg_write_expect(REG_ARRAY + 16'(beam_reg(j, ARR_BEAM_CFG)), beam_cfg_word(0, j, 0, 0, gains[g]),
+                           AXI_RESP_OKAY, "BEAM_CFG");
+        end
+        reg_write_expect(REG_ARRAY + 16'(ARR_ARM), 32'hF, AXI_RESP_OKAY, "ARRAY_ARM of every beam bit");
+        rd_expect(REG_ARRAY + 16'(ARR_ARM), 0, $sformatf("ARRAY_ARM after an arm with EN clear (gain %0d)", gains[g]));
+        rd_expect(REG_ARRAY + 16'(ARR_STATUS), 0, "ARRAY_STATUS after an arm with EN clear");
+        for (int j = 0; j < NP; j++)
+          rd_expect(REG_ARRAY + 16'(beam_reg(j, ARR_GAIN_STATUS)), 32'(5'(expect_gain[g])),
+                    $sformatf("GAIN_STATUS %0d after an arm of gain %0d", j, gains[g]), 32'h1F);
+      end
+    end
+    rd_expect(REG_ARRAY + 16'(ARR_REFUSED), 0, "ARRAY_REFUSED at the end");
+  endtask
+
   initial begin
     watchdog_cycles = 4_000_000;
     if (!$value$plusargs("CASE=%s", case_name)) case_name = "pairing";
@@ -1149,6 +1338,8 @@ module tb_top_array_review;
       "queued": queued_case();
       "commit_down": commit_down_case();
       "pairing_adapt": pairing_adapt_case();
+      "pairing_tic": pairing_tic_case();
+      "regs": regs_case();
       default: fail({"unknown case ", case_name});
     endcase
     finish_test();
