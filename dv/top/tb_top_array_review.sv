@@ -705,11 +705,13 @@ module tb_top_array_review;
       longint unsigned s;
       s = start_target;
       flagged[ch] = 0;
-      foreach (got[ch][k]) begin
+      for (int k = 0; k < got[ch].size(); k++) begin
         bit expected;
+        int port;
         expected = 0;
-        foreach (commits[cfgs[ch].port][m])
-          if (s < commits[cfgs[ch].port][m] && commits[cfgs[ch].port][m] < got[ch][k].index) expected = 1;
+        port = int'(cfgs[ch].port);
+        for (int m = 0; m < commits[port].size(); m++)
+          if (s < commits[port][m] && commits[port][m] < got[ch][k].index) expected = 1;
         check(got[ch][k].flags[ARR_DFLAG_BEAM_COMMIT] == expected,
               $sformatf("%s: channel %0d dump at %0d (previous %0d) BEAM_COMMIT %0d, expected %0d", what, ch,
                         got[ch][k].index, s, got[ch][k].flags[ARR_DFLAG_BEAM_COMMIT], expected));
@@ -1321,6 +1323,74 @@ module tb_top_array_review;
     rd_expect(REG_ARRAY + 16'(ARR_REFUSED), 0, "ARRAY_REFUSED at the end");
   endtask
 
+  // Time marks in array mode: a mark on the reference element is captured with its round's index,
+  // and a mark on a sample drained while the array is down is lost
+  task automatic mark_check(bit expect_taken, bit [31:0] count_before, longint unsigned from_edge, string what);
+    longint unsigned marked;
+    bit [31:0] lo;
+    bit [31:0] hi;
+    marked = 0;
+    for (longint unsigned e = from_edge; e < smp_edges[0]; e++)
+      if (smp_log[0][e].mark) begin
+        marked = e;
+        break;
+      end
+    check(marked != 0, $sformatf("testbench: %s: no marked sample", what));
+    rd_expect(REG_MARK_COUNT, count_before + (expect_taken ? 1 : 0), {what, ": MARK_COUNT"});
+    check_irq(IRQ_TIME_MARK, expect_taken, what);
+    if (expect_taken && marked != 0) begin
+      rd(REG_MARK_LO, lo);
+      rd(REG_MARK_HI, hi);
+      check({hi, lo} == index_of(marked), $sformatf("%s: MARK %0d, the marked sample's round is at %0d", what, {hi, lo},
+                                                    index_of(marked)));
+    end
+  endtask
+
+  task automatic mark_case();
+    bit [31:0] count_before;
+    longint unsigned from_edge;
+    enable("mark: up");
+    smp_resume();
+    for (int m = 0; m < 3; m++) begin
+      string what;
+      what = $sformatf("mark %0d while up", m);
+      rd(REG_MARK_COUNT, count_before);
+      wr(REG_IRQ_STATUS, 32'hFFFF);
+      from_edge = smp_edges[0];
+      mark_pulse(0, 1 + m);
+      wait_samples(0, 200);
+      mark_check(1, count_before, from_edge, what);
+    end
+
+    // Down and unpaired: a mark is lost
+    smp_rst_req[VICTIM] = 0;
+    wait_samples(0, 100);
+    smp_rst_req[VICTIM] = 1;
+    wait_samples(0, 100);
+    check_array(0, 1, "mark: unpaired");
+    rd(REG_MARK_COUNT, count_before);
+    wr(REG_IRQ_STATUS, 32'hFFFF);
+    from_edge = smp_edges[0];
+    mark_pulse(0, 2);
+    wait_samples(0, 200);
+    mark_check(0, count_before, from_edge, "mark while down");
+
+    // Back up: marks are captured again at the new rounds' indexes
+    for (int p = 0; p < NP; p++) smp_rst_req[p] = 0;
+    wait_samples(0, 60);
+    for (int p = 0; p < NP; p++) smp_rst_req[p] = 1;
+    wait_array_up();
+    wait_samples(0, 200);
+    anchor_array("mark: back up");
+    smp_resume();
+    rd(REG_MARK_COUNT, count_before);
+    wr(REG_IRQ_STATUS, 32'hFFFF);
+    from_edge = smp_edges[0];
+    mark_pulse(0, 1);
+    wait_samples(0, 200);
+    mark_check(1, count_before, from_edge, "mark after the return");
+  endtask
+
   initial begin
     watchdog_cycles = 4_000_000;
     if (!$value$plusargs("CASE=%s", case_name)) case_name = "pairing";
@@ -1340,6 +1410,7 @@ module tb_top_array_review;
       "pairing_adapt": pairing_adapt_case();
       "pairing_tic": pairing_tic_case();
       "regs": regs_case();
+      "mark": mark_case();
       default: fail({"unknown case ", case_name});
     endcase
     finish_test();
