@@ -1,5 +1,5 @@
-// Array mode against the review's cases: a forced pairing error, a FIFO overflow on one element, and
-// one element reset alone then every element together; the large build defines GRD_TOP_LARGE first
+// Array mode through the design review's cases, with forced pairing errors and drops; the large
+// build defines GRD_TOP_LARGE first
 module tb_top_array_review;
   `include "grd_top_harness.svh"
   `include "grd_e2e.svh"
