@@ -4096,6 +4096,9 @@ Order of meeting requests
      - The round at which the change takes effect is not defined. Discard the
        first window after a ``COV_WINDOW`` write, and change ``PWR_SHIFT``
        while array mode is off.
+   * - ``ARRAY_FLAGS`` bit set by the hardware and cleared by the host in one
+       cycle
+     - It stays set.
    * - Weight update and commit of one beam in the same round
      - The commit's weights are used from the commit round on. The beam's
        updates from the two rounds before it are discarded, and earlier
