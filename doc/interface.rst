@@ -800,9 +800,9 @@ time base counts it, an arm must be accepted while ``T`` is at least 64
 samples below ``TIC_NEXT``, which holds when the host arms from its tic
 interrupt with any allowed tic period. An arm whose target has already passed
 is applied at the next round. While ``EN`` of ``ARRAY_CTRL`` is clear the
-shadow is applied two core cycles after the arm is accepted, so the beams can be set up
-before array mode starts. While the array is enabled but down, an armed shadow
-waits for the first round at or above its target.
+shadow is applied two core cycles after the arm is accepted, so the beams can
+be set up before array mode starts. While the array is enabled but down, an
+armed shadow waits for the first round at or above its target.
 
 Commit. At the commit round ``c`` of beam ``j``:
 
