@@ -250,12 +250,6 @@ reason. A test that is known to fail is listed here and in
        fail on the spread, whatever their loss and gain. In
        ``top_array_null_wb3_large`` one satellite also loses 1.46 dB over
        4 ms (spread 0.95 dB), and 0.44 dB over 12 ms.
-   * - Extra edge on one element
-     - ``top_array_extra_edge`` adds one edge to the last element's sample
-       clock. As specified, no pairing error follows and the array stays
-       up, but the beam of that element (identity weights) then matches
-       the element's samples at none of the shifts -2 to +1 against the
-       other elements, where the specification pairs it one sample early.
    * - Array tests not written
      - A pairing error cannot be produced at the pins under the
        integration rule, so no test raises one. Not written either: channels
@@ -263,8 +257,8 @@ reason. A test that is known to fail is listed here and in
        records of one tic across array down and up (the dumps on every beam
        and the equal write indexes cover the alignment), FIFO overflow on
        one element in array mode, and an access in the first cycle after
-       every element's reset together. The array tests have been run on
-       the simulator only, not under Verilator.
+       every element's reset together. Under Verilator only the small
+       build's array tests were run (first seeds), not the large build's.
    * - Small top timing before layout
      - ``make synth UNIT=grd_gnss_small SIZE=small`` with array mode built
        misses 2.5 ns by 26.1 ps at five endpoints of the acquisition engine's

@@ -344,8 +344,7 @@ throughput, ``grd_gnss_large``.
      - One extra edge on the last element's sample clock, outside the
        integration rule: no pairing error, no port down, the counts
        unchanged, and that element's beam (identity weights) equal to the
-       element one sample earlier against the others. Known to fail (see
-       the known issues).
+       element one sample earlier against the others.
    * - ``top_array_tic_reset`` (both builds)
      - The last element's reset alone with the tic and PPS due while the
        array is down: both follow element 0's count to within the latency

@@ -185,15 +185,18 @@ function automatic void feed_rounds(longint unsigned last);
   dropped = new[NP];
   for (longint unsigned e = round_edge; e < last; e++) begin
     string line;
+    longint edge_k;
     for (int k = 0; k < NP; k++) begin
       if (e >= offset_edge[k]) begin
         elem_offset[k] = offset_next[k];
         offset_edge[k] = '1;
       end
-      code_i[k] = smp_log[k][e + elem_offset[k]].i;
-      code_q[k] = smp_log[k][e + elem_offset[k]].q;
+      // A negative offset must be sign-extended, which an unsigned sum would not do
+      edge_k = longint'(e) + longint'(elem_offset[k]);
+      code_i[k] = smp_log[k][edge_k].i;
+      code_q[k] = smp_log[k][edge_k].q;
       dropped[k] = 0;
-      if (twin_en) {twin_i[k], twin_q[k]} = agen.twin_log[k][e + elem_offset[k]];
+      if (twin_en) {twin_i[k], twin_q[k]} = agen.twin_log[k][edge_k];
     end
     afe.round(round_index, code_i, code_q, dropped, round_first, beams);
     if (twin_en) afe_twin.round(round_index, twin_i, twin_q, dropped, round_first, twin_beams);
