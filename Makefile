@@ -38,7 +38,9 @@ VERILATOR_SKIP = perf_large perf_large_10ms perf_loop perf_loop_10ms top_commit_
 	top_large_range top_acq_time_large top_acq_strong_bpsk_large top_acq_strong_boc_large top_meas_large \
 	top_dump_burst_large top_meas_write_hold_large top_port_reset_large top_core_reset_large \
 	top_e2e_reset_large top_meas_hold_period_large props_top_meas_large \
-	top_vector_filter top_vector_blended top_lock_reacq top_acq_strong_bpsk top_acq_strong_boc
+	top_vector_filter top_vector_blended top_lock_reacq top_acq_strong_bpsk top_acq_strong_boc \
+	top_array_ident_large top_array_beams_large top_array_enable_large top_array_unpaired_large \
+	top_array_tic_reset_large top_array_step_large top_array_covariance_large $(filter %_large,$(NULLING_TESTS))
 
 test-verilator:
 	@$(MAKE) --no-print-directory test SIM=verilator FIRST_SEED=1 X=$$(echo $(VERILATOR_SKIP) | tr ' ' ,)
