@@ -325,7 +325,12 @@ throughput, ``grd_gnss_large``.
        the covariance bank and ``BEAM_COMMIT`` on dumps that span a commit
        are compared with the array model. A write to an armed shadow is
        refused and counted, a new commit of beam 0 lands at the next tic, and
-       a shadow written without an arm changes nothing.
+       a shadow written without an arm changes nothing. The power average
+       depends on every round since the array came up, whose first round
+       the testbench cannot place to the sample, so the model takes it once
+       from the design's snapshot at the commit tic. That snapshot's power
+       is therefore not checked, and every later value is predicted. The
+       same holds in ``top_array_step`` and the ``top_array_null_*`` runs.
    * - ``top_array_enable`` (both builds)
      - Array enable and disable with channels running: every channel stops
        with ``PORT``, every port goes down once and comes back, the time base
