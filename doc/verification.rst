@@ -317,6 +317,10 @@ throughput, ``grd_gnss_large``.
        array off and then with it on, DC removal on and notch 0 of port 0
        on, and every dump of both runs is compared with one port model fed
        with the element samples. Every port reads the same write index.
+       At every anchor after array mode changes or the array comes back up,
+       the port models take the design's ``DC_EST`` values, because the
+       samples drained meanwhile pass no DC stage and the testbench cannot
+       place them to the sample; the dumps after the anchor are predicted.
    * - ``top_array_beams`` (both builds)
      - Beam 0 fixed on random weights, the other beams adaptive (one with
        automatic gain) from a commit at a tic, with satellites, a wideband
