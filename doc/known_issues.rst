@@ -244,9 +244,11 @@ reason. A test that is known to fail is listed here and in
        quantization noise sits some 23 dB above the thermal noise, so even
        the double-precision beam gives about -5 dB per 1 ms dump, and the
        spread of each SNR estimate over 4 ms is 0.3 to 2.3 dB against the
-       0.2 dB that targets 1 and 2 ask for. A spread under 0.2 dB needs
-       about 30 ms per case (``make nulling NULLING_MS=30``), which has not
-       been run. The ``top_array_null_*`` runs of targets 1 and 2 therefore
+       0.2 dB that targets 1 and 2 ask for. At 12 ms
+       (``make nulling NULLING_MS=12``, run for one and three wideband
+       jammers) the spreads were 0.34 to 1.9 dB, so 0.2 dB needs about
+       35 ms for the best-placed satellites and several hundred ms for
+       those near a jammer's null. No such run was made. The ``top_array_null_*`` runs of targets 1 and 2 therefore
        fail on the spread, whatever their loss and gain. In
        ``top_array_null_wb3_large`` one satellite also loses 1.46 dB over
        4 ms (spread 0.95 dB), and 0.44 dB over 12 ms.

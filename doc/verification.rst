@@ -977,8 +977,10 @@ satellites, which removes nearly all of the noise from the signal estimate.
 The script prints every figure with its spread and its limit. At J/N 40 dB
 the 4-bit quantization noise of the elements lies about 23 dB above the
 thermal noise, so even the bound's SNR is near -5 dB per 1 ms dump, and the
-spread of an estimate over 4 ms is 0.5 to 2 dB. A spread under 0.2 dB needs
-about 30 ms per case, which ``make nulling NULLING_MS=30`` runs outside CI.
+spread of an estimate over 4 ms is 0.3 to 2.9 dB. The spread falls with the
+square root of the window, so 0.2 dB needs about 35 ms for the best-placed
+satellites and several hundred ms for those near a jammer's null.
+``make nulling NULLING_MS=N`` lengthens the window outside CI.
 The satellites sit at least 30 degrees from every jammer. In the small
 build the two elements cannot tell apart directions with the same east
 component, so the satellites are placed off the jammer's cone there.
