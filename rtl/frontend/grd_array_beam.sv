@@ -45,8 +45,9 @@ module grd_array_beam
     output arr_smp_t o_smp
 );
 
-  localparam int PROD_W = 2 * X_W;
-  localparam int TERM_W = PROD_W;
+  localparam int PART_SHIFT = WEIGHT_W / 2;
+  localparam int PART_W = X_W + PART_SHIFT + 1;
+  localparam int TERM_W = 2 * X_W;
   localparam int PAIR_W = TERM_W + 1;
   localparam int SUM_W = PAIR_W + 1;
   localparam int PAIRS = TREE_WIDTH / 2;
@@ -67,10 +68,14 @@ module grd_array_beam
   // Stage registers
   beam_tag_t                     mul_tag_r;
   logic signed [BEAM_GAIN_W-1:0] mul_gain_r;
-  logic signed [     PROD_W-1:0] prod_rr_r   [TREE_WIDTH];
-  logic signed [     PROD_W-1:0] prod_iq_r   [TREE_WIDTH];
-  logic signed [     PROD_W-1:0] prod_rq_r   [TREE_WIDTH];
-  logic signed [     PROD_W-1:0] prod_ii_r   [TREE_WIDTH];
+  logic signed [     PART_W-1:0] prod_rr_hi_r[TREE_WIDTH];
+  logic signed [     PART_W-1:0] prod_rr_lo_r[TREE_WIDTH];
+  logic signed [     PART_W-1:0] prod_iq_hi_r[TREE_WIDTH];
+  logic signed [     PART_W-1:0] prod_iq_lo_r[TREE_WIDTH];
+  logic signed [     PART_W-1:0] prod_rq_hi_r[TREE_WIDTH];
+  logic signed [     PART_W-1:0] prod_rq_lo_r[TREE_WIDTH];
+  logic signed [     PART_W-1:0] prod_ii_hi_r[TREE_WIDTH];
+  logic signed [     PART_W-1:0] prod_ii_lo_r[TREE_WIDTH];
 
   beam_tag_t                     term_tag_r;
   logic signed [BEAM_GAIN_W-1:0] term_gain_r;
@@ -171,21 +176,40 @@ module grd_array_beam
     sum_gain_r                         <= pair_gain_r;
   end
 
-  // Products
+  // Products, each as two partial products against the weight's upper
+  // (signed) and lower (unsigned) byte. A full 16 x 16 product with its
+  // operand fan-out missed the clock in synthesis of the large top, and the
+  // halves are added back exactly with the terms below.
+  function automatic logic signed [PART_W-1:0] upper_part(logic signed [X_W-1:0] x,
+                                                          logic [PART_SHIFT-1:0] upper);
+    return PART_W'(x * $signed(upper));
+  endfunction
+
+  function automatic logic signed [PART_W-1:0] lower_part(logic signed [X_W-1:0] x,
+                                                          logic [PART_SHIFT-1:0] lower);
+    return PART_W'(x * $signed({1'b0, lower}));
+  endfunction
+
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < TREE_WIDTH; k++) begin
-      prod_rr_r[k] <= weight[k].re * x_i[k];
-      prod_iq_r[k] <= weight[k].im * x_q[k];
-      prod_rq_r[k] <= weight[k].re * x_q[k];
-      prod_ii_r[k] <= weight[k].im * x_i[k];
+      prod_rr_hi_r[k] <= upper_part(x_i[k], weight[k].re[WEIGHT_W-1:PART_SHIFT]);
+      prod_rr_lo_r[k] <= lower_part(x_i[k], weight[k].re[PART_SHIFT-1:0]);
+      prod_iq_hi_r[k] <= upper_part(x_q[k], weight[k].im[WEIGHT_W-1:PART_SHIFT]);
+      prod_iq_lo_r[k] <= lower_part(x_q[k], weight[k].im[PART_SHIFT-1:0]);
+      prod_rq_hi_r[k] <= upper_part(x_q[k], weight[k].re[WEIGHT_W-1:PART_SHIFT]);
+      prod_rq_lo_r[k] <= lower_part(x_q[k], weight[k].re[PART_SHIFT-1:0]);
+      prod_ii_hi_r[k] <= upper_part(x_i[k], weight[k].im[WEIGHT_W-1:PART_SHIFT]);
+      prod_ii_lo_r[k] <= lower_part(x_i[k], weight[k].im[PART_SHIFT-1:0]);
     end
   end
 
   // Terms conj(w) x of each element
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < TREE_WIDTH; k++) begin
-      term_re_r[k] <= prod_rr_r[k] + prod_iq_r[k];
-      term_im_r[k] <= prod_rq_r[k] - prod_ii_r[k];
+      term_re_r[k] <= (TERM_W'(prod_rr_hi_r[k]) <<< PART_SHIFT) + TERM_W'(prod_rr_lo_r[k])
+          + (TERM_W'(prod_iq_hi_r[k]) <<< PART_SHIFT) + TERM_W'(prod_iq_lo_r[k]);
+      term_im_r[k] <= (TERM_W'(prod_rq_hi_r[k]) <<< PART_SHIFT) + TERM_W'(prod_rq_lo_r[k])
+          - (TERM_W'(prod_ii_hi_r[k]) <<< PART_SHIFT) - TERM_W'(prod_ii_lo_r[k]);
     end
   end
 
