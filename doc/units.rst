@@ -142,9 +142,11 @@ and is used only in array mode. Types are those of
 Schedule. A round is taken in the cycle ``b`` in which its last element
 reaches the input register. Beam ``j`` is issued at ``b + 1 + j``. Its weights,
 and the history operands of its update, are picked at ``b + j`` from the
-weights' next values, so the products start from registers. The products,
-three adder levels, the gain shift and the rounding take one stage each, and
-a delay line brings the beam to the fixed latency. In the same issue
+weights' next values, so the products start from registers. Each product is
+formed as two partial products, against the weight's signed upper byte and
+unsigned lower byte. The partial products, the terms (which add the halves
+back), two adder levels, the gain shift and the rounding take one stage each,
+and a delay line brings the beam to the fixed latency. In the same issue
 slot the update of round ``m - 2`` (for round ``m`` taken at ``b``) runs for
 beam ``j`` from a history of four rounds (reduced samples, power exponent,
 reduced beams and output powers): products, sums, the normalizing shift and the
