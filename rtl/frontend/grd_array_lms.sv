@@ -87,11 +87,23 @@ module grd_array_lms
   logic                                         pw_snap_r;
   logic        [HIST_SLOT_W-1:0]                pw_slot_r;
   logic        [POWER_SUM_W-1:0]                pw_r;
+  logic                                         dec_valid_r;
+  logic                                         dec_erased_r;
+  logic                                         dec_snap_r;
+  logic        [HIST_SLOT_W-1:0]                dec_slot_r;
+  logic        [POWER_SUM_W-1:0]                dec_pw_r;
+  logic        [      PWR_W-1:0]                decay_r;
   logic                                         avg_valid_r;
   logic                                         avg_erased_r;
   logic                                         avg_snap_r;
   logic        [HIST_SLOT_W-1:0]                avg_slot_r;
   logic        [POWER_SUM_W-1:0]                avg_pw_r;
+  logic                                         est_valid_r;
+  logic                                         est_erased_r;
+  logic                                         est_snap_r;
+  logic        [HIST_SLOT_W-1:0]                est_slot_r;
+  logic        [POWER_SUM_W-1:0]                est_pw_r;
+  logic        [      PWR_W-1:0]                scaled_r;
   logic        [      PWR_W-1:0]                avg_r;
   logic        [  PWR_EXP_W-1:0]                exp_r;
   logic                                         exp_snap_r;
@@ -125,13 +137,17 @@ module grd_array_lms
     if (!i_rst_n) begin
       sq_valid_r  <= 1'b0;
       pw_valid_r  <= 1'b0;
+      dec_valid_r <= 1'b0;
       avg_valid_r <= 1'b0;
+      est_valid_r <= 1'b0;
       exp_snap_r  <= 1'b0;
     end else begin
       sq_valid_r  <= i_round;
       pw_valid_r  <= sq_valid_r;
-      avg_valid_r <= pw_valid_r;
-      exp_snap_r  <= avg_valid_r && avg_snap_r;
+      dec_valid_r <= pw_valid_r;
+      avg_valid_r <= dec_valid_r;
+      est_valid_r <= avg_valid_r;
+      exp_snap_r  <= est_valid_r && est_snap_r;
     end
   end
 
@@ -142,10 +158,18 @@ module grd_array_lms
     pw_erased_r  <= sq_erased_r;
     pw_snap_r    <= sq_snap_r;
     pw_slot_r    <= sq_slot_r;
-    avg_erased_r <= pw_erased_r;
-    avg_snap_r   <= pw_snap_r;
-    avg_slot_r   <= pw_slot_r;
-    avg_pw_r     <= pw_r;
+    dec_erased_r <= pw_erased_r;
+    dec_snap_r   <= pw_snap_r;
+    dec_slot_r   <= pw_slot_r;
+    dec_pw_r     <= pw_r;
+    avg_erased_r <= dec_erased_r;
+    avg_snap_r   <= dec_snap_r;
+    avg_slot_r   <= dec_slot_r;
+    avg_pw_r     <= dec_pw_r;
+    est_erased_r <= avg_erased_r;
+    est_snap_r   <= avg_snap_r;
+    est_slot_r   <= avg_slot_r;
+    est_pw_r     <= avg_pw_r;
     for (int k = 0; k < NUM_PORTS; k++) begin
       sq_i_r[k] <= SQUARE_W'($signed(i_xa_i[k]) * $signed(i_xa_i[k]));
       sq_q_r[k] <= SQUARE_W'($signed(i_xa_q[k]) * $signed(i_xa_q[k]));
@@ -161,29 +185,34 @@ module grd_array_lms
     pw_r <= total;
   end
 
-  // Leaky average, then the exponent of the larger of it and the round's sum
-  logic [PWR_W-1:0] avg_scaled;
+  // Leaky average, then the exponent of the larger of it and the round's sum.
+  // Each shift takes a stage of its own before its add or compare, which the
+  // four cycles between rounds leave room for.
   logic [PWR_W-1:0] estimate;
-  assign avg_scaled = avg_r >> i_pwr_shift;
-  assign estimate   = avg_scaled > PWR_W'(avg_pw_r) ? avg_scaled : PWR_W'(avg_pw_r);
+  assign estimate = scaled_r > PWR_W'(est_pw_r) ? scaled_r : PWR_W'(est_pw_r);
+
+  always_ff @(posedge i_clk) begin
+    decay_r  <= avg_r >> i_pwr_shift;
+    scaled_r <= avg_r >> i_pwr_shift;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       avg_r <= '0;
       exp_r <= '0;
     end else begin
-      if (pw_valid_r && !pw_erased_r) begin
-        avg_r <= avg_r - (avg_r >> i_pwr_shift) + PWR_W'(pw_r);
+      if (dec_valid_r && !dec_erased_r) begin
+        avg_r <= avg_r - decay_r + PWR_W'(dec_pw_r);
       end
-      if (avg_valid_r && !avg_erased_r) begin
+      if (est_valid_r && !est_erased_r) begin
         exp_r <= bitlen(estimate);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (avg_valid_r && !avg_erased_r) begin
-      hist_exp_r[avg_slot_r] <= bitlen(estimate);
+    if (est_valid_r && !est_erased_r) begin
+      hist_exp_r[est_slot_r] <= bitlen(estimate);
     end
   end
 
@@ -423,7 +452,7 @@ module grd_array_lms
       i_pre |=> i_issue && i_issue_beam == $past(i_pre_beam) && i_issue_slot == $past(i_pre_slot))
     else $error("%m: issue without its operand pick");
   a_round_spacing: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_round |-> !sq_valid_r && !pw_valid_r && !avg_valid_r)
+      i_round |-> !sq_valid_r && !pw_valid_r && !dec_valid_r)
     else $error("%m: rounds closer than four cycles");
   a_shift_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       u0_valid_r |-> u0_shift_r <= NORM_SHIFT_W'(EXP_BIAS + SHIFT_BIAS))
