@@ -155,8 +155,9 @@ runs in two stages beside it. Both land before the beam's next issue, which
 comes no earlier than ``b + 5 + j`` because rounds are at least four cycles
 apart. A commit is decided in cycle ``b`` from a target compare registered in
 the cycle before, and loads beam ``j``'s weights and settings at the end of
-``b + j``, after the beam's update from round ``m - 3`` has been written. The power estimate runs in six stages
-after ``b`` and the covariance in three.
+``b + j``, after the beam's update from round ``m - 3`` has been written. The
+power estimate runs in six stages after ``b``, one for each shift, add and
+compare, and the covariance in three.
 
 Engine (``grd_engine``)
 -----------------------
