@@ -378,6 +378,22 @@ throughput, ``grd_gnss_large``.
      - The nulling targets (see Targets), with the weights, gains and
        snapshots of every tic and the dumps of a channel on beam 0 checked
        against the model.
+   * - ``top_array_lock``, ``top_array_lock_raw``
+     - A closed-loop channel on beam 0 tracks a 50 dB-Hz satellite with
+       1 ms dumps, started on the generator's code phase, Doppler and
+       carrier phase. After 12 ms a wideband jammer at J/N 30 dB comes on
+       80 degrees away, with the ADCs loaded for it. With beam 0 adaptive
+       from identity weights (``STEP`` 4) every record after the jammer
+       keeps ``PL`` and ``CL``, the channel keeps running, and the code
+       error against the generator stays under 0.1 chip and the carrier
+       error within 0.1 cycle of its mean (the beam turns the satellite's
+       phase by a constant). With beam 0 fixed at identity weights (the raw
+       element) both indicators drop, and the channel stops with ``LOCK``
+       and raises the reacquisition request. The profile uses a PLL of
+       18 Hz, a C/N0 average of four dumps, ``PL_ON`` 20 and ``PL_OFF`` 40,
+       ``CL_ON`` 35 and ``CL_OFF`` 30 dB-Hz, and ``LOSS_LIMIT`` 1. These
+       runs check lock behavior, and their dumps are not compared with the
+       array model.
 
 Resets
 ------
