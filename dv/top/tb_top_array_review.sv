@@ -1,5 +1,13 @@
 // Array mode through the design review's cases, with forced pairing errors and drops; the large
 // build defines GRD_TOP_LARGE first
+`ifndef REVIEW_BEAMS
+`ifndef REVIEW_RETURN
+`ifndef REVIEW_EDGES
+`define REVIEW_EVENTS
+`endif
+`endif
+`endif
+
 module tb_top_array_review;
   `include "grd_top_harness.svh"
   `include "grd_e2e.svh"
@@ -281,6 +289,7 @@ module tb_top_array_review;
     release `VICTIM_PORT.wr_entry;
   endtask
 
+`ifdef REVIEW_EVENTS
   // A pairing error: one entry of the victim with its tag one behind, under traffic, with a tic
   // and a PPS edge close after it
   task automatic pairing_case();
@@ -345,7 +354,9 @@ module tb_top_array_review;
                     old_index + (round_edge - old_edge)));
     beam_segment("after the pairing error");
   endtask
+`endif
 
+`ifdef REVIEW_EVENTS
   // The victim's write side drops a run of samples as at a full FIFO, with the array up and channels
   // running: those rounds are erased in every beam
   task automatic overflow_case();
@@ -398,6 +409,7 @@ module tb_top_array_review;
     end
     smp_resume();
   endtask
+`endif
 
   // A read and a write presented in the first core cycle after the sample reset's release edge
   task automatic first_cycle_after_smp(bit [NP-1:0] which, bit [31:0] scratch, string what);
@@ -476,6 +488,7 @@ module tb_top_array_review;
     return '1;
   endfunction
 
+`ifdef REVIEW_EVENTS
   // One element's sample domain reset alone under traffic: the array stays down and unpaired, no
   // beam is written and every write index holds while T goes on; then every element together
   task automatic sn1_case();
@@ -595,6 +608,7 @@ module tb_top_array_review;
     end
     beam_segment("every element reset");
   endtask
+`endif
 
 
   // Channels of one satellite on every beam, one START, measured at a tic: every record shares the
@@ -652,6 +666,7 @@ module tb_top_array_review;
     smp_resume();
   endtask
 
+`ifdef REVIEW_BEAMS
   task automatic snapshot_case();
     active = NP;
     one_sat = 1;
@@ -695,6 +710,7 @@ module tb_top_array_review;
     snapshot_round(3, "snapshot, enabled again");
     check_counts("snapshot, end");
   endtask
+`endif
 
   // Flags of the recorded dumps against the commit rounds, from the records' own indexes: a
   // channel's dump carries BEAM_COMMIT exactly when a commit of its beam lies strictly between its
@@ -721,6 +737,7 @@ module tb_top_array_review;
     end
   endtask
 
+`ifdef REVIEW_BEAMS
   // Weight commits on a fixed beam (0) and an adaptive beam (1) while channels on every beam track
   task automatic commit_case();
     longint unsigned k_tic;
@@ -817,7 +834,9 @@ module tb_top_array_review;
     check(amodel.weight_sat == 0, $sformatf("commit: weight saturation 0x%h in the model", amodel.weight_sat));
     smp_resume();
   endtask
+`endif
 
+`ifdef REVIEW_BEAMS
   // A wideband jammer switched on at full scale and a pulsed interferer, every beam adaptive at the
   // largest stable step: no weight saturates, the output power settles, and everything stays
   // bit-exact to the model
@@ -891,6 +910,7 @@ module tb_top_array_review;
     compare_all("sn5");
     smp_resume();
   endtask
+`endif
 
   // Port models from the element samples while the array is off
   task automatic anchor_elements(string what);
@@ -910,6 +930,7 @@ module tb_top_array_review;
     end
   endtask
 
+`ifdef REVIEW_RETURN
   // STARTs accepted just before the enable, and just before the disable, with targets after the
   // ports come back: each START waits for its port and then runs on what the port now carries
   task automatic queued_case();
@@ -970,7 +991,9 @@ module tb_top_array_review;
     end
     smp_resume();
   endtask
+`endif
 
+`ifdef REVIEW_RETURN
   // A fixed beam armed while the array is down and unpaired: its target tic passes while down, the
   // arm waits, and the shadow is applied at the first round of the next up period
   task automatic commit_down_case();
@@ -1049,7 +1072,9 @@ module tb_top_array_review;
     check_array_regs("commit while down", 0);
     beam_segment("commit while down: back up");
   endtask
+`endif
 
+`ifdef REVIEW_RETURN
   // Adaptive beams, automatic gains and the covariance running through a pairing error: the round
   // of the forced edge is lost, every later round keeps its index, and the weights, gains,
   // snapshots and covariance carry on by the round count, bit-exact to the model
@@ -1136,7 +1161,9 @@ module tb_top_array_review;
     compare_all("pairing, adaptive, after");
     smp_resume();
   endtask
+`endif
 
+`ifdef REVIEW_EDGES
   // A tic and an arm at the index of the first round after a pairing error, with STARTs queued for
   // that index: the tic fires before the round enters the combiner, so it takes no snapshot, the
   // commit applies at that round, and the channels start on it with no commit flag
@@ -1217,6 +1244,7 @@ module tb_top_array_review;
     check_commit_flags(k_tic, commits, "pairing tic", flagged);
     smp_resume();
   endtask
+`endif
 
   // Register map of the array window from the table alone, with the array off: reset values,
   // field masks, read-only and unmapped addresses, strobes, and the arm that applies at once while
@@ -1229,6 +1257,7 @@ module tb_top_array_review;
                                       expected));
   endtask
 
+`ifdef REVIEW_EDGES
   task automatic regs_case();
     bit [31:0] cfg_mask;
     bit [31:0] value;
@@ -1322,6 +1351,7 @@ module tb_top_array_review;
     end
     rd_expect(REG_ARRAY + 16'(ARR_REFUSED), 0, "ARRAY_REFUSED at the end");
   endtask
+`endif
 
   // Time marks in array mode: a mark on the reference element is captured with its round's index,
   // and a mark on a sample drained while the array is down is lost
@@ -1346,6 +1376,7 @@ module tb_top_array_review;
     end
   endtask
 
+`ifdef REVIEW_EDGES
   task automatic mark_case();
     bit [31:0] count_before;
     longint unsigned from_edge;
@@ -1390,6 +1421,7 @@ module tb_top_array_review;
     wait_samples(0, 200);
     mark_check(1, count_before, from_edge, "mark after the return");
   endtask
+`endif
 
   initial begin
     watchdog_cycles = 4_000_000;
@@ -1399,18 +1431,42 @@ module tb_top_array_review;
     array_e2e_init();
     review_init();
     case (case_name)
+`ifdef REVIEW_EVENTS
       "pairing": pairing_case();
+`endif
+`ifdef REVIEW_EVENTS
       "overflow": overflow_case();
+`endif
+`ifdef REVIEW_EVENTS
       "sn1": sn1_case();
+`endif
+`ifdef REVIEW_BEAMS
       "snapshot": snapshot_case();
+`endif
+`ifdef REVIEW_BEAMS
       "commit": commit_case();
+`endif
+`ifdef REVIEW_BEAMS
       "sn5": sn5_case();
+`endif
+`ifdef REVIEW_RETURN
       "queued": queued_case();
+`endif
+`ifdef REVIEW_RETURN
       "commit_down": commit_down_case();
+`endif
+`ifdef REVIEW_RETURN
       "pairing_adapt": pairing_adapt_case();
+`endif
+`ifdef REVIEW_EDGES
       "pairing_tic": pairing_tic_case();
+`endif
+`ifdef REVIEW_EDGES
       "regs": regs_case();
+`endif
+`ifdef REVIEW_EDGES
       "mark": mark_case();
+`endif
       default: fail({"unknown case ", case_name});
     endcase
     finish_test();

@@ -1,0 +1,3 @@
++define+REVIEW_EDGES
+-f dv/top/files.f
+dv/top/tb_top_array_review.sv

@@ -1,0 +1,3 @@
++define+REVIEW_RETURN
+-f dv/top/files.f
+dv/top/tb_top_array_review.sv
