@@ -199,7 +199,7 @@ reason. A test that is known to fail is listed here and in
        size meets WC setup by 454.0 ps. The miss shows only in the synthesis of
        the whole top, and it was found at the end of the release work and has
        not been fixed in the RTL. The small top met the clock by 134.1 ps at
-       the release (see "Small top timing before layout" for the array RTL).
+       the release (see "Large top timing before layout, array mode built").
    * - Array pairing outside the integration rule
      - Pairing follows each element's count of its sample-clock edges. A
        sample clock that stops, skips or adds edges on one element while
@@ -261,13 +261,13 @@ reason. A test that is known to fail is listed here and in
        one element in array mode, and an access in the first cycle after
        every element's reset together. Under Verilator only the small
        build's array tests were run (first seeds), not the large build's.
-   * - Small top timing before layout
-     - ``make synth UNIT=grd_gnss_small SIZE=small`` with array mode built
-       misses 2.5 ns by 26.1 ps at five endpoints of the acquisition engine's
-       ``grd_acq_finish`` (from its state register through the divider's
-       borrow). That RTL is unchanged since the release, whose small top met
-       the clock by 134.1 ps, and a run on the array RTL before its last
-       changes met it by 43.7 ps with its worst path in a notch filter. The combiner's worst
-       endpoint in the top is at +52.6 ps. ``grd_frontend`` laid out alone
-       meets WC setup by 431.7 ps (small) and 423.0 ps (large). The miss has
-       not been fixed in the RTL.
+   * - Large top timing before layout, array mode built
+     - ``make synth UNIT=grd_gnss_large SIZE=large`` on the array RTL misses
+       2.5 ns by 66.7 ps at nine endpoints: seven in notch 1's first stage
+       (from its coefficient register) and two in the loop engine's CORDIC.
+       Neither unit's RTL has changed since the release. The combiner's worst
+       endpoint in the large top is at +81.0 ps, after two of its paths that
+       missed in earlier runs of this top (the beam products and the power
+       average) were split into more stages. ``grd_frontend`` laid out alone
+       meets WC setup by 422.7 ps (large) and 443.3 ps (small), and the small
+       top meets the clock by 72.8 ps. The miss has not been fixed in the RTL.
