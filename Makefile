@@ -11,7 +11,7 @@ TIMEOUT ?= 1800
 
 TEST_OUT = $(BUILD)/test/$(SIM)
 
-.PHONY: all ci times lint test test-verilator coverage snr loop-accuracy false-lock elab formal mutants tools-check build-lists clean
+.PHONY: all ci times lint test test-verilator coverage snr loop-accuracy false-lock nulling elab formal mutants tools-check build-lists clean
 
 all: ci
 
@@ -38,7 +38,8 @@ VERILATOR_SKIP = perf_large perf_large_10ms perf_loop perf_loop_10ms top_commit_
 	top_large_range top_acq_time_large top_acq_boc_rule_large top_acq_strong_bpsk_large top_acq_strong_boc_large top_meas_large \
 	top_dump_burst_large top_meas_write_hold_large top_port_reset_large top_core_reset_large \
 	top_e2e_reset_large top_meas_hold_period_large props_top_meas_large \
-	top_vector_filter top_vector_blended top_lock_reacq top_acq_strong_bpsk top_acq_strong_boc
+	top_vector_filter top_vector_blended top_lock_reacq top_acq_strong_bpsk top_acq_strong_boc \
+	$(shell awk '/^top_array[a-z0-9_]*_large /{ print $$1 }' dv/top/tests.list)
 
 test-verilator:
 	@$(MAKE) --no-print-directory test SIM=verilator FIRST_SEED=1 X=$$(echo $(VERILATOR_SKIP) | tr ' ' ,)
@@ -110,6 +111,20 @@ false-lock:
 	  cat $(TEST_OUT)/false_lock/seed_1.log $(TEST_OUT)/false_lock_four_point/seed_1.log; \
 	  grep -q '^PASS|' $(TEST_OUT)/false_lock/seed_1.result && \
 	  grep -q '^PASS|' $(TEST_OUT)/false_lock_four_point/seed_1.result
+
+# Nulling of beam 0 against a double-precision power-inversion beam of the same
+# samples: SNR for one to three wideband jammers and CW jammers, the gain over
+# the reference element, and the settling after a jammer switches on. Each run
+# prints its figures with their limits. NULLING_MS=N measures N ms instead of 4.
+NULLING_TESTS = top_array_null_wb1 top_array_null_wb1_large top_array_null_wb2_large top_array_null_wb3_large \
+	top_array_null_cw30_large top_array_null_cw40_large top_array_null_gain_large top_array_null_switch_large
+
+nulling:
+	@$(MAKE) --no-print-directory test T=$$(echo $(NULLING_TESTS) | tr ' ' ,); status=0; \
+	  for t in $(NULLING_TESTS); do \
+	    echo "$$t:"; grep -h '^sat \|^TARGET\|power .* before' $(TEST_OUT)/$$t/seed_1.log; \
+	    grep -q '^PASS|' $(TEST_OUT)/$$t/seed_1.result || status=1; \
+	  done; exit $$status
 
 # SymbiYosys proofs of the properties in dv/formal, one line per proof
 formal:

@@ -372,6 +372,507 @@ Time mark
   stored in ``MARK``, ``MARK_COUNT`` is incremented and ``IRQ_TIME_MARK`` is
   set.
 
+Array mode
+----------
+
+In array mode the ports become the elements of one antenna array, and each
+port's sample buffer holds a beam formed from every element instead of the
+port's own samples. Every port of the build is an element (four in the large
+build, two in the small one), and beam ``j`` is written to port ``j``.
+
+Pairing
+~~~~~~~
+
+Beams need every element's sample of one instant. Array mode therefore has
+an integration rule: every port must run from one sample clock, and every
+port's sample reset must be released on one edge of it.
+
+Each port's write side counts the edges of its sample clock from the release
+of its sample reset. The sample captured at edge ``k`` (``k = 0`` at the first
+edge at which ``i_smp_rst_n[p]`` is sampled high) carries the tag
+``k mod 256`` (8 bits) in its FIFO entry. Every edge counts, whether its
+sample is written, dropped at a full FIFO or dropped while the core is in
+reset. The tag is carried in array-off mode too, where nothing uses it.
+
+The next sample of an element is found from the entry at the head of its
+FIFO, with tag ``t`` and drop run ``d`` (0 to 65,534), of which ``r`` have
+already been replaced by erased samples. While ``r < d`` the next sample is an
+erased sample with tag ``(t - d + r) mod 256``. Otherwise it is the entry
+itself, with tag ``t``. An entry with ``d = 65,535`` is a restart mark and
+gives no next sample (see Array up and down). An element whose FIFO is empty
+has no next sample.
+
+In array mode the head decides for all elements at once, once per frame of
+four core cycles. A round is taken when every element has a next sample and
+all their tags are equal. The round's samples enter the pipeline in the
+following frame, element ``k`` in slot ``k``, and every one of them carries
+the round's index (see Array index and time base). A round that contains an
+erased sample, inserted for a drop, is erased in every beam by the combiner.
+Rounds are taken only while the array is up.
+
+Aligning
+  While the array is coming up, a decision at which every element has a next
+  sample but the tags differ discards samples instead. Each element's offset
+  from element 0 is ``o_k = ((t_k - t_0 + 128) mod 256) - 128``, and every
+  element with ``o_k`` below the largest offset gives up its next sample. The
+  others keep theirs. For example, next tags 17, 18, 17 and 16 discard the
+  samples of elements 0, 2 and 3. The next tags are then 18, 18, 18 and 17,
+  so element 3 discards again, and with 18 everywhere the first round is
+  taken. Each frame discards at most one sample of an element, and an
+  element delivers one every 12.2 cycles, so any skew that the FIFOs can
+  hold is removed within a few frames.
+
+Pairing state
+  Tags are comparable only while every element's count started on one edge.
+  The core follows each element's sample reset through a two-flop
+  synchronizer and keeps the status bit ``UNPAIRED``. An element's reset has
+  met every element when, at some cycle from its start to its end as the
+  core sees them, every element was in reset. ``UNPAIRED`` is set in the
+  cycle in which an element's reset ends without having met every element,
+  and cleared in any cycle in which every element is in reset. The tracking
+  runs in array-off mode too, so ``UNPAIRED`` can already be set when array
+  mode is enabled.
+
+  Core reset clears ``UNPAIRED``, and an element that is still in reset when
+  the core reset ends counts as having met every element, which is what the
+  power-up rule needs. The core sees no sample reset while it is itself in
+  reset, so a reset of one element alone that lies within a core reset, or
+  overlaps its end, is not detected. The integration rule forbids it.
+
+Pairing error
+  While the array is up, a decision at which every element has a next sample
+  and the tags differ is a pairing error. No sample is taken. The error is
+  counted, the array goes down and it comes back up through aligning from
+  the next decision on. A restart mark (a drop run of 65,535) at the head of
+  an element's FIFO while the array is up is also a pairing error, and the
+  entry is discarded. Tags show only what the FIFOs carry. A sample clock
+  that adds or loses an edge on one element shifts that element's count for
+  good and gives no pairing error. The element's samples are then paired
+  with the other elements' samples of the instant before or after, which the
+  integration rule excludes.
+
+FIFO overflow
+  A sample dropped at a full FIFO is replaced by an erased sample with its
+  own tag, as the rules above give. It pairs with the other elements'
+  samples of the same tag, and that round is erased in every beam. The
+  element's port counts the drop in ``DROP_COUNT`` and sets ``OVERFLOW`` and
+  ``IRQ_FIFO_OVERFLOW`` as in array-off mode. For example, if element 2 drops
+  the samples of tags 40 and 41, the rounds with tags 40 and 41 are erased
+  in every beam and the round with tag 42 is normal.
+
+Array index and time base
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In array mode the array is aligned as one port. Every beam of a round is
+written at one index, the round's index, and the time base counts rounds.
+While the array is down the time base counts the samples of one element
+instead, so the tic and PPS keep their period.
+
+Live element
+  An element is live once its FIFO has delivered an entry after the element
+  went down. That entry is discarded. After a reset of the element's sample
+  domain, the entries captured before the reset are discarded first, as in
+  array-off mode, and the restart mark is the entry that makes the element
+  live. An element stops being live when its sample domain is seen in reset,
+  when its FIFO is flushed because the write side is in reset, or when its
+  FIFO has delivered nothing for 2,048 consecutive core cycles.
+
+Array count
+  The head keeps a 64-bit count ``A``. The counting element is the element
+  of the reference port (``REF_PORT``) while it is live, and otherwise the
+  lowest-numbered live element. Every sample of the counting element that
+  the head takes, whether in a round, discarded while aligning or drained
+  while the array is down, and whether an entry, a discarded restart mark or
+  an erased sample inserted for a drop, adds one to ``A``. The entry that
+  makes an element live is not counted. ``A`` holds while no element is
+  live. When array mode is enabled, ``A`` is loaded with ``T`` at the end of
+  the enabling state (see Array up and down). A failover from one counting
+  element to another continues the count with the new element's samples, so
+  it can differ by one sample from a count of the old element, as a port
+  failover does in array-off mode. When the counting element's sample domain goes into
+  reset, its entries that the head has not taken by the cycle in which the
+  core sees the reset are discarded uncounted. They are at most two, because
+  the head takes one sample of every element per frame while the element is
+  live. For example, when every element is reset together, the count (and
+  ``T``) holds from that cycle, between zero and two samples short of the
+  counting element's edges before its reset.
+
+Round index
+  A round's index is the value of ``A`` at its decision, before the round's
+  own sample of the counting element is added. Beam ``j`` of the round is
+  written to port ``j``'s buffer at that index, and ``W[j]`` becomes the
+  index plus one. The first round after the array comes up re-aligns every
+  beam. ``W[j]`` is set to the round's index and the word is started with
+  erased samples, as for a re-aligned sample in array-off mode. Later rounds
+  follow one index apart, because a round is taken for every sample of the
+  counting element while the array is up.
+
+Time base
+  From the end of enabling until the array is up, and while disabling, ``T``
+  follows ``A`` a few cycles late, as it follows ``W`` in array-off mode.
+  ``TB_STATUS`` then reports the counting element as the active reference,
+  and ``LIVE`` is set while some element is live. When
+  the array comes up, ``T`` holds the first round's index until that round's
+  beams are written, and then follows ``W`` of the active reference port as in
+  array-off mode. While every element is down, for example while every
+  element is in reset to clear ``UNPAIRED``, ``T`` holds and the tic and PPS
+  wait, as in array-off mode with every port down.
+
+  For example, with ``REF_PORT = 0`` and ``T = 1,000,000``, a reset of
+  element 3 alone takes the array down and ``T`` goes on counting element 0's
+  samples, so a tic at 1,032,736 fires on time although no beam is written.
+  When every element has then been reset together and the array is back up,
+  the first round takes the index that ``A`` has reached, and every beam
+  resumes from it.
+
+  Because ``T`` counts the counting element's samples as the head takes
+  them, a tic whose index lies at or below the first round's index of an up
+  period fires before that round enters the combiner.
+
+Time mark
+  Beam ``j`` carries element ``j``'s time mark, so a mark on the active
+  reference element is captured with the round's index. A mark on a sample
+  taken while the array is down is lost.
+
+Array up and down
+~~~~~~~~~~~~~~~~~
+
+The head has five array states: off, enabling, down, up and disabling. In
+the off state it is the array-off head of Sample path, and ``ARRAY_CTRL.EN``
+moves it between the states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - Event
+     - To
+     - Effect
+   * - off
+     - ``EN`` set
+     - enabling
+     - The head takes nothing, so that the last samples of array-off mode
+       reach the buffer.
+   * - enabling
+     - The end of the first frame that ends 16 or more core cycles after
+       ``EN`` was seen set
+     - down
+     - ``A`` is loaded with ``T``, and every port goes down.
+   * - down
+     - A round is taken while ``EN`` is set, ``UNPAIRED`` is clear and every
+       element is live
+     - up
+     - The first round re-aligns every beam.
+   * - up
+     - An element stops being live, a pairing error, or ``UNPAIRED`` set
+     - down
+     - Every port goes down.
+   * - enabling, down or up
+     - The end of a frame with ``EN`` seen cleared
+     - disabling
+     - Every port goes down. For 32 core cycles the head goes on draining
+       and counting as in the down state.
+   * - disabling
+     - 32 cycles passed
+     - off
+     - Each port comes up at its next sample, re-aligned to ``T``, as after a
+       port down in array-off mode.
+
+A port that goes down does so as after a port reset. ``DISCONTINUITY`` is
+set, ``DOWN_COUNT`` is incremented, ``IRQ_PORT_DOWN`` is set and every running
+channel on the port is stopped with reason ``PORT`` at its next pass boundary.
+Samples in the buffer stay readable. The port down travels down the pipeline
+behind the last round taken before it, so a port goes down only after its
+beam of that round is written, and no channel runs across a change of what
+its port carries. Every change of state that takes the ports down is made at
+the end of a frame, at which no round is taken, so no round is taken in the
+frame of the change. In the down state the ports stay down, and they come up
+again when the first round of the next up period is written.
+
+In the down state and while disabling, the head drains every element. At
+each decision every element with a next sample gives it up, and the samples
+are discarded. An element that is not live discards entries as Live element
+describes. A restart mark at the head of a live element's FIFO is discarded
+too. When ``EN`` is set, ``UNPAIRED`` is clear and every element is live, the
+decision aligns instead, as Pairing describes, and takes the first round
+once the tags agree. A pairing error therefore brings the array back up
+within a few frames, and a down caused by an element's stopped clock ends
+when that element is live again. A reset of one element alone leaves the
+array unpaired.
+
+The array going down while ``EN`` stays set, and ``UNPAIRED`` being set while
+``EN`` is set, set ``IRQ_ARRAY_DOWN``. A write that sets ``EN`` while
+``UNPAIRED`` is set is refused by the array registers (see Array (0x4000)).
+If ``UNPAIRED`` is set while ``EN`` is set, the array stays down and comes up
+by itself once every element has been in reset together.
+
+Only the samples of rounds pass DC removal and blanking, so samples drained
+or discarded update no DC estimate, are not counted in the histograms and
+are never blanked. An erased sample inserted for a drop is counted in the
+element's ``DROP_COUNT`` whether it is drained or part of a round.
+
+Array mode adds the decision frame and the combiner to the pipeline. A
+round's samples reach the buffer ``ARRAY_LAT`` plus 0 to 8 core cycles later
+than an element's sample would in array-off mode, or later while the round
+waits for its last element, and array-off mode keeps its latency cycle for
+cycle.
+
+Combiner
+~~~~~~~~
+
+The combiner (``grd_array``) sits between pulse blanking and notch 0. It
+collects the blanking outputs ``x_k = (XI_k, XQ_k)`` of one round, one element
+per slot, and then forms one beam per slot,
+``z_j = sum_k conj(W[j][k]) x_k``, scaled by the beam's gain. Beam ``j``
+leaves in port ``j``'s slot, exactly ``ARRAY_LAT = 12`` core cycles (three
+turns of the four slots) after element ``j`` of the same round entered, and goes on
+through port ``j``'s notches, requantization and sample buffer. It carries the
+round's index and the time mark, realign and up flags of element ``j``'s slot.
+The blanking output always lies within ``+-30720``, so every ``XI_k`` and
+``XQ_k`` fits 16 signed bits.
+
+Each weight is held as two signed 32-bit values ``WR`` and ``WI`` with 30
+fraction bits (``W = (WR + j WI) / 2^30``, each part from -2 to just under 2).
+The products use the top 16 bits, ``wr = WR >>> 16`` and ``wi = WI >>> 16``
+(14 fraction bits, identity 16384 + j0). For beam ``j`` with gain exponent
+``g`` (see Beam gain):
+
+#. ``AR_k = wr_k XI_k + wi_k XQ_k`` and ``AI_k = wr_k XQ_k - wi_k XI_k`` for
+   every element ``k``, exact.
+#. ``SR = sum_k AR_k`` and ``SI = sum_k AI_k``, exact (34 bits, units of
+   2^-24 level).
+#. With ``s = 14 - g`` (2 to 22), ``ZR = sat(floor((SR + 2^(s-1)) / 2^s))``
+   and likewise ``ZI`` from ``SI``, where ``sat`` clamps to ``+-32767``.
+   ``ZR`` and ``ZI`` are the I and Q of the beam sample that goes to the
+   notches.
+
+With identity weights and ``g = 0``, ``SR = 2^14 XI_j``, so ``ZR = XI_j``
+exactly and the beam is its element bit for bit. Array mode with fixed
+identity weights therefore writes the same buffer samples as array mode off.
+
+A round in which any element is erased or blanked is erased in every beam
+(``erased`` set, both components 0). It still counts as a round for the
+index, the commit and the snapshot, but it changes neither the power
+estimate, the weights, the automatic gains nor the covariance.
+
+In the small build the slots of ports 2 and 3 stay idle, and the sums run over
+elements 0 and 1 only.
+Adaptation
+~~~~~~~~~~
+
+Each beam has a mode. A fixed beam keeps the weights of its last commit. An
+adaptive beam minimizes its own output power with the weight of its reference
+element (``REF``) held at its committed value (power inversion). A frozen beam
+holds whatever weights it has. With ``P`` elements an adaptive beam can null up
+to ``P - 1`` interferers.
+
+The adaptation works on reduced samples. For every element and component,
+``xa = (X + 2^7) >>> 8`` (units of 2^-2 level, -120 to 120). For every beam,
+``YR = sat16(floor((SR + 2^15) / 2^16))`` and likewise ``YI`` from ``SI``
+(units of 2^-8 level, the beam at unit gain), where ``sat16`` clamps to
+``+-32767``. The beam's gain does not enter the adaptation.
+
+Power estimate. For each round ``n`` that is not erased,
+``pw(n) = sum_k (xaI_k^2 + xaQ_k^2)`` (at most 115,200) and, with
+``S = PWR_SHIFT``, the leaky average is
+``A(n) = A(n-1) - (A(n-1) >> S) + pw(n)`` (unsigned 32 bits, 0 after core
+reset). The estimate is ``Pe(n) = max(A(n) >> S, pw(n))`` and its exponent is
+``E(n) = bitlen(Pe(n))`` (0 to 17), so ``2^E(n)`` is the estimate as a power of
+two, rounded up. The current round's term lets the estimate rise at once,
+while the average lets it fall with a time constant of ``2^S`` rounds. An
+erased round leaves ``A`` and ``E`` unchanged.
+
+Update. For each round ``n`` that is not erased and each adaptive beam ``j``
+with step ``STEP``, for every element ``k`` other than ``REF``:
+
+#. ``PR = xaI_k YR_j + xaQ_k YI_j`` and ``PI = xaQ_k YR_j - xaI_k YI_j``, exact
+   (``x_k conj(y_j)``).
+#. With ``t = 24 - STEP - E(n)`` (-8 to 24), ``DR = sat32(floor(PR 2^t))`` and
+   ``DI = sat32(floor(PI 2^t))``, where ``sat32`` clamps to the signed 32-bit
+   range.
+#. ``WR[j][k] = sat32(WR[j][k] - DR)`` and ``WI[j][k] = sat32(WI[j][k] - DI)``.
+
+This is ``W -= mu x conj(y)`` with ``mu = 2^-STEP / 2^E`` in units of
+``(2^-2 level)^-2``. A clamp in step 2 or 3 of an update that lands sets the
+beam's ``WEIGHT_SAT`` flag, and an update that a commit discards sets
+nothing.
+
+Delay. The update formed from round ``n`` is added after the beams of round
+``n + D`` have been formed and is first used by round ``n + D + 1``, with
+``D = 2`` (delayed LMS). Rounds are counted whether or not they are erased, and
+the delay holds whatever the spacing of the rounds in time, also across array
+down and up. Updates of one beam from successive rounds are added in round
+order. A commit of the beam discards its updates that have not landed by the
+commit round (see Commit and snapshot).
+
+Largest stable step. The weight error of each eigenvector of the input
+covariance ``R`` (eigenvalue ``lambda``) follows
+``v(n + 1) = v(n) - a v(n - D)`` with ``a = mu lambda``. This recursion is
+stable exactly for ``0 < a < 2 sin(pi / (2 (2D + 1)))``, which is 0.618 for
+``D = 2``. Every ``lambda`` is at most the trace of ``R``, the mean of ``pw``,
+and ``2^E`` exceeds both the average and the current round's ``pw``, so
+``a < 2^-STEP``. The largest stable step is therefore ``STEP = 1``
+(``a < 0.5``), and ``STEP = 0`` can diverge under one strong interferer.
+Because the current round's power enters the estimate, a jammer or pulse that
+switches on at full scale cannot push ``a`` past ``2^-STEP`` while the average
+catches up. The excess output power from gradient noise is about
+``2^-(STEP + 1)`` of the minimum, so ``STEP`` of 4 or more is normal for
+tracking, and a smaller ``STEP`` converges in fewer rounds.
+Beam gain
+~~~~~~~~~
+
+Each beam has a gain ``2^g`` with a signed exponent ``g`` from
+``GAIN_MIN = -8`` to ``GAIN_MAX = 12``, applied in step 3 of the combiner. A
+beam's power after nulling can be 30 dB or more below an element's, and the
+requantizer's scale is fixed, so the gain restores its loading. With
+``GAIN_AUTO`` clear the gain is the committed ``GAIN``, clamped to the range.
+With ``GAIN_AUTO`` set the committed ``GAIN`` (clamped) is the start value and
+the gain then follows the beam's output power.
+
+Automatic gain. For each round ``n`` that is not erased, with the beam's output
+``(ZR, ZI)``: ``q = (ZR >>> 8)^2 + (ZI >>> 8)^2`` (units of 2^-4 level
+squared, at most 32,768) and ``AG = AG - (AG >> 8) + q`` (unsigned 24 bits).
+Then:
+
+* If ``AG >= GAIN_HIGH = 196,608`` and ``g > GAIN_MIN``, ``g`` falls by one and
+  ``AG = AG >> 2``.
+* Else if ``AG < GAIN_LOW = 32,768`` and ``g < GAIN_MAX``, ``g`` rises by one
+  and ``AG = AG << 2``.
+* Else nothing changes.
+
+``AG / 256`` follows the mean of ``q`` over about 256 rounds. The two
+thresholds are 7.8 dB apart, more than the 6 dB of one step, which gives the
+hysteresis. They hold the beam between 2 and 4.9 levels rms per component,
+below the best loading of the 16-level requantizer for Gaussian noise (about 6
+levels rms, ``q`` near 1,150). We load lower because a beam's residual after
+nulling a wideband jammer is heavy-tailed (the elements' converters clip on
+the jammer's peaks, and the beam does not cancel that), and the requantizer
+then loses less at a lower loading. For Gaussian noise the requantizer loses
+at most 0.35 dB anywhere in the band. The rescale of ``AG`` at each step keeps
+the average consistent with the new gain.
+Each change adds one to the beam's ``GAIN_CHANGES`` (16 bits, wraps). A round
+in which ``AG`` asks for a step past ``GAIN_MIN`` or ``GAIN_MAX`` sets the
+beam's ``GAIN_LIMIT`` flag. A commit sets ``AG = GAIN_START = 65,536`` (the
+average of a beam in the middle of the band).
+
+The gain step formed from round ``n`` has the same delay as a weight update:
+it is applied after the beams of round ``n + 2`` and first used by round
+``n + 3``, with the ``q`` of round ``n``.
+Covariance
+~~~~~~~~~~
+
+The combiner accumulates the sample covariance of the reduced element samples
+for the host, which can use it for calibration and for weights of its own (for
+example a minimum-variance solution written to a fixed beam). For each round
+that is not erased, and each pair ``k <= l``:
+
+* ``CR[k][l] += xaI_k xaI_l + xaQ_k xaQ_l``
+* ``CI[k][l] += xaQ_k xaI_l - xaI_k xaQ_l`` (``x_k conj(x_l)``, 0 for
+  ``k = l``)
+
+The sums are signed 32 bits. The pairs are numbered in the order (0,0), (0,1),
+(0,2), (0,3), (1,1), (1,2), (1,3), (2,2), (2,3), (3,3) in the large build (10
+pairs) and (0,0), (0,1), (1,1) in the small one (3 pairs).
+
+A window holds ``COV_WINDOW`` rounds that are not erased (1 to 65,535, so no
+sum can overflow). After the round that completes a window, the sums
+(including that round) are copied to the host bank, ``COV_SEQ`` is incremented
+and the running sums restart from zero. ``COV_WINDOW = 0`` stops the
+accumulation and holds the running sums at zero. A write of ``COV_WINDOW``
+restarts the running sums and the round count from zero. The host bank and
+``COV_SEQ`` keep their values until the next window completes, so software
+reads ``COV_SEQ`` before and after the sums, and equal values mean one window.
+The running sums carry on across array down and up, because only rounds
+count.
+Commit and snapshot
+~~~~~~~~~~~~~~~~~~~
+
+The host never writes a live weight. Each beam has a shadow (the weights,
+``BEAM_CFG`` with the mode, ``KEEP``, ``REF``, ``STEP``, ``GAIN_AUTO`` and
+``GAIN``) that the host writes and then arms by writing 1 to the beam's bit of
+``ARRAY_ARM``. Several beams armed in one write commit together.
+
+Arm and target. The arm's target is the value of ``TIC_NEXT`` in the cycle
+the arm write is accepted. The armed shadow is applied in one step at the
+commit round, the first round that enters the combiner with an index at or
+above the target. Because a round enters the combiner a few rounds before the
+time base counts it, an arm must be accepted while ``T`` is at least 64
+samples below ``TIC_NEXT``, which holds when the host arms from its tic
+interrupt with any allowed tic period. An arm whose target has already passed
+is applied at the next round. While ``EN`` of ``ARRAY_CTRL`` is clear the
+shadow is applied two core cycles after the arm is accepted, so the beams can
+be set up before array mode starts. While the array is enabled but down, an
+armed shadow waits for the first round at or above its target.
+
+Commit. At the commit round ``c`` of beam ``j``:
+
+* The weights become the shadow weights (``WR = 2^16 wr``, ``WI = 2^16 wi``),
+  unless ``KEEP`` is set, in which case the weights stay as they are. A beam
+  that stops adapting is frozen with ``KEEP``, and a frozen or fixed beam
+  resumes adapting from its own weights the same way.
+* The mode, ``REF``, ``STEP``, ``GAIN_AUTO`` and the gain (``GAIN`` clamped)
+  take the shadow's values, and ``AG = GAIN_START``.
+* The beam's updates and gain steps formed from rounds ``c - 2`` and
+  ``c - 1``, which have not landed, are discarded. Those of earlier rounds
+  have landed, so a commit with ``KEEP`` keeps them in the weights.
+* Round ``c``'s beam ``j`` is formed with the new settings. The first update
+  from round ``c`` is first used by round ``c + 3``.
+* The beam's armed bit clears and its commit is reported to the channels of
+  port ``j`` (see below).
+
+A write to the shadow of an armed beam (its weights or ``BEAM_CFG``) is refused
+with SLVERR, changes nothing and is counted in ``ARRAY_REFUSED``. An
+``ARRAY_ARM`` write with a bit set for a beam that is already armed is refused
+the same way and arms none of the beams in it. A shadow write without an arm
+changes nothing in the live beam.
+
+Dump flag. A dump of a channel on port ``j`` carries ``BEAM_COMMIT`` (flag bit
+4) when a commit of beam ``j`` has its round index ``c`` with ``s < c < e``,
+where ``e`` is the dump's index and ``s`` is the index of the channel's
+previous dump (its START target for the first dump), so the integration mixes
+two weight sets. The engines keep only the last commit of each port, so when
+two commits of one beam come less than 1,024 samples apart, a dump that spans
+only the earlier one may go unflagged. Commits armed from the tic interrupt
+are a tic period apart.
+
+Snapshot. The round whose index equals ``TIC_NEXT`` when it enters the combiner
+is the snapshot round. For it the combiner copies, for every beam, the 16-bit
+weights ``wr`` and ``wi`` it used for that round (``SNAP_W``) and the gain
+exponent it used (``SNAP_GAIN``), and the power average ``A`` and exponent
+``E`` as that round left them (``SNAP_POWER``, ``SNAP_POWER_EXP``). The round's
+index is stored in ``SNAP_INDEX`` and ``SNAP_SEQ`` is incremented. Software
+reads ``SNAP_SEQ`` before and after the snapshot registers, and equal values
+mean one snapshot. A commit round that is also the snapshot round shows the
+committed settings.
+Resets in array mode
+~~~~~~~~~~~~~~~~~~~~
+
+Core reset
+  ``EN`` and ``UNPAIRED`` are cleared, so the block leaves reset in array-off
+  mode with the array paired, and everything else is as in Resets. Each
+  element's write side keeps counting its edges through the core reset,
+  so the tags stay comparable and the array can be enabled at once.
+
+Sample-domain reset of one element alone
+  The element stops being live and the array goes down (every port down,
+  ``IRQ_ARRAY_DOWN``). If the element was the counting element, the count
+  fails over to the lowest-numbered live element, so ``T``, the tic and PPS
+  go on. When the reset ends, ``UNPAIRED`` is set and ``IRQ_ARRAY_DOWN`` is set
+  again. The array stays down and the head keeps draining every element
+  until every element's sample domain has been in reset at one time. No beam
+  is written meanwhile.
+
+Sample-domain reset of every element together
+  ``UNPAIRED`` is cleared while every element is in reset, and ``T`` holds
+  because no element is live. When the resets end (on one edge, by the
+  integration rule), every element becomes live at its restart mark, the
+  head aligns, and the array comes up with the first round at the index
+  that ``A`` had reached. Every beam resumes from that index.
+
+First access after a reset
+  The array registers take an access in the first cycle after a core reset.
+  A sample-domain reset has no effect on the register path.
+
 Channels
 --------
 
@@ -2326,12 +2827,12 @@ Global (0x0000)
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [13:0] interrupt causes (table below).
+     - [15:0] interrupt causes (table below).
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [13:0] enables. ``o_irq`` is the OR of status AND enable, one cycle
+     - [15:0] enables. ``o_irq`` is the OR of status AND enable, one cycle
        after the cause.
    * - 0x020 + 4e
      - ``ENGINE_STALLS``
@@ -2375,6 +2876,10 @@ Global (0x0000)
      - ``TIME_MARK``
    * - 13
      - ``FROZEN_WRITE``
+   * - 14
+     - ``ARRAY_DOWN``
+   * - 15
+     - ``ARRAY_LIMIT``
 
 A cause that is set by the hardware in the cycle in which the host clears it
 stays set.
@@ -2948,6 +3453,136 @@ All fields are RW with reset value 0.
        [7:0] ``FL_RATIO``, [15:8] ``SYM_COUNT``, the rest stored and
        ignored (see Lock supervisor)
 
+Array (0x4000)
+~~~~~~~~~~~~~~
+
+The array registers sit in the window 0x4000 to 0x4FFF. Beam ``j`` has its
+block at 0x4100 + 0x40 ``j``. Blocks and weights of beams or elements at or
+above ``NUM_PORTS`` are unmapped. A shadow register of an armed beam refuses
+writes (see Commit and snapshot). Weight words hold ``wr`` in bits [15:0] and
+``wi`` in bits [31:16], each signed with 14 fraction bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ARRAY_CTRL``
+     - RW
+     - 0x80
+     - [0] ``EN`` (array mode), [7:4] ``PWR_SHIFT``. A write with ``EN``
+       set while ``UNPAIRED`` is refused with SLVERR, changes nothing, sets
+       ``REFUSED``, is counted in ``ARRAY_REFUSED`` and sets
+       ``IRQ_ARRAY_DOWN``
+   * - 0x004
+     - ``ARRAY_STATUS``
+     - RO
+     - 0
+     - [0] ``UP``, [1] ``UNPAIRED``, [11:8] ``ARMED`` (one bit per beam)
+   * - 0x008
+     - ``ARRAY_FLAGS``
+     - W1C
+     - 0
+     - [3:0] ``WEIGHT_SAT``, [7:4] ``GAIN_LIMIT`` (one bit per beam),
+       [8] ``REFUSED`` (enable refused while ``UNPAIRED``), [9]
+       ``PAIR_ERROR`` (set by each pairing error)
+   * - 0x00C
+     - ``ARRAY_DOWNS``
+     - RO
+     - 0
+     - Times the array went down while ``EN`` stayed set, or became
+       unpaired while ``EN`` was set (32 bits, wraps). Each also sets
+       ``IRQ_ARRAY_DOWN``.
+   * - 0x010
+     - ``PAIR_ERRORS``
+     - RO
+     - 0
+     - Pairing errors (32 bits, wraps)
+   * - 0x014
+     - ``ARRAY_REFUSED``
+     - RO
+     - 0
+     - Refused shadow writes, arms and enables (32 bits, wraps)
+   * - 0x018
+     - ``ARRAY_ARM``
+     - W1S
+     - 0
+     - [3:0] arm beam ``j``; reads the ``ARMED`` bits
+   * - 0x020, 0x024
+     - ``SNAP_INDEX_LO``, ``SNAP_INDEX_HI``
+     - RO
+     - 0
+     - Index of the last snapshot round
+   * - 0x028
+     - ``SNAP_SEQ``
+     - RO
+     - 0
+     - Snapshots taken (32 bits, wraps)
+   * - 0x02C
+     - ``SNAP_POWER``
+     - RO
+     - 0
+     - ``A`` of the snapshot round
+   * - 0x030
+     - ``SNAP_POWER_EXP``
+     - RO
+     - 0
+     - [4:0] ``E`` of the snapshot round
+   * - 0x040
+     - ``COV_WINDOW``
+     - RW
+     - 0
+     - [15:0] rounds per window, 0 stops
+   * - 0x044
+     - ``COV_SEQ``
+     - RO
+     - 0
+     - Windows completed (32 bits, wraps)
+   * - 0x080 + 8 i, 0x084 + 8 i
+     - ``COV_RE``, ``COV_IM`` of pair ``i``
+     - RO
+     - 0
+     - Host bank of pair ``i`` (0 to 9 large, 0 to 2 small), signed
+   * - 0x100 + 0x40 j + 4 k
+     - ``W_SHADOW`` ``k`` of beam ``j``
+     - RW
+     - 0x4000 for ``k = j``, else 0
+     - [15:0] ``wr``, [31:16] ``wi``
+   * - 0x110 + 0x40 j
+     - ``BEAM_CFG``
+     - RW
+     - ``REF = j``
+     - [1:0] ``MODE`` (0 fixed, 1 adaptive, 2 frozen, 3 reads as written
+       and acts as frozen), [2] ``KEEP``, [5:4] ``REF``, [11:8] ``STEP``,
+       [12] ``GAIN_AUTO``, [20:16] ``GAIN`` (signed)
+   * - 0x114 + 0x40 j
+     - ``GAIN_STATUS``
+     - RO
+     - 0
+     - [4:0] gain exponent in use (signed), [31:16] ``GAIN_CHANGES``
+   * - 0x118 + 0x40 j
+     - ``SNAP_GAIN``
+     - RO
+     - 0
+     - [4:0] gain exponent of the snapshot round (signed)
+   * - 0x120 + 0x40 j + 4 k
+     - ``SNAP_W`` ``k`` of beam ``j``
+     - RO
+     - 0
+     - [15:0] ``wr``, [31:16] ``wi`` of the snapshot round
+
+The live settings after core reset are those of the shadow's reset values:
+identity weights, fixed, gain exponent 0. In the small build only bit 4 of
+``REF`` is stored, and bit 5 reads as 0.
+
+``IRQ_ARRAY_LIMIT`` is set whenever a bit of ``WEIGHT_SAT`` or ``GAIN_LIMIT``
+that was clear is set, so a beam that stays at its limit raises it once until
+the host clears the flag.
+
 Command format
 --------------
 
@@ -3010,6 +3645,7 @@ Dump record (16 beats, 256 bytes)
    * - 0
      - [111:104]
      - Flags: [0] ``SAT``, [1] ``FIRST``, [2] ``SHORT``, [3] ``COMMIT``,
+       [4] ``BEAM_COMMIT`` (see Commit and snapshot under Array mode),
        [5] ``HOST_STEP``
    * - 0
      - [113:112]
@@ -3378,11 +4014,27 @@ Sample-domain reset of port ``p`` alone
   register keep running. When the reset ends and samples arrive again, the
   port comes up re-aligned to the time base.
 
+Core reset in array mode
+  The array registers, shadows and live beams return to their reset values
+  (array mode off, identity weights, fixed beams, gain exponent 0), the power
+  average, the automatic-gain averages, the pending updates and the covariance
+  sums are cleared, and ``ARRAY_ARM`` is clear.
+
+Sample-domain reset of one element
+  The combiner keeps its weights, gains, averages, pending updates and
+  covariance sums, and an armed shadow stays armed. Rounds stop while the array
+  is down, and when they resume the pending updates land by the round count
+  of Adaptation.
+
 Power-up
   At power-up each port's reset and the core reset must be asserted together
   for at least one edge of that port's sample clock, so that the FIFO's reset
   handshake between the two domains starts from a known state. After that
   first overlap, each reset may be asserted alone at any time.
+
+Array mode
+  In array mode a reset acts on the ports as above and on the array as
+  Resets in array mode describes.
 
 Order of meeting requests
 -------------------------
@@ -3445,6 +4097,41 @@ Order of meeting requests
        write ``FLUSH``.
    * - Acquisition hand-off START and a ring command in the same cycle
      - The hand-off goes first (see Command sources).
+   * - ``EN`` cleared, or an element's reset seen, in the frame of a round
+       decision
+     - The round is taken or not; the order is free. Either way every port
+       goes down after the last round taken has been written.
+   * - Sample resets of every element that overlap by fewer than 3 core
+       cycles
+     - The synchronizers may or may not see every element in reset at once,
+       so ``UNPAIRED`` may stay set; the order is free. Resets meant to pair
+       the array must overlap by more.
+   * - ``REF_PORT`` written while the array is down
+     - The counting element changes at the next decision, and the count goes
+       on with the new element's samples, to within one sample.
+   * - The array comes up in the cycle of a tic
+     - A tic is decided on ``T`` alone. A tic whose index is at or below the
+       first round's index fires before that round enters the combiner.
+   * - Shadow write or arm of a beam in the cycle of its commit
+     - Written, or refused with SLVERR because the beam is still armed; the
+       order is free. Arm from the tic interrupt to avoid it.
+   * - Arm write in the cycle in which ``TIC_NEXT`` advances
+     - Either value is the target; the order is free. Arm at least 64
+       samples before ``TIC_NEXT``.
+   * - Snapshot or covariance read while a snapshot or window is published
+     - Read ``SNAP_SEQ`` or ``COV_SEQ`` before and after; equal values mean
+       one snapshot or window.
+   * - ``COV_WINDOW`` or ``PWR_SHIFT`` written while rounds flow
+     - The round at which the change takes effect is not defined. Discard the
+       first window after a ``COV_WINDOW`` write, and change ``PWR_SHIFT``
+       while array mode is off.
+   * - ``ARRAY_FLAGS`` bit set by the hardware and cleared by the host in one
+       cycle
+     - It stays set.
+   * - Weight update and commit of one beam in the same round
+     - The commit's weights are used from the commit round on. The beam's
+       updates from the two rounds before it are discarded, and earlier
+       ones have landed (see Commit and snapshot).
 
 Errors
 ------
@@ -3489,3 +4176,23 @@ Errors
      - Search ended, record with status ``PORT``, ``IRQ_ACQ_DONE``
    * - Reacquisition queue full
      - Request dropped, counted in ``ACQ_REACQ_DROPS``
+   * - Pairing error in array mode (tags differ in a round, or a drop run of
+       65,535 while the array is up)
+     - Counted, ``IRQ_ARRAY_DOWN``, every port down, the array back up
+       through aligning
+   * - Reset of one element's sample domain alone in array mode
+     - Every port down, ``UNPAIRED`` and ``IRQ_ARRAY_DOWN``, the array down
+       until every element has been in reset together, time-base failover
+   * - FIFO overflow on an element in array mode
+     - Erased samples with their tags, each round holding one erased in
+       every beam, the element's ``DROP_COUNT``, ``OVERFLOW`` and
+       ``IRQ_FIFO_OVERFLOW``
+   * - Array enable while ``UNPAIRED``
+     - Refused by the array registers
+   * - Weight or update step clamped in adaptation
+     - Clamped, the beam's ``WEIGHT_SAT`` and ``IRQ_ARRAY_LIMIT``
+   * - Automatic gain asking for a step past its range
+     - Gain held at the limit, the beam's ``GAIN_LIMIT`` and
+       ``IRQ_ARRAY_LIMIT``
+   * - Write to an armed beam shadow, or arm of an armed beam
+     - SLVERR, ``ARRAY_REFUSED``, nothing changes

@@ -206,3 +206,64 @@ reason. A test that is known to fail is listed here and in
        A lower utilization has not been tried, and we have not checked
        whether the violations sit at the pins of the unit's RAM macros, as
        they did in ``grd_meas_merge`` before its loop fields moved to flops.
+   * - Array pairing outside the integration rule
+     - Pairing follows each element's count of its sample-clock edges. A
+       sample clock that stops, skips or adds edges on one element while
+       the others run, or element resets released on different edges, is
+       not detected. That element's samples are then paired with the other
+       elements' samples of another instant until every element is reset
+       together. A stop longer than a FIFO's depth leaves every later round
+       erased, with ``DROP_COUNT`` of the other elements rising, and no
+       pairing error is raised.
+   * - Element reset within a core reset
+     - The core sees no sample reset while it is itself in reset, so a reset
+       of one element alone that lies within a core reset, or overlaps its
+       end, leaves ``UNPAIRED`` clear.
+   * - Array count at a failover
+     - When the counting element changes, the count goes on with the new
+       element's samples, so ``T`` can move one sample more or less than a
+       count of the old element would, as at a port failover in array-off
+       mode. While every element is in reset, which is the only way to clear
+       ``UNPAIRED``, ``T`` holds and the tic and PPS wait.
+   * - Beam commit dump flag
+     - The engines keep only the last commit of each port. When two commits
+       of one beam come less than 1,024 samples apart, a dump whose
+       integration spans only the earlier one can miss ``BEAM_COMMIT``.
+       Commits armed from the tic interrupt are a tic period apart, so this
+       needs arms made with ``TIC_NEXT`` already passed or while ``TIC_EN``
+       is clear.
+   * - Arm close to a tic
+     - The arm's target is ``TIC_NEXT`` when the write is accepted, and
+       rounds reach the combiner a few rounds before the time base counts
+       them. An arm accepted less than 64 samples before ``TIC_NEXT`` can
+       find the tic's round already past the combiner and commit at the
+       next round instead. The specification makes the 64 samples a rule.
+   * - Reduced samples in the adaptation
+     - The update and the power estimate use the elements rounded to 2^-2
+       level and the beam at unit gain clamped to 128 levels. A beam whose
+       unit-gain output passes 128 levels (weights near 2 on strong inputs)
+       adapts on a clamped error, and elements far below a level rms are
+       resolved coarsely. Neither case was measured.
+   * - Spread of the nulling figures
+     - ``make nulling`` measures 4 ms after the 1 ms of adaptation, to keep
+       each run to a few minutes in CI. At J/N 40 dB the elements' 4-bit
+       quantization noise sits some 23 dB above the thermal noise, so even
+       the double-precision beam gives about -5 dB per 1 ms dump, and the
+       spread of each SNR estimate over 4 ms is 0.3 to 2.3 dB against the
+       0.2 dB that targets 1 and 2 ask for. At 12 ms
+       (``make nulling NULLING_MS=12``, run for one and three wideband
+       jammers) the spreads were 0.34 to 1.9 dB, so 0.2 dB needs about
+       35 ms for the best-placed satellites and several hundred ms for
+       those near a jammer's null. No such run was made. The ``top_array_null_*`` runs of targets 1 and 2 therefore
+       fail on the spread, whatever their loss and gain. In
+       ``top_array_null_wb3_large`` one satellite also loses 1.46 dB over
+       4 ms (spread 0.95 dB), and 0.44 dB over 12 ms.
+   * - Array tests not written
+     - A pairing error cannot be produced at the pins under the
+       integration rule, so no test raises one. Not written either: channels
+       of one satellite on every beam checked through the measurement
+       records of one tic across array down and up (the dumps on every beam
+       and the equal write indexes cover the alignment), FIFO overflow on
+       one element in array mode, and an access in the first cycle after
+       every element's reset together. Under Verilator only the small
+       build's array tests were run (first seeds), not the large build's.

@@ -18,7 +18,11 @@ of the front end. ``P`` is ``NUM_PORTS`` and ``E`` is ``NUM_ENGINES``.
 Front end (``grd_frontend``)
 ----------------------------
 
-Contains ``grd_ingest``, ``grd_sbuf`` and ``grd_timebase``.
+Contains ``grd_ingest``, ``grd_sbuf`` and ``grd_timebase``. The ingest is
+made of one ``grd_ingest_port`` per port (write side, FIFO, head state,
+counters, DC estimate and histogram), the array head ``grd_array_pair``, the
+shared DC-removal and blanking stages, the combiner ``grd_array`` and the
+notch and requantization tail ``grd_ingest_tail``.
 
 .. list-table::
    :header-rows: 1
@@ -70,6 +74,90 @@ Contains ``grd_ingest``, ``grd_sbuf`` and ``grd_timebase``.
        ``SBUF_RD_LAT`` (2) cycles later. ``stale`` is set when
        ``W[port] >= 256 (block + 4)`` in the request cycle. Sample ``k`` of the
        word is at bits ``[9k + 8 : 9k]``.
+   * - ``i_arr_reg_req``, ``o_arr_reg_rsp``
+     - ``reg_req_t``, ``reg_rsp_t``
+     - The 0x4000 window, passed to ``grd_array``
+   * - ``o_arr_commit``, ``o_arr_commit_index``
+     - ``[P]``, ``[P][64]``
+     - Beam commits from ``grd_array``, for the dump flag
+   * - ``o_irq_array_down``, ``o_irq_array_limit``
+     - 1, 1
+     - One-cycle causes for ``IRQ_ARRAY_DOWN`` and ``IRQ_ARRAY_LIMIT``
+
+Array head. In array mode ``grd_array_pair`` replaces the ports' own head
+slots. In the cycle of slot 2 it registers every element's next sample (tag,
+whether it is an erased sample for a drop, whether one is there at all), and
+in the cycle of slot 3 it decides: a round, discards while aligning, a drain,
+or nothing. The decision drives every port's pop, insertion and state update
+in that cycle, and the round's samples enter stage 1 in slots 0 to ``P - 1``
+of the next frame with the round's index. The ports' down pulses of the array
+are made only in a slot-3 cycle and pass a delay line of ``ARRAY_LAT + 12``
+(24) cycles, so that they reach the buffer after the last beam of the round
+before them (written ``ARRAY_LAT + 14`` cycles after its decision) and before
+the first beam of the next up period (``ARRAY_LAT + 15`` cycles after a
+decision at least a frame later). The array count goes to ``grd_timebase``
+with a valid bit while the array is down or its first round is not yet
+written, and the buffer writes a beam at the index it carries.
+
+Array combiner (``grd_array``)
+------------------------------
+
+``grd_array`` sits inside ``grd_ingest`` between pulse blanking and notch 0
+and is used only in array mode. Types are those of
+``rtl/frontend/grd_array_pkg.sv``. It contains the beam former
+(``grd_array_beam``), the weights and their delayed LMS update
+(``grd_array_lms``), the beam gains (``grd_array_gain``), the covariance
+(``grd_array_cov``) and the registers of the 0x4000 window
+(``grd_array_regs``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``i_smp``, ``o_smp``
+     - ``arr_smp_t``
+     - Element ``k`` of a round in slot ``k`` in, beam ``j`` in slot ``j``
+       out exactly ``ARRAY_LAT`` (12) cycles later, with the same index and
+       the flags of slot ``j``
+   * - ``i_array_up``, ``i_link``
+     - 1, ``arr_link_t``
+     - Array state and one-cycle events from the ingest's head
+   * - ``i_tic_next``
+     - 64
+     - ``TIC_NEXT`` of the time base, for the arm target and the snapshot
+   * - ``i_reg_req``, ``o_reg_rsp``, ``o_ctrl``
+     - ``reg_req_t``, ``reg_rsp_t``, ``arr_ctrl_t``
+     - Register window (word address) answered one cycle later, and
+       ``ARRAY_CTRL.EN`` for the ingest
+   * - ``o_commit``, ``o_commit_index``
+     - ``[P]``, ``[P][64]``
+     - One-cycle pulse when beam ``j`` commits, and the commit round's index
+       (held until the next commit)
+   * - ``o_irq_down``, ``o_irq_limit``
+     - 1, 1
+     - One-cycle causes for ``IRQ_ARRAY_DOWN`` and ``IRQ_ARRAY_LIMIT``
+
+Schedule. A round is taken in the cycle ``b`` in which its last element
+reaches the input register. Beam ``j`` is issued at ``b + 1 + j``. Its weights,
+and the history operands of its update, are picked at ``b + j`` from the
+weights' next values, so the products start from registers. Each product is
+formed as two partial products, against the weight's signed upper byte and
+unsigned lower byte. The partial products, the terms (which add the halves
+back), two adder levels, the gain shift and the rounding take one stage each,
+and a delay line brings the beam to the fixed latency. In the same issue
+slot the update of round ``m - 2`` (for round ``m`` taken at ``b``) runs for
+beam ``j`` from a history of four rounds (reduced samples, power exponent,
+reduced beams and output powers): products, sums, the normalizing shift and the
+weight add, one stage each, written at ``b + 4 + j``. The automatic gain step
+runs in two stages beside it. Both land before the beam's next issue, which
+comes no earlier than ``b + 5 + j`` because rounds are at least four cycles
+apart. A commit is decided in cycle ``b`` from a target compare registered in
+the cycle before, and loads beam ``j``'s weights and settings at the end of
+``b + j``, after the beam's update from round ``m - 3`` has been written. The
+power estimate runs in six stages after ``b``, one for each shift, add and
+compare, and the covariance in three.
 
 Engine (``grd_engine``)
 -----------------------
@@ -107,6 +195,10 @@ multiples), ``grd_pass_setup_phase`` (NCO state at the first sample) and
    * - ``o_dump_valid``, ``i_dump_ready``, ``o_dump``
      - ``dump_t``
      - Output of the engine's dump FIFO
+   * - ``i_beam_commit``, ``i_beam_commit_index``
+     - ``[4]``, ``[4][64]``
+     - One-cycle pulse of a beam commit on each port and the commit round's
+       index, for the ``BEAM_COMMIT`` dump flag (zero outside array mode)
    * - ``o_stall_count``
      - 32
      - Cycles stalled on a full dump FIFO

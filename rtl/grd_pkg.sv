@@ -36,6 +36,7 @@ package grd_pkg;
   localparam int BUF_ADDR_W = 6;
   localparam int SBUF_RD_LAT = 2;
   localparam int DROP_RUN_W = 16;
+  localparam int TAG_W = 8;
   localparam int DC_W = 16;
   localparam int DC_FRAC = 10;
   localparam int HIST_BINS = 16;
@@ -172,13 +173,16 @@ package grd_pkg;
   localparam int IRQ_PORT_DOWN = 11;
   localparam int IRQ_TIME_MARK = 12;
   localparam int IRQ_FROZEN_WRITE = 13;
-  localparam int IRQ_W = 14;
+  localparam int IRQ_ARRAY_DOWN = 14;
+  localparam int IRQ_ARRAY_LIMIT = 15;
+  localparam int IRQ_W = 16;
 
   // Dump flags
   localparam int DFLAG_SAT = 0;
   localparam int DFLAG_FIRST = 1;
   localparam int DFLAG_SHORT = 2;
   localparam int DFLAG_COMMIT = 3;
+  localparam int DFLAG_BEAM_COMMIT = 4;
   localparam int DFLAG_HOST_STEP = 5;
   localparam int DFLAG_W = 8;
 
@@ -194,6 +198,7 @@ package grd_pkg;
 
   // Asynchronous FIFO entry of one port
   typedef struct packed {
+    logic [TAG_W-1:0]      tag;
     logic [DROP_RUN_W-1:0] drops;
     logic                  mark;
     logic [RAW_W-1:0]      i;

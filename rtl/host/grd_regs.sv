@@ -44,6 +44,8 @@ module grd_regs
     input  reg_rsp_t       i_loop_rsp,
     output reg_req_t       o_acq_req,
     input  reg_rsp_t       i_acq_rsp,
+    output reg_req_t       o_arr_req,
+    input  reg_rsp_t       i_arr_rsp,
 
     // Rings
     output ring_cfg_t    [3:0]      o_ring_cfg,
@@ -72,7 +74,8 @@ module grd_regs
   localparam int FWD_CODE = 1;
   localparam int FWD_LOOP = 2;
   localparam int FWD_ACQ = 3;
-  localparam int FORWARDS = 4;
+  localparam int FWD_ARR = 4;
+  localparam int FORWARDS = 5;
 
   // Code window words, byte address bits [7:2]
   localparam logic [5:0] C_ADDR = 6'h00;
@@ -108,6 +111,7 @@ module grd_regs
   assign to_unit[FWD_LOOP] = (i_req_addr >= 16'h0800 && i_req_addr < 16'h0A00)
       || (i_req_addr >= 16'h0C00 && i_req_addr < 16'h1000);
   assign to_unit[FWD_ACQ] = i_req_addr >= 16'h0A00 && i_req_addr < 16'h0B00;
+  assign to_unit[FWD_ARR] = i_req_addr >= 16'h4000 && i_req_addr < 16'h5000;
 
   assign wr = i_req_valid && i_req_write && i_req_strb_full;
   assign rd = i_req_valid && !i_req_write;
@@ -217,7 +221,7 @@ module grd_regs
     endcase
   end
 
-  // Forwarded windows. The channel, loop and acquisition windows take word
+  // Forwarded windows. The channel, loop, acquisition and array windows take word
   // address bits [13:2], the code window its own address register.
   localparam int FWD_ADDR_W = CODE_HOST_ADDR_W;
 
@@ -244,6 +248,7 @@ module grd_regs
     fwd_rsp[FWD_CODE]  = i_code_rsp;
     fwd_rsp[FWD_LOOP]  = i_loop_rsp;
     fwd_rsp[FWD_ACQ]   = i_acq_rsp;
+    fwd_rsp[FWD_ARR]   = i_arr_rsp;
   end
 
   grd_regs_forward #(
@@ -284,6 +289,9 @@ module grd_regs
   );
   assign o_acq_req = unit_req(
       fwd_valid[FWD_ACQ], fwd_write[FWD_ACQ], fwd_req_addr[FWD_ACQ][11:0], fwd_wdata[FWD_ACQ]
+  );
+  assign o_arr_req = unit_req(
+      fwd_valid[FWD_ARR], fwd_write[FWD_ARR], fwd_req_addr[FWD_ARR][11:0], fwd_wdata[FWD_ARR]
   );
   assign o_code_req.valid = fwd_valid[FWD_CODE];
   assign o_code_req.write = fwd_write[FWD_CODE];
@@ -331,7 +339,7 @@ module grd_regs
     else $error("%m: channel controller did not answer within 8 cycles");
   a_one_window: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $onehot0({global_sel, port_sel, hist_sel, time_sel, ring_sel, code_sel, to_unit[FWD_CHAN],
-        to_unit[FWD_LOOP], to_unit[FWD_ACQ]}))
+        to_unit[FWD_LOOP], to_unit[FWD_ACQ], to_unit[FWD_ARR]}))
     else $error("%m: an address claimed by two windows");
   // verilog_format: on
 
