@@ -451,3 +451,93 @@ in the specification.
      - ``acq_boc_rule``, ``acq_boc_rule_large``, ``top_acq_boc_rule``,
        ``top_acq_boc_rule_large`` (the last two fail on the old design),
        ``top_acq_reacq_rejump``
+
+Spatial nulling
+---------------
+
+The array mode was reviewed the same way before its RTL was written, by
+working cases of the plan through the pairing, the time base and the
+adaptation. Each row has a test at the top in both builds unless it says
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - SN-1
+     - In the large build, element 2's sample domain is reset alone while the
+       others have counted 5,000,005 edges. Pairing by tag then joins element
+       2's sample t + 69 to the others' sample t for good with no error, so
+       beam 2 sits 2.1 us off the other beams and element 2 spoils the null.
+       An offset beyond the FIFOs' skew takes the array down and up without
+       end.
+     - high
+     - The core tracks whether every element's count started on one edge. A
+       reset of one element alone marks the array unpaired, which keeps it
+       down with status and interrupt until every element has been in reset
+       together, and enabling array mode while unpaired is refused.
+     - ``top_array_unpaired``, ``top_array_unpaired_large``,
+       ``top_array_review_sn1``, ``top_array_review_sn1_large`` (element reset
+       alone under traffic, then every element together)
+   * - SN-2
+     - With element 3 in reset for 2 ms no round forms and every array port
+       is down, so the time base has no live port to follow and stops for
+       65,472 samples. Tic and PPS stop, and every later PPS is 2 ms late.
+       Each enable, disable or pairing error loses samples the same way.
+     - high
+     - While the array is down the head drains every element, and the time
+       base counts the reference element's entries and drops, failing over
+       to an element whose domain is not in reset. The array resumes from
+       that count.
+     - ``top_array_tic_reset``, ``top_array_tic_reset_large``,
+       ``top_array_review_sn1_ref`` (the reference element reset, so the
+       count fails over), ``top_array_review_pairing``,
+       ``top_array_review_pairing_tic`` and their large versions
+   * - SN-3
+     - A fixed beam's four complex weights take about 100 cycles of AXI4-Lite
+       writes. For several rounds the beam runs on a torn vector that leaks
+       the jammer, each write steps every satellite's phase in mid-integration
+       with no flag, and the round where a write lands depends on bus timing,
+       so no model can follow an adaptive beam after a write.
+     - high
+     - Each beam has a shadow of its weights, mode, step and fixed gain that
+       the host writes and arms. It applies in one step at the first round at
+       or after the next tic index, a dump whose integration spans the commit
+       carries ``BEAM_COMMIT``, and the live weights are captured at each tic.
+     - ``top_array_review_commit``, ``top_array_review_commit_large``
+       (commits on a fixed and an adaptive beam with channels tracking, the
+       flags against the commit rounds), ``top_array_review_commit_down``,
+       ``top_array_beams``, ``top_array_review_regs`` (a write without
+       arming changes nothing)
+   * - SN-4
+     - On array up each port realigns to the time base within one sample, so
+       beam 0 can take index n and beam 1 index n + 1 for samples of one
+       instant. Snapshots of channels on the two beams at one tic are then
+       30.5 ns (about 9 m) apart, which software cannot see.
+     - medium
+     - The array is aligned as one port. Every beam of a round carries one
+       index and the time base counts rounds.
+     - ``top_array_review_snapshot``, ``top_array_review_snapshot_large``,
+       ``top_array_ident``, the proof ``grd_array_pair`` in ``make formal``
+       (one tag and one index in every slot of a round, small build) and its
+       assertion in simulation
+   * - SN-5
+     - Delayed LMS with D = 2 is stable only while the effective step stays
+       under about 0.62. With the power average at the thermal level and a
+       step of 2^-4, a CW jammer of 300 per element squared gives 0.88, the
+       weight error grows 11% a round for the 52 rounds that the average
+       needs to catch up, and the weights saturate. Pulses under the
+       blanking threshold do the same.
+     - medium
+     - The power estimate is the larger of the leaky average and the current
+       round's power, as a power of two, and the specification states the
+       largest stable step for the update's delay.
+     - ``top_array_step``, ``top_array_step_large``,
+       ``top_array_review_sn5``, ``top_array_review_sn5_large`` (a full-scale
+       jammer and a pulsed interferer at the largest allowed step, no weight
+       saturation, bit-exact to the model)
