@@ -1,0 +1,3 @@
+// The further array tests on the large build
+`define GRD_TOP_LARGE
+`include "tb_top_array_more.sv"
