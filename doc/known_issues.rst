@@ -215,6 +215,18 @@ reason. A test that is known to fail is listed here and in
        together. A stop longer than a FIFO's depth leaves every later round
        erased, with ``DROP_COUNT`` of the other elements rising, and no
        pairing error is raised.
+   * - Element reset alone before a core reset
+     - A core reset clears ``UNPAIRED``, but each element's count of its
+       sample-clock edges runs on through it. After a reset of one element
+       alone, a core reset therefore leaves the counts apart by the lone
+       reset while the array reads as paired. Array mode enabled after it
+       pairs that element's samples with the others' samples of another
+       instant, or leaves the element dropping at a full FIFO when the tags
+       differ by more than the FIFO holds. These are the faults that
+       ``UNPAIRED`` is there to prevent. Software that cannot tell must reset
+       every element together after a core reset before it enables array
+       mode, as ``top_array_more_core_reset`` does. This follows from the
+       specification and was not run in simulation.
    * - Element reset within a core reset
      - The core sees no sample reset while it is itself in reset, so a reset
        of one element alone that lies within a core reset, or overlaps its
@@ -259,11 +271,18 @@ reason. A test that is known to fail is listed here and in
        ``top_array_null_wb3_large`` one satellite also loses 1.46 dB over
        4 ms (spread 0.95 dB), and 0.44 dB over 12 ms.
    * - Array tests not written
-     - A pairing error cannot be produced at the pins under the
-       integration rule, so no test raises one. Not written either: channels
-       of one satellite on every beam checked through the measurement
-       records of one tic across array down and up (the dumps on every beam
-       and the equal write indexes cover the alignment), FIFO overflow on
-       one element in array mode, and an access in the first cycle after
-       every element's reset together. Under Verilator only the small
-       build's array tests were run (first seeds), not the large build's.
+     - A pairing error and a FIFO overflow on one element cannot be produced
+       at the pins under the integration rule, because every element runs
+       from one sample clock. ``top_array_review_pairing`` and the other
+       pairing cases write one entry of an element with its tag one behind,
+       and ``top_array_review_overflow`` holds an element's write side off
+       for six samples, both by forcing signals inside the design. No test
+       puts a restart mark at the head of an element's FIFO while the array
+       is up, which the specification also counts as a pairing error. In
+       ``top_array_review_snapshot`` the channels on every beam start from
+       one START and run open loop, so their snapshots share the code phase
+       whatever the beams carry. The alignment of the beams there rests on
+       the dumps, which are compared with the model. The power average is
+       not checked after a core reset (``top_array_more_core_reset``).
+       ``top_array_extra_edge`` runs on the small build only, and the large
+       build's array tests are not run under Verilator.

@@ -400,7 +400,7 @@ throughput, ``grd_gnss_large``.
      - The nulling targets (see Targets), with the weights, gains and
        snapshots of every tic and the dumps of a channel on beam 0 checked
        against the model.
-   * - ``top_array_lock``, ``top_array_lock_raw``
+   * - ``top_array_lock``, ``top_array_lock_raw`` (both builds)
      - A closed-loop channel on beam 0 tracks a 50 dB-Hz satellite with
        1 ms dumps, started on the generator's code phase, Doppler and
        carrier phase. After 12 ms a wideband jammer at J/N 30 dB comes on
@@ -416,6 +416,39 @@ throughput, ``grd_gnss_large``.
        ``CL_ON`` 35 and ``CL_OFF`` 30 dB-Hz, and ``LOSS_LIMIT`` 1. These
        runs check lock behavior, and their dumps are not compared with the
        array model.
+   * - ``top_array_more_core_reset`` (both builds)
+     - A core reset under traffic in array mode with the array's state away
+       from reset: beam 0 fixed on random weights with gain 2, the other
+       beams adaptive with automatic gain, covariance windows of 700 rounds
+       completed, a second commit of beam 0 armed for the next tic, and
+       channels on every beam running with the dump ring writing. The
+       testbench first checks that the model's weights, ``COV_SEQ`` and arm
+       are away from reset, and checks the registers and dumps against the
+       model. The reset is released with a read of ``BEAM_CFG`` of the last
+       beam and a write of ``EN`` presented in the first cycle, both taken at
+       the first edge. They go to different registers, because the order of
+       a read and a write of one register presented together is not defined.
+       Every register of the array window then reads its
+       reset value, the array comes up at once, and channels on every beam
+       across a tic match the model of identity beams with no commit. The
+       tic's snapshot holds identity weights and gain 0. Next, one element is
+       reset alone with ``EN`` set. The array goes down and ``UNPAIRED`` is
+       set, and a write of ``ARRAY_CTRL`` with ``EN`` set (and a new
+       ``PWR_SHIFT``) is refused although ``EN`` is already set. A second
+       core reset, with ``ARRAY_CTRL`` read and a shadow weight written in
+       its first cycle, clears ``UNPAIRED``, ``EN``, the flags and the
+       counters. Every element is then reset together, and the array is
+       enabled with every beam bit-exact to its element. The power average
+       after a core reset is not checked, because the rounds before the
+       first anchor are not known to the sample.
+   * - ``top_array_more_enable_tic`` (both builds)
+     - A tic and a PPS edge fall due a few samples after an array enable,
+       and again after a disable. The tic interrupt, ``TIC_COUNT`` and both
+       PPS edges follow element 0's sample count from an anchor taken with
+       the array off, within the latency of ``top_port_reset`` (and one
+       sample either way after the disable). The first round takes exactly
+       the index that the count gives, and after the disable every port
+       comes back within one sample of it.
 
 Resets
 ------
@@ -460,19 +493,26 @@ behave alike in both builds; ports 2 and 3 exist only in the large build.
      - ``top_e2e_reset_large`` (eight channels on each port)
      - ``top_port_reset_large``, as in the small build
    * - Core, array mode
-     - ``top_array_core_reset``
-     - ``top_array_core_reset`` (samples flowing, the array up)
-     - ``top_array_core_reset``: a read and a write taken at the first edge
+     - ``top_array_core_reset``, ``top_array_more_core_reset`` (both builds)
+     - ``top_array_more_core_reset`` (adaptive beams, covariance, an armed
+       shadow and channels on every beam, and again while unpaired)
+     - ``top_array_core_reset``: a read and a write taken at the first edge;
+       ``top_array_more_core_reset``: array registers read and written there
    * - Sample domain of one element alone, array mode
      - ``top_array_unpaired``, ``top_array_tic_reset`` (both builds)
-     - ``top_array_unpaired`` (channels on every beam)
-     - ``top_array_unpaired``: ``ARRAY_STATUS`` read right after the
-       release
+     - ``top_array_unpaired`` (channels on every beam),
+       ``top_array_review_sn1`` (both builds)
+     - ``top_array_review_sn1``: a read of ``ARRAY_DOWNS`` and a write of
+       ``SCRATCH`` presented in the first cycle after the release and taken
+       at the first edge, for the last element, for element 0
+       (``top_array_review_sn1_ref``) and in the large build for elements 1
+       and 2 (``top_array_review_sn1_e1_large``,
+       ``top_array_review_sn1_e2_large``)
    * - Sample domains of every element together, array mode
      - ``top_array_unpaired``, ``top_array_tic_reset``
-     - ``top_array_unpaired``
-     - Not tested: the first access is made a few samples after the
-       release
+     - ``top_array_unpaired``, ``top_array_review_sn1``
+     - ``top_array_review_sn1``: the same access after the release of
+       every element
 
 The AXI4 master has no request outstanding in the first cycle after a core
 reset, because the interconnect is reset with the core, so no response can
