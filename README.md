@@ -13,14 +13,17 @@ command ring in memory. An FFT acquisition engine searches code phase and
 Doppler and can start a channel itself. Records go to memory rings through an
 AXI4 master, and the registers sit behind an AXI4-Lite slave. At every tic
 each running channel is snapshot at the tic's sample index, and the tic's
-record set goes to a measurement ring.
+record set goes to a measurement ring. In array mode the ports become the
+elements of one antenna array, and each port's buffer carries a beam formed
+from every element with adaptive power-inversion weights, to null jammers.
 
 ```
  4 x (i_smp_clk, 4-bit I/Q)       i_time_mark          o_pps
         |                              |                  ^
  +------v------------------------------v------------------+-----+
- | grd_frontend: async FIFOs, DC removal, blanking, 2 notches,   |
- | requantization, histograms, sample buffer, time base          |
+ | grd_frontend: async FIFOs, pairing, DC removal, blanking,     |
+ | array combiner, 2 notches, requantization, histograms,        |
+ | sample buffer, time base                                      |
  +------+-----------------------+--------------------------------+
         | written samples       | 16-sample words
         v                       v
@@ -60,11 +63,13 @@ record set goes to a measurement ring.
 | Code RAM of 64 codes of 16,384 chips, overlay codes | built |
 | START, RATE and STOP with arrival checks, configuration commit | built |
 | Loop engine: Costas PLL, FLL with handover, second- and third-order carrier filters, dot-product and normalized code and subcarrier discriminators, double estimator with DLL-to-SLL correction, adaptive spacing and four-point discriminators, bump-jumping, scalar, vector and blended control | built |
-| Lock supervisor: C/N0, phase and code lock, bit synchronization, symbol synchronization on overlay codes with slips on misfits in two symbols and the symbol start in `LOCK_SYNC`, false-lock monitor on side taps in both BOC tracking modes with re-jump, stop and reacquisition request, ambiguity-valid flag on side-tap evidence | built |
+| Lock supervisor: C/N0, phase and code lock, bit synchronization, symbol synchronization on overlay codes with slips on misfits in two symbols and the symbol start in `LOCK_SYNC`, false-lock monitor on side taps in both BOC tracking modes with re-jump, stop and reacquisition request, ambiguity-valid flag on side-tap evidence, cleared on the dump that spans a host code step (`HOST_STEP`) | built |
 | Command ring reader with an idle bit and a write-pointer range check, and command sources (registers, acquisition hand-off, ring) | built |
-| FFT acquisition engine with cached code spectra, block-exponent scaling, hand-off and reacquisition queue | built |
+| FFT acquisition engine with cached code spectra, block-exponent scaling, hand-off and reacquisition queue; BOC searches below two samples a sub-chip refused with status `BOC` | built |
 | AXI4-Lite registers and interrupts, dump and acquisition rings, a dump record FIFO that rides out a 1 us write stall | built |
 | Tic measurements: snapshots at the tic's sample index, membership in sample time, stop notes, assembler with a record buffer for every member of the open tics, and measurement ring | built |
+| Array mode: element pairing by sample-clock edge tags with unpaired tracking and pairing errors, one index a round, a time base that keeps its period while the array is down | built |
+| Array combiner: one beam per port, fixed, adaptive (delayed-LMS power inversion) or frozen, with a peak-holding power estimate, saturating weights, fixed or automatic power-of-two beam gains, covariance over a window, and host shadows committed at a tic with `BEAM_COMMIT` on the spanning dumps | built |
 
 ## Running
 
@@ -75,11 +80,12 @@ record set goes to a measurement ring.
 | `make test-verilator` | The first seed of each test on Verilator, from a random initial state; the large top's tests, the strong-signal acquisition runs at the top and three other long top-level runs are left to the simulator |
 | `make coverage` | The Verilator tests with line, branch and cover-point coverage, checked against 90% and the test plan's cover points |
 | `make elab` | Synthesis reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs of ordering, loss, ownership and progress in the FIFOs, command sources, ring writer, DMA, scheduler, measurement assembler and token merge |
+| `make formal` | SymbiYosys proofs of ordering, loss, ownership and progress in the FIFOs, command sources, ring writer, DMA, scheduler, measurement assembler and token merge, and of one tag and one index in every slot of an array round |
 | `make mutants` | Deliberate one-line RTL faults run against the tests that must catch them |
 | `make snr` | Correlator SNR loss against a double-precision NumPy correlation |
 | `make loop-accuracy` | Loop jitter and bias on the correlation-level plant against the same loops in double precision, with the ambiguity-valid flag checked on every dump |
-| `make false-lock` | False-lock recovery on the correlation-level plant, 200 seeded trials in each BOC tracking mode, with the ambiguity-valid flag checked on every dump |
+| `make false-lock` | False-lock recovery on the correlation-level plant, 200 seeded trials in each BOC tracking mode and 200 double-estimator trials with four-point discriminators, with the ambiguity-valid flag checked on every dump |
+| `make nulling` | Beam 0's post-correlation SNR against a double-precision power-inversion beam of the same samples, its gain over the reference element and its settling after a jammer switches on; `NULLING_MS=N` measures N ms instead of 4 |
 | `make synth UNIT=<module> SIZE=small\|large` | Synthesis and timing at 2.5 ns on ASAP7 |
 | `make pnr UNIT=<module> SIZE=small\|large` | Synthesis, placement and routing of one unit at the WC and BC corners of ASAP7, the layout checks and the equivalence of the routed netlist with its RTL; without UNIT, every unit at its small-build size and `grd_meas_merge`, `grd_code_ram` and `grd_frontend` at their large-build size (14 layouts) |
 | `make gate-xstart` | The synthesized small top reset from unknown values, every control output checked in each cycle after reset |
