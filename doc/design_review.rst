@@ -482,8 +482,9 @@ otherwise.
        down with status and interrupt until every element has been in reset
        together, and enabling array mode while unpaired is refused.
      - ``top_array_unpaired``, ``top_array_unpaired_large``,
-       ``top_array_review_sn1``, ``top_array_review_sn1_large`` (element reset
-       alone under traffic, then every element together)
+       ``top_array_review_sn1``, ``top_array_review_sn1_large``,
+       ``top_array_review_sn1_e1_large``, ``top_array_review_sn1_e2_large``
+       (element reset alone under traffic, then every element together)
    * - SN-2
      - With element 3 in reset for 2 ms no round forms and every array port
        is down, so the time base has no live port to follow and stops for
@@ -497,7 +498,8 @@ otherwise.
      - ``top_array_tic_reset``, ``top_array_tic_reset_large``,
        ``top_array_review_sn1_ref`` (the reference element reset, so the
        count fails over), ``top_array_review_pairing``,
-       ``top_array_review_pairing_tic`` and their large versions
+       ``top_array_review_pairing_tic``, ``top_array_more_enable_tic``
+       (enable and disable) and their large versions
    * - SN-3
      - A fixed beam's four complex weights take about 100 cycles of AXI4-Lite
        writes. For several rounds the beam runs on a torn vector that leaks
