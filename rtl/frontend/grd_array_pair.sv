@@ -415,7 +415,13 @@ module grd_array_pair
       end else if (count_step) begin
         count_r <= count_r + SMP_IDX_W'(1);
       end
-      if (state_r != ARR_UP) begin
+
+      // The copy moves in the cycle that enters the down state, because the
+      // time base reads it from that state's first cycle on, and an older
+      // value would step T back
+      if (state_r == ARR_ENABLING && state_nxt == ARR_DOWN) begin
+        time_r <= i_time;
+      end else if (state_r != ARR_UP || state_nxt != ARR_UP) begin
         time_r <= count_r;
       end
     end
@@ -430,9 +436,15 @@ module grd_array_pair
       first_line_r <= '0;
       written_r    <= 1'b0;
     end else begin
-      down_line_r  <= {down_line_r[DOWN_DELAY-2:0], down_now};
-      first_line_r <= {first_line_r[DOWN_DELAY-2:0], take_round && state_r == ARR_DOWN};
-      written_r    <= state_nxt == ARR_UP && (written_r || first_line_r[DOWN_DELAY-1]);
+      down_line_r <= {down_line_r[DOWN_DELAY-2:0], down_now};
+      // A down drops the marks of rounds still on their way, because the first
+      // round of an up period that ended early must not end the next period's hold
+      if (down_now) begin
+        first_line_r <= '0;
+      end else begin
+        first_line_r <= {first_line_r[DOWN_DELAY-2:0], take_round && state_r == ARR_DOWN};
+      end
+      written_r <= state_nxt == ARR_UP && (written_r || first_line_r[DOWN_DELAY-1]);
     end
   end
 

@@ -312,6 +312,11 @@ module grd_timebase
   a_ref_preferred: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ref_up && !i_arr_valid |-> active == i_cfg.ref_port)
     else $error("%m: reference port up but not used");
+  // A failover between ports in array-off mode may move T back by a sample
+  a_time_forward: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(arr_valid_r) || $past(arr_valid_r, 2) || $past(active_r) == $past(active_r, 2)
+          |-> time_r >= $past(time_r))
+    else $error("%m: time base stepped back");
   // verilog_format: on
 
 endmodule
