@@ -103,6 +103,9 @@ module grd_array_regs
   logic        [   PWR_EXP_W-1:0]                  snap_exp_r;
   logic signed [   NUM_PORTS-1:0][BEAM_GAIN_W-1:0] snap_gain_r;
   weight_t     [   NUM_PORTS-1:0][  NUM_PORTS-1:0] snap_weight_r;
+  logic        [   SMP_IDX_W-1:0]                  stage_index_r;
+  logic signed [   NUM_PORTS-1:0][BEAM_GAIN_W-1:0] stage_gain_r;
+  weight_t     [   NUM_PORTS-1:0][  NUM_PORTS-1:0] stage_weight_r;
   logic        [COV_WINDOW_W-1:0]                  cov_window_r;
 
   // Decode
@@ -261,6 +264,19 @@ module grd_array_regs
   end
 
   // Snapshot
+  // The index, weights and gains of a snapshot are staged as they arrive and
+  // published with the power, the last of them, so that every snapshot
+  // register and SNAP_SEQ change in one cycle.
+  always_ff @(posedge i_clk) begin
+    if (i_snap_round) begin
+      stage_index_r <= i_snap_index;
+    end
+    if (i_snap_beam) begin
+      stage_gain_r[i_snap_beam_id[BEAM_W-1:0]]   <= i_snap_gain;
+      stage_weight_r[i_snap_beam_id[BEAM_W-1:0]] <= i_snap_weight;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       snap_index_r  <= '0;
@@ -269,19 +285,13 @@ module grd_array_regs
       snap_exp_r    <= '0;
       snap_gain_r   <= '0;
       snap_weight_r <= '0;
-    end else begin
-      if (i_snap_round) begin
-        snap_index_r <= i_snap_index;
-        snap_seq_r   <= snap_seq_r + 32'd1;
-      end
-      if (i_snap_beam) begin
-        snap_gain_r[i_snap_beam_id[BEAM_W-1:0]]   <= i_snap_gain;
-        snap_weight_r[i_snap_beam_id[BEAM_W-1:0]] <= i_snap_weight;
-      end
-      if (i_snap_power) begin
-        snap_power_r <= i_snap_power_avg;
-        snap_exp_r   <= i_snap_power_exp;
-      end
+    end else if (i_snap_power) begin
+      snap_index_r  <= stage_index_r;
+      snap_seq_r    <= snap_seq_r + 32'd1;
+      snap_power_r  <= i_snap_power_avg;
+      snap_exp_r    <= i_snap_power_exp;
+      snap_gain_r   <= stage_gain_r;
+      snap_weight_r <= stage_weight_r;
     end
   end
 
@@ -391,6 +401,9 @@ module grd_array_regs
   a_response_follows: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_reg_req.valid |=> o_reg_rsp.valid)
     else $error("%m: request without a response");
+  a_snap_power_last: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_snap_beam |-> !i_snap_power)
+    else $error("%m: snapshot published before its last beam");
   // verilog_format: on
 
   // Beam numbers are wider than the beam count in the small build

@@ -570,8 +570,9 @@ module tb_array #(
     end
   endtask
 
-  task automatic model_round(input int xi[P], input int xq[P], input logic erased[P],
-                             input int gap);
+  // With next_close set the next round may follow in the very next frame
+  task automatic model_round(input int xi[P], input int xq[P], input logic erased[P], input int gap,
+                             input bit next_close = 1'b0);
     int x_i[];
     int x_q[];
     int z_i[4];
@@ -590,13 +591,13 @@ module tb_array #(
       ref_wr[j][j] = 16384;
       ref_gain[j]  = 0;
     end
-    send_model_round(xi, xq, erased, gap, z_i, z_q, z_erased);
+    send_model_round(xi, xq, erased, gap, z_i, z_q, z_erased, next_close);
   endtask
 
   // As send_round, with the expected beams given
   task automatic send_model_round(input int xi[P], input int xq[P], input logic erased[P],
                                   input int gap, input int z_i[4], input int z_q[4],
-                                  input bit z_erased);
+                                  input bit z_erased, input bit next_close = 1'b0);
     repeat (gap * TDM_SLOTS) begin
       @(negedge clk);
       smp_in = '0;
@@ -629,8 +630,10 @@ module tb_array #(
       end
     end
     next_index++;
-    @(negedge clk);
-    smp_in = '0;
+    if (!next_close) begin
+      @(negedge clk);
+      smp_in = '0;
+    end
   endtask
 
   task automatic check_reg(input int offset);
@@ -780,6 +783,127 @@ module tb_array #(
     end
   endtask
 
+  // Snapshot read as software does: SNAP_SEQ polled every cycle, and once it
+  // moves, the power, a weight of the last beam and the index, then SNAP_SEQ
+  // again. Equal sequence numbers must mean one snapshot.
+  typedef struct {
+    logic [31:0] power;
+    logic [31:0] weight;
+    logic [31:0] index;
+  } snap_record_t;
+
+  snap_record_t snap_records[int unsigned];
+  bit snap_sending = 1'b0;
+  int snap_checked = 0;
+
+  task automatic snap_poll();
+    int offsets[5];
+    logic [31:0] values[5];
+    logic [31:0] seq_seen;
+    int step;
+    int pending_offset;
+    offsets        = '{'h028, 'h02C, 'h120 + 'h40 * (P - 1), 'h020, 'h028};
+    seq_seen       = '0;
+    step           = 0;
+    pending_offset = -1;
+    while (snap_sending || pending_offset != -1) begin
+      @(negedge clk);
+      if (pending_offset != -1) begin
+        values[step] = reg_rsp.rdata;
+        if (step == 0) begin
+          if (values[0] != seq_seen) begin
+            seq_seen = values[0];
+            step     = 1;
+          end
+        end else if (step < 4) begin
+          step++;
+        end else begin
+          if (values[4] == values[0] && snap_records.exists(values[0])) begin
+            snap_record_t want;
+            want = snap_records[values[0]];
+            snap_checked++;
+            if (values[1] != want.power || values[2] != want.weight || values[3] != want.index) begin
+              $error(
+                  "snapshot %0d read as one: power %0d weight 0x%08h index %0d, the model says %0d, 0x%08h and %0d",
+                  values[0], values[1], values[2], values[3], want.power, want.weight, want.index);
+              errors++;
+            end
+          end
+          step = 0;
+        end
+      end
+      reg_req = '0;
+      pending_offset = -1;
+      if (snap_sending) begin
+        reg_req.valid  = 1'b1;
+        reg_req.addr   = 12'(offsets[step] >> 2);
+        pending_offset = offsets[step];
+      end
+    end
+    reg_req = '0;
+  endtask
+
+  task automatic case_snap_seq();
+    int xi[P];
+    int xq[P];
+    logic erased[P];
+    int unsigned seq_before;
+
+    model = new(P);
+    model.reset();
+    model.tic_en     = 1'b1;
+    model.tic_first  = 1040;
+    model.tic_period = tic_period;
+    tic_next         = SMP_IDX_W'(1040);
+    next_index       = 1000;
+
+    // The last beam takes new weights at the first snapshot round
+    for (int k = 0; k < P; k++) begin
+      model_write('h100 + 'h40 * (P - 1) + 4 * k, {
+                  16'($urandom_range(32767)), 16'($urandom_range(32767))});
+    end
+    model_write('h000, 32'h0000_0081);
+    model_write('h018, 32'(1) << (P - 1));
+
+    snap_sending = 1'b1;
+    fork
+      snap_poll();
+      begin
+        for (int n = 0; n < 400; n++) begin
+          for (int k = 0; k < P; k++) begin
+            xi[k]     = rand_level();
+            xq[k]     = rand_level();
+            erased[k] = 1'b0;
+          end
+          seq_before = model.snap_seq;
+          model_round(xi, xq, erased, $urandom_range(3) == 0 ? 1 : 0);
+          if (model.snap_seq != seq_before) begin
+            snap_record_t record;
+            record.power = 32'(model.snap_power);
+            record.weight = {16'(model.snap_wi[P-1][0]), 16'(model.snap_wr[P-1][0])};
+            record.index = model.snap_index[31:0];
+            snap_records[model.snap_seq] = record;
+          end
+        end
+        drain();
+        snap_sending = 1'b0;
+      end
+    join
+    $display("snapshot reads: %0d of %0d snapshots read as one", snap_checked, model.snap_seq);
+    if (snap_checked < int'(model.snap_seq) / 2) begin
+      $error("only %0d snapshots were read as one", snap_checked);
+      errors++;
+    end
+    check_reg('h020);
+    check_reg('h028);
+    check_reg('h02C);
+    check_reg('h030);
+    for (int j = 0; j < P; j++) begin
+      check_reg('h118 + 'h40 * j);
+      for (int k = 0; k < P; k++) check_reg('h120 + 'h40 * j + 4 * k);
+    end
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -801,6 +925,8 @@ module tb_array #(
 
     if ($test$plusargs("CASE=model")) begin
       case_model();
+    end else if ($test$plusargs("CASE=snap_seq")) begin
+      case_snap_seq();
     end else begin
       case_identity();
       case_fixed_weights();
