@@ -295,7 +295,8 @@ module grd_array_lms
 
   // A commit of a beam drops its updates in flight. An update in its last
   // stage at the commit is one that lands before the commit round, so it
-  // still lands unless the commit replaces the weights.
+  // still lands unless the commit replaces the weights, and its clamps are
+  // flagged either way.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       u0_valid_r <= 1'b0;
@@ -410,7 +411,7 @@ module grd_array_lms
         if (!i_rst_n) begin
           element_sat_r[j][k] <= 1'b0;
         end else begin
-          element_sat_r[j][k] <= take && !replace
+          element_sat_r[j][k] <= take
               && (next_re[NEXT_W-1] != next_re[NEXT_W-2] || next_im[NEXT_W-1] != next_im[NEXT_W-2]);
         end
       end
@@ -424,8 +425,7 @@ module grd_array_lms
       o_sat      <= '0;
     end else begin
       for (int j = 0; j < NUM_PORTS; j++) begin
-        step_sat_r[j] <= u2_valid_r && u2_sat_r && u2_beam_r == PORT_W'(j)
-            && !(i_commit[j] && !i_commit_cfg[j].keep);
+        step_sat_r[j] <= u2_valid_r && u2_sat_r && u2_beam_r == PORT_W'(j);
         o_sat[j] <= step_sat_r[j] || |element_sat_r[j];
       end
     end

@@ -904,6 +904,79 @@ module tb_array #(
     end
   endtask
 
+  // A clamp in the update of round c - 3, which lands at the end of round c - 1,
+  // sets WEIGHT_SAT although round c commits new weights, for round c one frame
+  // after round c - 1 and for a gap between them
+  int irq_limit_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && irq_limit) irq_limit_count++;
+  end
+
+  task automatic case_sat_commit();
+    int xi[P];
+    int xq[P];
+    logic erased[P];
+    longint commit_round;
+    int irq_before;
+
+    model = new(P);
+    model.reset();
+    tic_period       = 40;
+    model.tic_en     = 1'b1;
+    model.tic_first  = 1040;
+    model.tic_period = tic_period;
+    tic_next         = SMP_IDX_W'(1040);
+    next_index       = 1000;
+
+    // Beam 1 adaptive on element 1 at STEP 0, with W[1][0] near -2 so that a
+    // step down clamps
+    for (int k = 0; k < P; k++) begin
+      model_write('h140 + 4 * k, k == 0 ? 32'h0000_8001 : (k == 1 ? 32'h0000_4000 : 32'h0));
+    end
+    model_write('h150, {11'd0, 5'd0, 3'd0, 1'b0, 4'd0, 2'd0, 2'd1, 1'b0, 1'b0, 2'd1});
+    model_write('h018, 32'h2);
+    repeat (4) @(negedge clk);
+    model_write('h000, 32'h0000_0081);
+
+    for (int gap = 0; gap < 2; gap++) begin
+      commit_round = 1040 + gap * tic_period;
+      irq_before   = irq_limit_count;
+      for (int k = 0; k < P; k++) begin
+        xi[k]     = 0;
+        xq[k]     = 0;
+        erased[k] = 1'b0;
+      end
+      while (next_index < commit_round - 3) model_round(xi, xq, erased, 0);
+      xi[0] = 1000;
+      xi[1] = 16000;
+      model_round(xi, xq, erased, 0);
+      xi[0] = 0;
+      xi[1] = 0;
+      model_round(xi, xq, erased, 0);
+      model_write('h018, 32'h2);
+      model_round(xi, xq, erased, 0, gap == 0);
+      model_round(xi, xq, erased, gap);
+      for (int n = 0; n < 4; n++) model_round(xi, xq, erased, 0);
+      drain();
+
+      if (model.weight_sat[1] != 1'b1) begin
+        $error("gap %0d: the model saw no clamp, so the case checks nothing", gap);
+        errors++;
+      end
+      check_reg('h008);
+      check_reg('h018);
+      if (irq_limit_count - irq_before != 1) begin
+        $error("gap %0d: IRQ_ARRAY_LIMIT raised %0d times, want 1", gap,
+               irq_limit_count - irq_before);
+        errors++;
+      end
+      model_write('h008, 32'h0000_000F);
+      check_reg('h008);
+    end
+    for (int k = 0; k < P; k++) check_reg('h160 + 4 * k);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -927,6 +1000,8 @@ module tb_array #(
       case_model();
     end else if ($test$plusargs("CASE=snap_seq")) begin
       case_snap_seq();
+    end else if ($test$plusargs("CASE=sat_commit")) begin
+      case_sat_commit();
     end else begin
       case_identity();
       case_fixed_weights();
