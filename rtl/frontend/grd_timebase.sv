@@ -3,10 +3,10 @@
 // The time base copies the write index of the host's reference port, or of the
 // lowest-numbered port that is up while the reference is down, and holds while
 // no port is up. While the array is down it copies the ingest's count of the
-// counting element's samples instead. Tic and PPS compare it against their next indexes in two
-// 32-bit halves over two cycles, and their 64-bit advances are split the same
-// way. A short hold after each change of a next index keeps the compare
-// pipeline from acting on a half-updated value.
+// counting element's samples instead. Tic and PPS compare it against their
+// next indexes in two 32-bit halves over two cycles. The PPS advance is split
+// the same way, and the tic advance takes its upper half from a register, so
+// that TIC_NEXT changes in one step.
 module grd_timebase
   import grd_pkg::*;
 #(
@@ -37,8 +37,9 @@ module grd_timebase
   localparam int PPS_WIDTH_W = $bits(i_cfg.pps_width);
   localparam int HOLD_W = 3;
 
-  // Cycles to wait after a next index changes: two for the split add, one more
-  // for the PPS end sum and one for the compare register.
+  // Cycles to wait after a next index changes: two for the split add or the
+  // upper half's increment, one more for the PPS end sum and one for the
+  // compare register.
   localparam logic [HOLD_W-1:0] TIC_HOLD = HOLD_W'(3);
   localparam logic [HOLD_W-1:0] PPS_HOLD = HOLD_W'(6);
 
@@ -80,7 +81,7 @@ module grd_timebase
 
   // Tic state
   logic      [  SMP_IDX_W-1:0] tic_next_r;
-  logic                        tic_carry_r;
+  logic      [     HALF_W-1:0] tic_high_next_r;
   logic      [     HOLD_W-1:0] tic_hold_r;
   half_cmp_t                   tic_cmp_r;
   logic                        tic_fire;
@@ -170,25 +171,27 @@ module grd_timebase
   assign tic_low_sum = {1'b0, tic_next_r[HALF_W-1:0]} + (HALF_W + 1)'(i_cfg.tic_period);
   assign tic_fire    = i_cfg.tic_en && tic_hold_r == '0 && reached(tic_cmp_r);
 
+  // The hold keeps a tic from firing until the upper half's increment has
+  // caught up with the last change of TIC_NEXT
+  always_ff @(posedge i_clk) begin
+    tic_high_next_r <= tic_next_r[SMP_IDX_W-1:HALF_W] + HALF_W'(1);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tic_next_r  <= SMP_IDX_W'(TIC_MIN);
-      tic_carry_r <= 1'b0;
-      tic_hold_r  <= '0;
+      tic_next_r <= SMP_IDX_W'(TIC_MIN);
+      tic_hold_r <= '0;
     end else if (i_cfg.tic_next_wr) begin
-      tic_next_r  <= {i_cfg.tic_next[SMP_IDX_W-1:2], 2'b00};
-      tic_carry_r <= 1'b0;
-      tic_hold_r  <= TIC_HOLD;
+      tic_next_r <= {i_cfg.tic_next[SMP_IDX_W-1:2], 2'b00};
+      tic_hold_r <= TIC_HOLD;
     end else if (tic_fire) begin
       tic_next_r[HALF_W-1:0] <= tic_low_sum[HALF_W-1:0];
-      tic_carry_r            <= tic_low_sum[HALF_W];
-      tic_hold_r             <= TIC_HOLD;
-    end else begin
-      tic_next_r[SMP_IDX_W-1:HALF_W] <= tic_next_r[SMP_IDX_W-1:HALF_W] + HALF_W'(tic_carry_r);
-      tic_carry_r                    <= 1'b0;
-      if (tic_hold_r != '0) begin
-        tic_hold_r <= tic_hold_r - HOLD_W'(1);
+      if (tic_low_sum[HALF_W]) begin
+        tic_next_r[SMP_IDX_W-1:HALF_W] <= tic_high_next_r;
       end
+      tic_hold_r <= TIC_HOLD;
+    end else if (tic_hold_r != '0) begin
+      tic_hold_r <= tic_hold_r - HOLD_W'(1);
     end
   end
 
@@ -312,6 +315,9 @@ module grd_timebase
   a_ref_preferred: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ref_up && !i_arr_valid |-> active == i_cfg.ref_port)
     else $error("%m: reference port up but not used");
+  a_tic_high_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tic_fire |-> tic_high_next_r == tic_next_r[SMP_IDX_W-1:HALF_W] + HALF_W'(1))
+    else $error("%m: tic advance with a stale upper half");
   // A failover between ports in array-off mode may move T back by a sample
   a_time_forward: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $past(arr_valid_r) || $past(arr_valid_r, 2) || $past(active_r) == $past(active_r, 2)

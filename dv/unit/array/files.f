@@ -4,3 +4,4 @@
 dv/model/grd_model_pkg.sv
 dv/unit/array/tb_array.sv
 dv/unit/array/tb_array_small.sv
+dv/unit/array/tb_array_tic.sv
