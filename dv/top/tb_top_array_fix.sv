@@ -87,6 +87,40 @@ module tb_top_array_fix;
     check(time_backs == 0, $sformatf("T stepped back %0d times", time_backs));
   endtask
 
+  // A restart mark on the victim at the decision at which EN is first seen cleared. That decision
+  // takes the array to disabling and is no pairing error: nothing is counted, PAIR_ERROR stays
+  // clear and no IRQ_ARRAY_DOWN is raised.
+  `define FIX_PAIR dut.u_gnss.u_frontend.u_ingest.u_pair
+
+  task automatic restart_disable_case();
+    bit [31:0] value;
+    arr_wr(ARR_CTRL, 32'h81);
+    wait_array_up();
+    wait_samples(0, 500);
+    check_ports(1, "restart at disable: up");
+    wr(REG_IRQ_STATUS, 32'hFFFF);
+    fork
+      arr_wr(ARR_CTRL, 32'h80);
+      begin
+        wait (`FIX_PAIR.en_r == 1'b0);
+        check(`FIX_PAIR.state_r == 3'd3, "restart at disable: the array left the up state before EN fell");
+        force `FIX_PAIR.snap_restart_r = NP'(1) << VICTIM;
+        wait (`FIX_PAIR.state_r != 3'd3);
+        @(negedge clk);
+        release `FIX_PAIR.snap_restart_r;
+      end
+    join
+    wait_samples(0, 200);
+    check_counts("restart at disable:");
+    arr_rd(ARR_FLAGS, value);
+    check(value[9] == 1'b0, $sformatf("restart at disable: ARRAY_FLAGS 0x%h with PAIR_ERROR", value));
+    rd(REG_IRQ_STATUS, value);
+    check(value[IRQ_ARRAY_DOWN] == 1'b0, $sformatf("restart at disable: IRQ_STATUS 0x%h with IRQ_ARRAY_DOWN", value));
+    rd(REG_ARRAY + 16'(ARR_STATUS), value);
+    check(value[0] == 1'b0, $sformatf("restart at disable: ARRAY_STATUS 0x%h", value));
+    check_ports(1, "restart at disable: array off");
+  endtask
+
   initial begin
     watchdog_cycles = 400_000;
     if (!$value$plusargs("CASE=%s", case_name)) case_name = "stale_first";
@@ -100,6 +134,7 @@ module tb_top_array_fix;
     wr(REG_IRQ_ENABLE, 32'hFFFF);
     case (case_name)
       "stale_first": stale_first_case();
+      "restart_disable": restart_disable_case();
       default: fail({"unknown case ", case_name});
     endcase
     finish_test();

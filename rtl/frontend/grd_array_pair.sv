@@ -225,7 +225,7 @@ module grd_array_pair
     if (decide) begin
       if (state_r == ARR_UP) begin
         if (restart != '0) begin
-          pair_error      = 1'b1;
+          pair_error      = en_r;
           discard_restart = restart;
         end else if (en_r && !unpaired_r && all_ready && all_has) begin
           if (tags_equal) begin
@@ -517,6 +517,9 @@ module grd_array_pair
   a_up_needs_en: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take_round |-> en_r && !unpaired_r)
     else $error("%m: round taken while disabled or unpaired");
+  a_pair_error_enabled: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_evt_pair_error |-> en_r)
+    else $error("%m: pairing error counted at a decision that disables the array");
   // verilog_format: on
 
 endmodule
