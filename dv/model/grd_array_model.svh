@@ -275,6 +275,9 @@ class grd_array_model;
       end
       en = value[0];
       pwr_shift = value[7:4];
+      // A beam still armed when EN clears commits as one armed with EN clear
+      if (!en)
+        for (int j = 0; j < int'(num_elements); j++) if (armed[j]) apply_commit(j, rounds);
       return 0;
     end
     if (offset == ARR_FLAGS) begin

@@ -977,6 +977,39 @@ module tb_array #(
     for (int k = 0; k < P; k++) check_reg('h160 + 4 * k);
   endtask
 
+  // A beam armed for a far target while EN is set commits when EN is cleared
+  task automatic case_arm_disable();
+    int xi[P];
+    int xq[P];
+    logic erased[P];
+
+    model = new(P);
+    model.reset();
+    tic_next   = SMP_IDX_W'(1_000_000);
+    next_index = 1000;
+    model_write('h000, 32'h0000_0081);
+    for (int k = 0; k < P; k++) begin
+      model_write('h100 + 4 * k, {16'($urandom_range(32767)), 16'($urandom_range(32767))});
+    end
+    model_write('h018, 32'h1);
+    for (int n = 0; n < 20; n++) begin
+      for (int k = 0; k < P; k++) begin
+        xi[k]     = rand_level();
+        xq[k]     = rand_level();
+        erased[k] = 1'b0;
+      end
+      if (n == 10) begin
+        drain();
+        check_reg('h018);
+        model_write('h000, 32'h0000_0080);
+        repeat (4) @(negedge clk);
+        check_reg('h018);
+      end
+      model_round(xi, xq, erased, 0);
+    end
+    drain();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1000,6 +1033,8 @@ module tb_array #(
       case_model();
     end else if ($test$plusargs("CASE=snap_seq")) begin
       case_snap_seq();
+    end else if ($test$plusargs("CASE=arm_disable")) begin
+      case_arm_disable();
     end else if ($test$plusargs("CASE=sat_commit")) begin
       case_sat_commit();
     end else begin
