@@ -266,6 +266,9 @@ module grd_array
       end
     end
 
+    // The hold-off counts the beam's own issues rather than rounds, so that a
+    // commit made between rounds while EN is clear also discards the updates
+    // of the two rounds before it
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         live_cfg_r[j]          <= '0;
@@ -275,7 +278,7 @@ module grd_array
         if (commit[j]) begin
           live_cfg_r[j] <= shadow_cfg[j];
           holdoff_r[j]  <= HOLDOFF_W'(LMS_DELAY);
-        end else if (round_done && holdoff_r[j] != '0) begin
+        end else if (issue_r && issue_beam_r == PORT_W'(j) && holdoff_r[j] != '0) begin
           holdoff_r[j] <= holdoff_r[j] - HOLDOFF_W'(1);
         end
       end

@@ -1010,6 +1010,39 @@ module tb_array #(
     drain();
   endtask
 
+  // A commit made while EN is clear, between two runs of rounds, discards every
+  // update of the beam that has not landed
+  task automatic case_commit_off();
+    int xi[P];
+    int xq[P];
+    logic erased[P];
+
+    model = new(P);
+    model.reset();
+    tic_next   = '1;
+    next_index = 1000;
+    model_write('h110, {11'd0, 5'd0, 3'd0, 1'b0, 4'd1, 2'd0, 2'd0, 2'd0, 2'd1});
+    model_write('h018, 32'h1);
+    repeat (4) @(negedge clk);
+    for (int n = 0; n < 40; n++) begin
+      for (int k = 0; k < P; k++) begin
+        real phase;
+        phase     = 0.07 * n + 1.3 * k;
+        xi[k]     = int'(12000.0 * $cos(phase)) + int'($urandom_range(400)) - 200;
+        xq[k]     = int'(12000.0 * $sin(phase)) + int'($urandom_range(400)) - 200;
+        erased[k] = 1'b0;
+      end
+      if (n == 20) begin
+        drain();
+        model_write('h110, {11'd0, 5'd0, 3'd0, 1'b0, 4'd1, 2'd0, 2'd0, 1'b0, 1'b1, 2'd1});
+        model_write('h018, 32'h1);
+        repeat (4) @(negedge clk);
+      end
+      model_round(xi, xq, erased, 0);
+    end
+    drain();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1033,6 +1066,8 @@ module tb_array #(
       case_model();
     end else if ($test$plusargs("CASE=snap_seq")) begin
       case_snap_seq();
+    end else if ($test$plusargs("CASE=commit_off")) begin
+      case_commit_off();
     end else if ($test$plusargs("CASE=arm_disable")) begin
       case_arm_disable();
     end else if ($test$plusargs("CASE=sat_commit")) begin
