@@ -445,11 +445,13 @@ Pairing error
   counted, the array goes down and it comes back up through aligning from
   the next decision on. A restart mark (a drop run of 65,535) at the head of
   an element's FIFO while the array is up is also a pairing error, and the
-  entry is discarded. Tags show only what the FIFOs carry. A sample clock
-  that adds or loses an edge on one element shifts that element's count for
-  good and gives no pairing error. The element's samples are then paired
-  with the other elements' samples of the instant before or after, which the
-  integration rule excludes.
+  entry is discarded. A decision at which ``EN`` is seen cleared is never a
+  pairing error. It takes the array to disabling, and neither a tag mismatch
+  nor a restart mark at it is counted. Tags show only what the FIFOs carry.
+  A sample clock that adds or loses an edge on one element shifts that
+  element's count for good and gives no pairing error. The element's samples
+  are then paired with the other elements' samples of the instant before or
+  after, which the integration rule excludes.
 
 FIFO overflow
   A sample dropped at a full FIFO is replaced by an erased sample with its
@@ -458,7 +460,10 @@ FIFO overflow
   element's port counts the drop in ``DROP_COUNT`` and sets ``OVERFLOW`` and
   ``IRQ_FIFO_OVERFLOW`` as in array-off mode. For example, if element 2 drops
   the samples of tags 40 and 41, the rounds with tags 40 and 41 are erased
-  in every beam and the round with tag 42 is normal.
+  in every beam and the round with tag 42 is normal. A restart mark that the
+  head discards, at a pairing error or while draining, is counted by the
+  element's port as in array-off mode, so ``DROP_COUNT`` rises by 65,535 and
+  ``OVERFLOW`` and ``IRQ_FIFO_OVERFLOW`` are set.
 
 Array index and time base
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -527,7 +532,22 @@ Time base
 
   Because ``T`` counts the counting element's samples as the head takes
   them, a tic whose index lies at or below the first round's index of an up
-  period fires before that round enters the combiner.
+  period fires before that round enters the combiner. No snapshot is taken
+  for such a tic, nor for a tic that fires while the array is down, because
+  ``TIC_NEXT`` has moved on before a round with the tic's index enters the
+  combiner. ``SNAP_SEQ`` then keeps its value.
+
+  ``T`` never steps back in array mode, across enabling, array down and up,
+  and disabling. The hold at the first round's index ends only when that
+  round's beams are written, also when the previous up period ended within
+  a few cycles of its own first round.
+
+  While the array is up, a sample clock that stops on any element stops the
+  rounds, and with them ``T``, the tic and PPS, until that element stops being
+  live after 2,048 cycles and the array goes down. ``T`` then catches up as the
+  head drains the samples that waited in the other elements' FIFOs. The
+  integration rule excludes a stopped clock, so the tic and PPS keep their
+  period only for the resets described in Resets in array mode.
 
 Time mark
   Beam ``j`` carries element ``j``'s time mark, so a mark on the active
@@ -648,7 +668,10 @@ The products use the top 16 bits, ``wr = WR >>> 16`` and ``wi = WI >>> 16``
 
 With identity weights and ``g = 0``, ``SR = 2^14 XI_j``, so ``ZR = XI_j``
 exactly and the beam is its element bit for bit. Array mode with fixed
-identity weights therefore writes the same buffer samples as array mode off.
+identity weights therefore writes the same buffer samples as array mode off in
+every round in which no element is erased or blanked. Array-off mode erases
+only the affected port's sample, while array mode erases the whole round, as
+the next paragraph states.
 
 A round in which any element is erased or blanked is erased in every beam
 (``erased`` set, both components 0). It still counts as a round for the
@@ -701,9 +724,12 @@ Delay. The update formed from round ``n`` is added after the beams of round
 ``n + D`` have been formed and is first used by round ``n + D + 1``, with
 ``D = 2`` (delayed LMS). Rounds are counted whether or not they are erased, and
 the delay holds whatever the spacing of the rounds in time, also across array
-down and up. Updates of one beam from successive rounds are added in round
-order. A commit of the beam discards its updates that have not landed by the
-commit round (see Commit and snapshot).
+down and up and across ``EN`` cleared and set again. The round history and
+the updates and gain steps in flight carry over, so the updates of the last
+two rounds before ``EN`` was cleared land at the first two rounds after it is
+set. Updates of one beam from successive rounds are added in round order. A
+commit of the beam discards its updates that have not landed by the commit
+round (see Commit and snapshot).
 
 Largest stable step. The weight error of each eigenvector of the input
 covariance ``R`` (eigenvalue ``lambda``) follows
@@ -750,7 +776,8 @@ the jammer's peaks, and the beam does not cancel that), and the requantizer
 then loses less at a lower loading. For Gaussian noise the requantizer loses
 at most 0.35 dB anywhere in the band. The rescale of ``AG`` at each step keeps
 the average consistent with the new gain.
-Each change adds one to the beam's ``GAIN_CHANGES`` (16 bits, wraps). A round
+Each automatic step adds one to the beam's ``GAIN_CHANGES`` (16 bits, wraps),
+and a commit that sets another gain is not counted. A round
 in which ``AG`` asks for a step past ``GAIN_MIN`` or ``GAIN_MAX`` sets the
 beam's ``GAIN_LIMIT`` flag. A commit sets ``AG = GAIN_START = 65,536`` (the
 average of a beam in the middle of the band).
@@ -798,11 +825,16 @@ commit round, the first round that enters the combiner with an index at or
 above the target. Because a round enters the combiner a few rounds before the
 time base counts it, an arm must be accepted while ``T`` is at least 64
 samples below ``TIC_NEXT``, which holds when the host arms from its tic
-interrupt with any allowed tic period. An arm whose target has already passed
-is applied at the next round. While ``EN`` of ``ARRAY_CTRL`` is clear the
-shadow is applied two core cycles after the arm is accepted, so the beams can
-be set up before array mode starts. While the array is enabled but down, an
-armed shadow waits for the first round at or above its target.
+interrupt with any allowed tic period. An arm takes part in a round's commit
+decision when it was accepted at least two core cycles before the round's last
+element enters the combiner's input register. An arm whose target has already
+passed is therefore applied at the first round that meets this. While ``EN`` of
+``ARRAY_CTRL`` is clear the shadow is applied two core cycles after the arm is
+accepted, so the beams can be set up before array mode starts. A beam that is
+still armed when ``EN`` is cleared is applied in the same way as soon as the
+clear takes effect. Neither of these commits is reported to the channels.
+While the array is enabled but down, an armed shadow waits for the first round
+at or above its target.
 
 Commit. At the commit round ``c`` of beam ``j``:
 
@@ -814,7 +846,11 @@ Commit. At the commit round ``c`` of beam ``j``:
   take the shadow's values, and ``AG = GAIN_START``.
 * The beam's updates and gain steps formed from rounds ``c - 2`` and
   ``c - 1``, which have not landed, are discarded. Those of earlier rounds
-  have landed, so a commit with ``KEEP`` keeps them in the weights.
+  have landed, so a commit with ``KEEP`` keeps them in the weights. The update
+  of round ``c - 3`` lands before the commit even when round ``c`` follows
+  round ``c - 1`` in the next frame, and a clamp in it sets ``WEIGHT_SAT``
+  also when the commit replaces the weights. For a commit made while ``EN`` is
+  clear, ``c - 2`` and ``c - 1`` are the last two rounds before the commit.
 * Round ``c``'s beam ``j`` is formed with the new settings. The first update
   from round ``c`` is first used by round ``c + 3``.
 * The beam's armed bit clears and its commit is reported to the channels of
@@ -840,10 +876,12 @@ is the snapshot round. For it the combiner copies, for every beam, the 16-bit
 weights ``wr`` and ``wi`` it used for that round (``SNAP_W``) and the gain
 exponent it used (``SNAP_GAIN``), and the power average ``A`` and exponent
 ``E`` as that round left them (``SNAP_POWER``, ``SNAP_POWER_EXP``). The round's
-index is stored in ``SNAP_INDEX`` and ``SNAP_SEQ`` is incremented. Software
-reads ``SNAP_SEQ`` before and after the snapshot registers, and equal values
-mean one snapshot. A commit round that is also the snapshot round shows the
-committed settings.
+index is stored in ``SNAP_INDEX`` and ``SNAP_SEQ`` is incremented. Every
+snapshot register and ``SNAP_SEQ`` change together in one core cycle, eight
+core cycles after the snapshot round's last element enters the combiner's
+input register. Software reads ``SNAP_SEQ`` before and after the snapshot
+registers, and equal values mean one snapshot. A commit round that is also the
+snapshot round shows the committed settings.
 Resets in array mode
 ~~~~~~~~~~~~~~~~~~~~
 
