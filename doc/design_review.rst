@@ -457,8 +457,9 @@ Spatial nulling
 
 The array mode was reviewed the same way before its RTL was written, by
 working cases of the plan through the pairing, the time base and the
-adaptation. Each row has a test at the top in both builds unless it says
-otherwise.
+adaptation. The rows from SN-6 on come from a review of the RTL against the
+specification, and SN-10 and SN-11 from the tests written for it. Each row has
+a test at the top in both builds unless it says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -541,3 +542,87 @@ otherwise.
        ``top_array_review_sn5``, ``top_array_review_sn5_large`` (a full-scale
        jammer and a pulsed interferer at the largest allowed step, no weight
        saturation, bit-exact to the model)
+   * - SN-6
+     - The combiner increments ``SNAP_SEQ`` in the cycle after the snapshot
+       round is taken, but writes ``SNAP_POWER`` six cycles and the last
+       beam's ``SNAP_W`` up to four cycles later. A host that polls
+       ``SNAP_SEQ``, then reads ``SNAP_POWER`` and ``SNAP_SEQ`` again, sees
+       equal sequence numbers around the previous snapshot's power.
+     - medium
+     - The index, weights and gains are staged as they arrive and published
+       with the power, so every snapshot register and ``SNAP_SEQ`` change in
+       one cycle.
+     - ``array_unit_snap_seq``, ``array_unit_snap_seq_small`` (unit, reads
+       ``SNAP_SEQ`` every cycle and the snapshot straight after it moves)
+   * - SN-7
+     - With rounds ``c - 1`` and ``c`` one frame apart, the update of round
+       ``c - 3`` is in its last stage in the cycle in which a commit without
+       ``KEEP`` replaces beam ``j``'s weights at round ``c``. Its clamp was
+       masked, so ``WEIGHT_SAT`` and ``IRQ_ARRAY_LIMIT`` were lost, while a
+       gap of a cycle between the rounds set them.
+     - low
+     - A clamp of the landing update sets the flags whether or not the same
+       cycle replaces the weights.
+     - ``array_unit_sat_commit``, ``array_unit_sat_commit_small`` (unit, the
+       clamp with the rounds one frame apart and with a gap)
+   * - SN-8
+     - At a sample rate near one round per frame, a pairing error four cycles
+       after the first round of an up period takes the array down, and
+       aligning brings it up again 16 cycles later. The first round's mark,
+       still on its way to the buffer, ends the next period's hold about 23
+       cycles early. ``T`` steps back to a write index two below the new
+       first round's, and the array is up with its beams written while no
+       port is up.
+     - medium
+     - A down clears the first-round marks in flight. The time base asserts
+       that ``T`` never steps back.
+     - ``top_array_fix_stale_first`` (two seeds),
+       ``top_array_fix_stale_first_large`` (every element at 95 MHz, tags
+       forced one behind on two entries two apart, four times)
+   * - SN-9
+     - The tic advance adds the carry into the upper half of ``TIC_NEXT``
+       one cycle after the lower half. An arm accepted in the cycle after a
+       tic whose advance wraps the lower half takes a target 2^32 samples in
+       the past, and the beam commits at the next round instead of at the
+       tic.
+     - low
+     - The upper half's increment is held in a register and taken in the
+       same cycle as the lower half, so ``TIC_NEXT`` changes in one step.
+     - ``array_unit_tic_carry`` (unit, the time base and the array registers,
+       an arm in each of the four cycles after such a tic)
+   * - SN-10
+     - The head's copy of the count for the time base moves only while the
+       array is not up. In the first cycle of the down state it still holds
+       an older value, the count of an earlier period (0 after reset) at the
+       end of enabling, or the first round's index of the up period that has
+       just ended, and ``T`` takes that value for one cycle. A PPS
+       can drop for a cycle and ``TB_NOW`` is not monotonic.
+     - low
+     - The copy is loaded with ``T`` at the end of enabling and moves in the
+       cycle that enters the down state.
+     - ``top_array_fix_stale_first``, ``top_array_fix_stale_first_large``
+       (``T`` checked every cycle), and the time base's assertion in every
+       test
+   * - SN-11
+     - A commit made while ``EN`` is clear sets the beam's hold-off of two
+       rounds between rounds, and the next round counts it down before its
+       own issue. The update of the last round before the commit then lands
+       at the second round after it, although the commit discards every
+       update that has not landed.
+     - low
+     - The hold-off counts the beam's own issues, so a commit between rounds
+       and a commit at a round both discard the updates of the two rounds
+       before them.
+     - ``array_unit_commit_off``, ``array_unit_commit_off_small`` (unit,
+       adaptive rounds, a commit with ``KEEP`` while ``EN`` is clear, more
+       rounds against the model)
+   * - SN-12
+     - At the decision at which ``EN`` is first seen cleared, a restart mark
+       counts as a pairing error and sets ``PAIR_ERROR``, while a tag
+       mismatch there does not. Neither raises ``IRQ_ARRAY_DOWN``, because
+       the array goes to disabling.
+     - low
+     - A restart mark is a pairing error only while ``EN`` is seen set, so
+       that decision counts nothing on either path.
+     - ``top_array_fix_restart_disable`` (small build only, a restart mark
+       forced onto that decision)
