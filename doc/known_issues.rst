@@ -215,6 +215,20 @@ reason. A test that is known to fail is listed here and in
        together. A stop longer than a FIFO's depth leaves every later round
        erased, with ``DROP_COUNT`` of the other elements rising, and no
        pairing error is raised.
+   * - Core reset into the element write side
+     - Each element's FIFO write-side reset is formed in ``grd_ingest_wr``
+       from the sample reset and the core reset with logic only. The core
+       reset's release passes a two-flop synchronizer in the sample domain,
+       but its assertion reaches the write side asynchronously. The
+       Crossings section of the architecture does not list this path, and no
+       constraint or exception covers it yet.
+   * - Forced stimulus in the array's fast-rate tests
+     - ``top_array_fix_stale_first`` makes its pairing errors by forcing a
+       tag one behind on the victim's write side, and
+       ``top_array_fix_restart_disable`` forces the head's registered restart
+       flag onto the decision at which ``EN`` is first seen cleared, because
+       the pins cannot place a restart mark on that one decision. The second
+       test therefore covers the decision, not the write side's restart mark.
    * - Element reset within a core reset
      - The core sees no sample reset while it is itself in reset, so a reset
        of one element alone that lies within a core reset, or overlaps its
