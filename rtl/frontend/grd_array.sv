@@ -1,7 +1,7 @@
 // Array combiner: one beam per port from the element samples of each round
 //
 // The elements of a round arrive one per slot and are held until the last
-// one is in. The round is then taken whole: beams leave one per slot through
+// one is in. The round is then taken whole. Beams leave one per slot through
 // the beam former, and in the same slots each beam's weight update and gain
 // step from two rounds back run, so every change lands between two rounds.
 // Commits are decided when a round is taken, and the snapshot is taken at the
@@ -477,9 +477,14 @@ module grd_array
 
   assign o_ctrl.en = en;
 
-  // The last element's erased flag is taken straight from the input stage
+  // The last element's erased flag is taken straight from the input stage,
+  // and the low bits of the biased samples are rounded away
   logic unused_collect;
   assign unused_collect = ^{collect_erased_r[NUM_PORTS-1], biased_low};
+
+  // Beam numbers are wider than the beam count in the small build
+  logic unused_beam;
+  assign unused_beam = ^{issue_beam_r};
 
   // Round checks
   // verilog_format: off
@@ -506,9 +511,5 @@ module grd_array
       |commit |-> |armed)
     else $error("%m: commit of a beam that is not armed");
   // verilog_format: on
-
-  // Beam numbers are wider than the beam count in the small build
-  logic unused_beam;
-  assign unused_beam = ^{issue_beam_r};
 
 endmodule

@@ -29,7 +29,7 @@ module grd_array_beam
     input logic                                   i_up,
     input logic        [  SMP_IDX_W-1:0]          i_index,
 
-    // Reduced beam for the adaptation, two cycles after the sums
+    // Reduced beam for the adaptation, one cycle after the sums
     output logic                          o_ya_valid,
     output logic        [     PORT_W-1:0] o_ya_beam,
     output logic        [HIST_SLOT_W-1:0] o_ya_slot,

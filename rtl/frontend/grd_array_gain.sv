@@ -121,6 +121,10 @@ module grd_array_gain
   assign o_gain    = gain_r;
   assign o_changes = changes_r;
 
+  // Beam numbers are wider than the beam count in the small build
+  logic unused_beam;
+  assign unused_beam = ^{i_issue_beam, i_power_beam};
+
   // Gain checks
   // verilog_format: off
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_check
@@ -133,9 +137,5 @@ module grd_array_gain
       else $error("%m: average lost bits in its rescale");
   end
   // verilog_format: on
-
-  // Beam numbers are wider than the beam count in the small build
-  logic unused_beam;
-  assign unused_beam = ^{i_issue_beam, i_power_beam};
 
 endmodule

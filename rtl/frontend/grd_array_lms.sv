@@ -66,7 +66,7 @@ module grd_array_lms
 
   // Live weights and their next values
   weight_acc_t [  NUM_PORTS-1:0][NUM_PORTS-1:0] weight_r;
-  weight_acc_t [  NUM_PORTS-1:0][NUM_PORTS-1:0] weight_d;
+  weight_acc_t [  NUM_PORTS-1:0][NUM_PORTS-1:0] weight_nxt;
 
   // History of the last four rounds
   logic signed [       XA_W-1:0]                hist_xa_i_r  [HIST_SLOTS][NUM_PORTS];
@@ -387,13 +387,13 @@ module grd_array_lms
       assign replace = i_commit[j] && !i_commit_cfg[j].keep;
 
       always_comb begin
-        weight_d[j][k] = weight_r[j][k];
+        weight_nxt[j][k] = weight_r[j][k];
         if (replace) begin
-          weight_d[j][k].re = {i_commit_weight[j][k].re, {WEIGHT_LOW_W{1'b0}}};
-          weight_d[j][k].im = {i_commit_weight[j][k].im, {WEIGHT_LOW_W{1'b0}}};
+          weight_nxt[j][k].re = {i_commit_weight[j][k].re, {WEIGHT_LOW_W{1'b0}}};
+          weight_nxt[j][k].im = {i_commit_weight[j][k].im, {WEIGHT_LOW_W{1'b0}}};
         end else if (take) begin
-          weight_d[j][k].re = clamp_next(next_re);
-          weight_d[j][k].im = clamp_next(next_im);
+          weight_nxt[j][k].re = clamp_next(next_re);
+          weight_nxt[j][k].im = clamp_next(next_im);
         end
       end
 
@@ -402,7 +402,7 @@ module grd_array_lms
           weight_r[j][k].re <= j == k ? WEIGHT_ACC_W'(1 << WEIGHT_ACC_FRAC) : '0;
           weight_r[j][k].im <= '0;
         end else begin
-          weight_r[j][k] <= weight_d[j][k];
+          weight_r[j][k] <= weight_nxt[j][k];
         end
       end
 
@@ -437,11 +437,15 @@ module grd_array_lms
   always_ff @(posedge i_clk) begin
     if (i_pre) begin
       for (int k = 0; k < NUM_PORTS; k++) begin
-        o_weight[k].re <= weight_d[i_pre_beam[BEAM_W-1:0]][k].re[WEIGHT_ACC_W-1-:WEIGHT_W];
-        o_weight[k].im <= weight_d[i_pre_beam[BEAM_W-1:0]][k].im[WEIGHT_ACC_W-1-:WEIGHT_W];
+        o_weight[k].re <= weight_nxt[i_pre_beam[BEAM_W-1:0]][k].re[WEIGHT_ACC_W-1-:WEIGHT_W];
+        o_weight[k].im <= weight_nxt[i_pre_beam[BEAM_W-1:0]][k].im[WEIGHT_ACC_W-1-:WEIGHT_W];
       end
     end
   end
+
+  // Beam numbers are wider than the beam count in the small build
+  logic unused_beam;
+  assign unused_beam = ^{i_ya_beam, i_issue_beam, u0_beam_r, u1_beam_r};
 
   // Update checks
   // verilog_format: off
@@ -461,9 +465,5 @@ module grd_array_lms
       pw_valid_r |-> pw_r <= POWER_SUM_W'(NUM_PORTS * 2 * 120 * 120))
     else $error("%m: round power past its bound");
   // verilog_format: on
-
-  // Beam numbers are wider than the beam count in the small build
-  logic unused_beam;
-  assign unused_beam = ^{i_ya_beam, i_issue_beam, u0_beam_r, u1_beam_r};
 
 endmodule

@@ -1,13 +1,13 @@
 // Array-mode head of the ingest: pairing, rounds, array count and up/down
 //
 // In array mode we decide for every element at once, once per frame of four
-// slots: the next sample of each element is found in the frame's third cycle
-// and registered, and in its last cycle a round is taken when every tag
-// agrees, the older samples are discarded while the array aligns, or every
-// element is drained while the array is down. A round's samples leave in the
-// next frame, element k in slot k, all with the round's index. We count the
-// samples taken from the reference element (or the lowest live one), and the
-// count feeds the time base while no beam is being written.
+// slots. The next sample of each element is found in the frame's third cycle,
+// and in its last cycle a round is taken when every tag agrees. While the
+// array aligns the older samples are discarded instead, and while it is down
+// every element is drained. A round's samples leave in the next frame, element
+// k in slot k, all with the round's index. We count the samples taken from the
+// reference element (or the lowest live one), and the count feeds the time
+// base while no beam is being written.
 module grd_array_pair
   import grd_pkg::*;
 #(

@@ -8,7 +8,7 @@ package grd_array_pkg;
   localparam int BEAM_MAX = 32767;
   localparam int TREE_WIDTH = MAX_PORTS;
 
-  // Input to beam output, in core cycles (a whole number of rounds)
+  // Input to beam output, in core cycles (three turns of the four slots)
   localparam int ARRAY_LAT = 12;
 
   // Weights: 16 bits with 14 fraction bits into the products, held with 30

@@ -393,6 +393,10 @@ module grd_array_regs
   logic unused;
   assign unused = ^{i_reg_req.addr[11:ADDR_W]};
 
+  // Beam numbers are wider than the beam count in the small build
+  logic unused_beam;
+  assign unused_beam = ^{beam, i_snap_beam_id};
+
   // Register checks
   // verilog_format: off
   a_refuse_only_writes: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -405,9 +409,5 @@ module grd_array_regs
       i_snap_beam |-> !i_snap_power)
     else $error("%m: snapshot published before its last beam");
   // verilog_format: on
-
-  // Beam numbers are wider than the beam count in the small build
-  logic unused_beam;
-  assign unused_beam = ^{beam, i_snap_beam_id};
 
 endmodule

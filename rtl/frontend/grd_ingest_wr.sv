@@ -1,14 +1,10 @@
 // Sample-domain write side of one front-end port
 //
 // Every sample clock edge out of reset offers one sample to the port's
-// asynchronous FIFO. A sample that meets a full FIFO is dropped and counted, and
-// the length of the run travels with the next accepted sample so that the core
-// can put erased samples in its place. A run of all ones marks a restart: the
-// first sample after a reset or after the core was away, which the core places
-// at the time base. Every sample also carries the low bits of the count of
-// edges since the reset release, so that the core can pair the samples of
-// array elements. The time-mark input is synchronized here and its rising
-// edge flags the sample captured two edges after the first flop saw it.
+// asynchronous FIFO. A sample that meets a full FIFO is dropped, and the
+// length of the run travels with the next accepted sample, where a run of all
+// ones marks the first sample after a reset or after the core was away. Every
+// sample also carries the low bits of its edge count for array pairing.
 module grd_ingest_wr
   import grd_pkg::*;
 (
