@@ -416,12 +416,13 @@ module grd_array_pair
         count_r <= count_r + SMP_IDX_W'(1);
       end
 
-      // The copy moves in the cycle that enters the down state, because the
-      // time base reads it from that state's first cycle on, and an older
-      // value would step T back
+      // The copy holds only while the time base reads it in the up state, and
+      // follows the count once the first round is written, because the time
+      // base reads it again from the first cycle of the down state, where an
+      // older value would step T back
       if (state_r == ARR_ENABLING && state_nxt == ARR_DOWN) begin
         time_r <= i_time;
-      end else if (state_r != ARR_UP || state_nxt != ARR_UP) begin
+      end else if (state_r != ARR_UP || written_r) begin
         time_r <= count_r;
       end
     end
