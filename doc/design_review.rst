@@ -598,8 +598,8 @@ a test at the top in both builds unless it says otherwise.
        just ended, and ``T`` takes that value for one cycle. A PPS
        can drop for a cycle and ``TB_NOW`` is not monotonic.
      - low
-     - The copy is loaded with ``T`` at the end of enabling and moves in the
-       cycle that enters the down state.
+     - The copy is loaded with ``T`` at the end of enabling and follows the
+       count except while the time base holds the first round's index.
      - ``top_array_fix_stale_first``, ``top_array_fix_stale_first_large``
        (``T`` checked every cycle), and the time base's assertion in every
        test
