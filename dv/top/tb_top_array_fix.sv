@@ -87,10 +87,12 @@ module tb_top_array_fix;
     check(time_backs == 0, $sformatf("T stepped back %0d times", time_backs));
   endtask
 
-  // A restart mark on the victim at the decision at which EN is first seen cleared. That decision
-  // takes the array to disabling and is no pairing error: nothing is counted, PAIR_ERROR stays
-  // clear and no IRQ_ARRAY_DOWN is raised.
+  // A restart mark at the head of the victim's FIFO for the decision at which EN is first seen
+  // cleared. That decision takes the array to disabling and is no pairing error, so nothing is
+  // counted, PAIR_ERROR stays clear and no IRQ_ARRAY_DOWN is raised. The heads hold still until
+  // that decision, because no decision before it takes a sample.
   `define FIX_PAIR dut.u_gnss.u_frontend.u_ingest.u_pair
+  fe_entry_t [TDM_SLOTS-1:0] forced_heads;
 
   task automatic restart_disable_case();
     bit [31:0] value;
@@ -104,10 +106,12 @@ module tb_top_array_fix;
       begin
         wait (`FIX_PAIR.en_r == 1'b0);
         check(`FIX_PAIR.state_r == 3'd3, "restart at disable: the array left the up state before EN fell");
-        force `FIX_PAIR.snap_restart_r = NP'(1) << VICTIM;
+        forced_heads = `FIX_FRONTEND.u_ingest.fifo_data;
+        forced_heads[VICTIM].drops = '1;
+        force `FIX_FRONTEND.u_ingest.fifo_data = forced_heads;
         wait (`FIX_PAIR.state_r != 3'd3);
         @(negedge clk);
-        release `FIX_PAIR.snap_restart_r;
+        release `FIX_FRONTEND.u_ingest.fifo_data;
       end
     join
     wait_samples(0, 200);
