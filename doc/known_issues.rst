@@ -225,9 +225,9 @@ reason. A test that is known to fail is listed here and in
    * - Forced stimulus in the array's fast-rate tests
      - ``top_array_fix_stale_first`` makes its pairing errors by forcing a
        tag one behind on the victim's write side, and
-       ``top_array_fix_restart_disable`` forces the head's registered restart
-       flag onto the decision at which ``EN`` is first seen cleared, because
-       the pins cannot place a restart mark on that one decision. The second
+       ``top_array_fix_restart_disable`` forces a restart mark onto the head of
+       the victim's FIFO for the decision at which ``EN`` is first seen
+       cleared, because the pins cannot place one on that decision. The second
        test therefore covers the decision, not the write side's restart mark.
    * - Element reset within a core reset
      - The core sees no sample reset while it is itself in reset, so a reset
