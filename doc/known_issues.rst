@@ -215,6 +215,7 @@ reason. A test that is known to fail is listed here and in
        together. A stop longer than a FIFO's depth leaves every later round
        erased, with ``DROP_COUNT`` of the other elements rising, and no
        pairing error is raised.
+<<<<<<< HEAD
    * - Element reset alone before a core reset
      - A core reset clears ``UNPAIRED``, but each element's count of its
        sample-clock edges runs on through it. After a reset of one element
@@ -227,6 +228,22 @@ reason. A test that is known to fail is listed here and in
        every element together after a core reset before it enables array
        mode, as ``top_array_more_core_reset`` does. This follows from the
        specification and was not run in simulation.
+=======
+   * - Core reset into the element write side
+     - Each element's FIFO write-side reset is formed in ``grd_ingest_wr``
+       from the sample reset and the core reset with logic only. The core
+       reset's release passes a two-flop synchronizer in the sample domain,
+       but its assertion reaches the write side asynchronously. The
+       Crossings section of the architecture does not list this path, and no
+       constraint or exception covers it yet.
+   * - Forced stimulus in the array's fast-rate tests
+     - ``top_array_fix_stale_first`` makes its pairing errors by forcing a
+       tag one behind on the victim's write side, and
+       ``top_array_fix_restart_disable`` forces a restart mark onto the head of
+       the victim's FIFO for the decision at which ``EN`` is first seen
+       cleared, because the pins cannot place one on that decision. The second
+       test therefore covers the decision, not the write side's restart mark.
+>>>>>>> arrfix
    * - Element reset within a core reset
      - The core sees no sample reset while it is itself in reset, so a reset
        of one element alone that lies within a core reset, or overlaps its

@@ -1,13 +1,13 @@
 // Array-mode head of the ingest: pairing, rounds, array count and up/down
 //
 // In array mode we decide for every element at once, once per frame of four
-// slots: the next sample of each element is found in the frame's third cycle
-// and registered, and in its last cycle a round is taken when every tag
-// agrees, the older samples are discarded while the array aligns, or every
-// element is drained while the array is down. A round's samples leave in the
-// next frame, element k in slot k, all with the round's index. We count the
-// samples taken from the reference element (or the lowest live one), and the
-// count feeds the time base while no beam is being written.
+// slots. The next sample of each element is found in the frame's third cycle,
+// and in its last cycle a round is taken when every tag agrees. While the
+// array aligns the older samples are discarded instead, and while it is down
+// every element is drained. A round's samples leave in the next frame, element
+// k in slot k, all with the round's index. We count the samples taken from the
+// reference element (or the lowest live one), and the count feeds the time
+// base while no beam is being written.
 module grd_array_pair
   import grd_pkg::*;
 #(
@@ -225,7 +225,7 @@ module grd_array_pair
     if (decide) begin
       if (state_r == ARR_UP) begin
         if (restart != '0) begin
-          pair_error      = 1'b1;
+          pair_error      = en_r;
           discard_restart = restart;
         end else if (en_r && !unpaired_r && all_ready && all_has) begin
           if (tags_equal) begin
@@ -415,7 +415,14 @@ module grd_array_pair
       end else if (count_step) begin
         count_r <= count_r + SMP_IDX_W'(1);
       end
-      if (state_r != ARR_UP) begin
+
+      // The copy holds only while the time base reads it in the up state, and
+      // follows the count once the first round is written, because the time
+      // base reads it again from the first cycle of the down state, where an
+      // older value would step T back
+      if (state_r == ARR_ENABLING && state_nxt == ARR_DOWN) begin
+        time_r <= i_time;
+      end else if (state_r != ARR_UP || written_r) begin
         time_r <= count_r;
       end
     end
@@ -430,9 +437,15 @@ module grd_array_pair
       first_line_r <= '0;
       written_r    <= 1'b0;
     end else begin
-      down_line_r  <= {down_line_r[DOWN_DELAY-2:0], down_now};
-      first_line_r <= {first_line_r[DOWN_DELAY-2:0], take_round && state_r == ARR_DOWN};
-      written_r    <= state_nxt == ARR_UP && (written_r || first_line_r[DOWN_DELAY-1]);
+      down_line_r <= {down_line_r[DOWN_DELAY-2:0], down_now};
+      // A down drops the marks of rounds still on their way, because the first
+      // round of an up period that ended early must not end the next period's hold
+      if (down_now) begin
+        first_line_r <= '0;
+      end else begin
+        first_line_r <= {first_line_r[DOWN_DELAY-2:0], take_round && state_r == ARR_DOWN};
+      end
+      written_r <= state_nxt == ARR_UP && (written_r || first_line_r[DOWN_DELAY-1]);
     end
   end
 
@@ -505,6 +518,9 @@ module grd_array_pair
   a_up_needs_en: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take_round |-> en_r && !unpaired_r)
     else $error("%m: round taken while disabled or unpaired");
+  a_pair_error_enabled: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_evt_pair_error |-> en_r)
+    else $error("%m: pairing error counted at a decision that disables the array");
   // verilog_format: on
 
 endmodule
