@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Prove a surviving mutant row equivalent to the design
 #
-# usage: equiv.sh ID [-t TOP] [-b] [-k MODULE]... [-s] [-d REG:COND]... [PARAM=VALUE ...]
+# usage: equiv.sh ID [-t TOP] [-b] [-k MODULE]... [-m] [-s] [-d REG:COND]... [PARAM=VALUE ...]
 # The row's file is mutated in a copy and compared with the original at the
 # parameters given (small sizes keep the proof short). RAM macros are black
 # boxes on both sides. The file is copied first, so that an edit of the tree
@@ -11,6 +11,11 @@
 #   -b      every other module below TOP is a black box on both sides, except
 #           those named by -k. The boxes are the same on both sides, so their
 #           outputs are shared and only their inputs need to be equal.
+#   -m      map unpacked arrays to registers before the nets are matched.
+#           Their read and write nets are otherwise matched by generated
+#           names, which a mutant that adds or drops an array access
+#           renumbers, so that unrelated nets are paired and the proof fails.
+#           The sequential proof always maps them.
 #   -s      sequential proof from reset, for a changed reset value, which eqy
 #           cannot show: SymbiYosys proves by a one-step induction that a
 #           miter of the two copies, reset in its first cycle and started in
@@ -27,12 +32,13 @@ root=$PWD
 table=${TABLE:-dv/mutants/mutants.tsv}
 id=$1
 shift
-top="" boxes="" keep="" sequential="" differ=()
-while getopts "t:bk:sd:" opt; do
+top="" boxes="" keep="" memories="" sequential="" differ=()
+while getopts "t:bk:msd:" opt; do
   case $opt in
     t) top=$OPTARG ;;
     b) boxes=1 ;;
     k) keep+=" $OPTARG" ;;
+    m) memories=1 ;;
     s) sequential=1 ;;
     d) differ+=("$OPTARG") ;;
     *) exit 2 ;;
@@ -67,6 +73,7 @@ read_side() { # extra file
   echo "read_slang -D SYNTHESIS $sources $1 --top $top$params --ignore-assertions$blackboxed"
   echo "blackbox fakeram_* fakeram7_* fakeregfile_*"
   echo "prep -top $top"
+  [[ -z $memories ]] || printf 'memory_map\nopt_clean\n'
 }
 cd "$work"
 export TMPDIR=/tmp
