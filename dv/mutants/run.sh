@@ -4,7 +4,8 @@
 # usage: run.sh -o OUTDIR [-j JOBS] [-t TABLE] [-u UNITS]
 # A row is killed when its test fails (its watchdog included) and survives when
 # the test passes. A row whose copy does not build, whose line is gone or whose
-# test runs out of wall-clock time is reported as such, never as killed. The run
+# test runs out of wall-clock time is reported as such, never as killed, and so
+# is a test whose log reaches its size limit before any check fails. The run
 # fails on any of these and on a survivor that the table does not waive.
 set -euo pipefail
 
@@ -22,7 +23,14 @@ if [[ ${1:-} == --row ]]; then
   # Each copy keeps only its logs, because the copies of every row with their
   # builds would fill several gigabytes
   report() {
-    cp "$copy"/build/test/"$test"/seed_*.log "$copy"/ 2> /dev/null || true
+    for log in "$copy"/build/test/"$test"/seed_*.log; do
+      [[ -f $log ]] || continue
+      if (($(stat -c %s "$log") > 2097152)); then
+        { head -c 1048576 "$log"; printf '\n[... cut to its first and last megabyte ...]\n'; tail -c 1048576 "$log"; } > "$copy/${log##*/}"
+      else
+        cp "$log" "$copy"/
+      fi
+    done
     find "$copy" -mindepth 1 -maxdepth 1 ! -name '*.log' -exec rm -rf {} +
     echo "$1|$unit|$file:$line|$test|$waiver" > "$out/$id.result"
     exit 0
@@ -44,7 +52,16 @@ if [[ ${1:-} == --row ]]; then
   (cd "$copy" && timeout -k 10 "${TEST_TIMEOUT:-900}" bash -c "$check") > "$copy/build.log" 2>&1 ||
     report "does not build"
 
-  (cd "$copy" && dv/scripts/run_tests.sh -o build/test -j 1 -t "$test") > "$copy/test.log" 2>&1 || true
+  # A seed log is stopped at LOG_LIMIT_MB, because a fault that fails an
+  # assertion in every cycle writes tens of gigabytes. A run stopped there
+  # counts as killed only if a check had failed before it.
+  limit_kb=$((${LOG_LIMIT_MB:-1024} * 1024))
+  (cd "$copy" && ulimit -f "$limit_kb" && dv/scripts/run_tests.sh -o build/test -j 1 -t "$test") > "$copy/test.log" 2>&1 || true
+  for log in "$copy"/build/test/"$test"/seed_*.log; do
+    [[ -f $log ]] && (($(stat -c %s "$log") >= limit_kb * 1024)) || continue
+    if grep -q -m 1 -E '^(\[[0-9]+\] )?ERROR:' "$log"; then report killed; fi
+    report "log limit"
+  done
   if grep -q 'timed out' "$copy/test.log"; then report "timed out"; fi
   if grep -q '^FAIL' "$copy/test.log"; then report killed; fi
   if grep -q ' passed, 0 failed$' "$copy/test.log"; then report survived; fi
