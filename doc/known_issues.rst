@@ -120,12 +120,11 @@ reason. A test that is known to fail is listed here and in
      - M104 is the table's one waived row. The reset value of the NCO's
        carrier base never reaches a valid vector, but the sequential proof of
        ``dv/mutants/equiv.sh`` also compares the vectors whose valid bit is
-       low, so it cannot close. M12 and M15 are proved at the small build's
-       sizes only, because the proof of M15 at the large build's sizes was
-       still far from done after five minutes. M02, M72, M99 and M105 are out
-       of the table because their copies do not build. ``make ci`` does not
-       run the equivalence proofs again, and ``dv/mutants/reprove.sh`` does
-       (see the verification plan).
+       low, so it cannot close. The other 108 rows are killed (91) or proved
+       equivalent (17), as ``make mutants J=3`` measured in 10 minutes. M02,
+       M72, M99 and M105 are out of the table because their copies do not
+       build. ``make ci`` does not run the equivalence proofs again, and
+       ``dv/mutants/reprove.sh`` does (see the verification plan).
    * - Layouts not run
      - Only ``grd_meas_merge``, ``grd_code_ram`` and ``grd_frontend`` are laid
        out at the large build's sizes. ``grd_host`` at the large size has more

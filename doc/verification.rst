@@ -1125,7 +1125,11 @@ runs. It prints each row's verdict and ends with the number of rows in the
 table, those left out because their unit is not enabled, and the counts of
 rows killed, proved equivalent, waived, surviving and not run. A row whose
 copy does not build, whose line is gone or whose test runs out of time counts
-as not run, and the run fails on it as on a survivor.
+as not run, and the run fails on it as on a survivor. A test's seed log is
+stopped at 1 GiB (``LOG_LIMIT_MB``), because a fault that fails an assertion
+in every cycle, such as M113 or M115, otherwise writes tens of gigabytes. A
+run stopped there counts as killed only if a check had failed before it, and
+otherwise as not run.
 
 .. list-table::
    :header-rows: 1
@@ -1135,15 +1139,15 @@ as not run, and the run fails on it as on a survivor.
      - Count
      - Rows proved or waived
    * - In the table
-     - 99
+     - 109
      -
    * - Killed by their test
-     - 83
+     - 91
      -
    * - Proved equivalent
-     - 15
-     - M07, M12, M15, M23, M34, M37, M47, M58, M68, M75, M76, M77, M78, M91
-       and M94
+     - 17
+     - M07, M12, M15, M23, M34, M37, M47, M58, M68, M75, M76, M77, M78, M91,
+       M94, M112 and M114
    * - Waived
      - 1
      - M104
@@ -1151,8 +1155,8 @@ as not run, and the run fails on it as on a survivor.
      - 0
      -
 
-These counts were measured by ``make mutants J=2`` on the whole table, which
-took 45 minutes on a machine shared with other work.
+These counts were measured by ``make mutants J=3`` on the whole table, which
+took 10 minutes on a machine shared with other work.
 
 Rows that left the table
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1234,8 +1238,8 @@ kill it. M105 gives ``param_bad_r`` a second writer in another
 No fault was redrawn or rewritten in the table's history. The old and new
 text of M43, M59 and M60 followed renamed signals (``i_best_lag`` to
 ``best_lag`` and ``token`` to ``i_token``). The test of M08, M18, M26, M43,
-M46, M56, M75, M82, M85, M87, M89, M92 and M111 was changed to a test that
-kills the row.
+M46, M56, M75, M82, M85, M87, M89, M92, M111 and M118 was changed to a test
+that kills the row.
 
 Proofs
 ~~~~~~
@@ -1248,9 +1252,20 @@ feeds only an assertion) are proved that way on ``grd_gnss`` in seconds.
 M75 is proved with ``grd_acq`` and ``grd_acq_regs`` kept, because the
 acquisition engine passes the lock supervisor's reacquisition request straight
 through, so the mutated OR has two names of one signal. M12 and M15 are proved
-on their current lines at the small build's sizes. At the large build's sizes
-the proof of M15 has 1,159 partitions and had closed 56 of them after five
-minutes, so it was stopped. M12 was not tried at those sizes.
+at both builds' sizes. At the large build's sizes their proofs took 620 s and
+567 s, so their rows name the small build's sizes, where they take about
+three minutes.
+
+An unpacked array is read as a memory, and eqy pairs the nets of its read
+and write ports by their generated names. A mutant that adds an access to an
+array renumbers those names, so the proof pairs unrelated nets and fails on a
+fault that changes nothing. With ``-m`` the arrays are mapped to registers
+before the nets are matched. M112 and M114 each add a loop pass past the end
+of their arrays and are proved that way at both builds' sizes. The simulator
+drops the extra write of M114, while the netlist that the proof reads wraps
+its index onto element 0 and writes element 0's own terms there again, and
+either reading leaves the beams unchanged. With ``-m`` the proofs of the
+killed rows M117 and M119 still fail, at ``z8_im`` and ``prod_iq_lo_r``.
 
 A changed reset value needs a sequential proof (``-s``). SymbiYosys proves by
 a one-step induction that a miter of two copies, reset in the first cycle and
@@ -1278,10 +1293,10 @@ induction, and its search finds the NCO's output to ``grd_dump_detect``
 different five cycles after reset.
 
 ``make ci`` does not run the proofs again. It trusts the command in each
-proved row, and ``dv/mutants/reprove.sh`` runs every one of them. All 15
-passed when it was last run, in 61 minutes at two jobs on a machine shared
-with other work (M12 took 19 minutes and M15 13), so the proofs are left out
-of CI.
+proved row, and ``dv/mutants/reprove.sh`` runs every one of them. All 17
+passed when they were last run, two at a time beside a mutant run on a
+machine shared with other work. They took 24 minutes between them, and the
+longest was M68 at 265 s, so the proofs are left out of CI.
 
 Drawing and shares
 ~~~~~~~~~~~~~~~~~~
@@ -1317,6 +1332,26 @@ flops instead of three) survived ``async_fifo`` at first, so its testbench now
 checks that no entry is read before its write pointer has crossed the three
 flops, which kills it. The restored rows M104 and M106 to M111 were not drawn
 and add one row to chan, two to host and four to engine.
+
+The array combiner's rows M112 to M121 were drawn once its tests passed, from
+the files ``rtl/frontend/grd_array*.sv`` and against ``top_array_beams``.
+Nine rows, its share by whole lines of the files, were drawn first with
+``LIST=<list of those files> dv/mutants/draw.sh frontend 9 2571
+top_array_beams``. Counted as above, the combiner holds 2,104 lines and the
+rest of the RTL 20,689, so at the table's 99 rows its share is ten. The tenth
+row was drawn from the same list and seed with ``FIRST_KIND=datapath`` and a
+count of one, which makes five control and five datapath faults. A first call
+that left out ``LIST`` drew from the whole unit, and its rows were discarded
+before they were committed or run.
+
+``top_array_beams`` kills seven of the ten. M113, M115 and M116 are caught by
+assertions (the loop engine's CORDIC check on the beams' dumps, and the beam
+issue check), and M117, M119, M120 and M121 by the model's compare of the
+array registers and dumps. M118 keeps every element from being found behind
+the leading one, so elements whose tags differ never align. The beams test
+never needs that, but ``top_array_review_pairing`` does, because the array
+must come back up after its pairing error, and it kills the row. M112 and
+M114 are proved equivalent (see Proofs).
 
 Not run in CI
 -------------
