@@ -1279,7 +1279,9 @@ No fault was redrawn or rewritten in the table's history. The old and new
 text of M43, M59 and M60 followed renamed signals (``i_best_lag`` to
 ``best_lag`` and ``token`` to ``i_token``). The test of M08, M18, M26, M43,
 M46, M56, M75, M82, M85, M87, M89, M92, M111 and M118 was changed to a test
-that kills the row.
+that kills the row. M120's line was rewritten when every snapshot register
+came to change in one cycle, so its fault, the inverted capture condition,
+was put on the line that now gates the capture, as for M104 to M111.
 
 Proofs
 ~~~~~~
