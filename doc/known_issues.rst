@@ -267,3 +267,18 @@ reason. A test that is known to fail is listed here and in
        one element in array mode, and an access in the first cycle after
        every element's reset together. Under Verilator only the small
        build's array tests were run (first seeds), not the large build's.
+   * - Array enable cleared while enabling
+     - When ``EN`` is cleared before the enabling state ends (16 core
+       cycles after it was set), the head goes from enabling straight to
+       disabling, where the time base follows the array count ``A``. ``A``
+       is loaded with ``T`` only at the end of enabling, so it still holds
+       its value from reset or from the last array period, and the time
+       base steps back to it (from 504 to 2 in ``top_array_enable_abort``,
+       seed 1). The ports then come up re-aligned to that index. The test
+       fails and is listed in ``dv/known_failing.list``.
+   * - Lower limit of the automatic gain
+     - An automatic gain never steps below -7 with four elements, or -6
+       with two. At those gains even full-scale elements through weights
+       near 2 keep the beam's power average below the level that steps the
+       gain down, so the limit flag at -8 cannot be raised, and
+       ``array_edges_gain`` checks the flag at the upper limit only.
