@@ -870,9 +870,10 @@ figures per file and sources annotated with their counts are left in
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, with the
 file, a piece of text of the source line and the reason. Every point that
-starts on such a line is left out. Only code that cannot be reached is
-excluded, such as the default arm of a case statement whose items cover every
-value.
+starts on such a line is left out. Only points that no run can count are
+excluded: code that cannot be reached, such as the default arm of a case
+statement whose items cover every value, and the arms that Verilator leaves
+uncounted (see Array combiner and ingest).
 
 ``make ci`` runs ``make coverage`` with ``J=7`` on 8 cores. Its last full run
 (in ``bash .ci/run`` on a clean clone of the release) merged all 166 runs:
@@ -902,6 +903,104 @@ large top, the strong-signal acquisition runs at the top or three other long
 top-level runs. The coverage step took 48.6 minutes of that run, side by
 side with the simulator's tests, and the Verilator runs of the top-level tests
 are the largest part of it (see the known issues).
+
+Array combiner and ingest
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The combiner (``grd_array*``), the ingest with its array head
+(``grd_ingest*``, ``grd_array_pair``), the time base and the sample buffer
+were measured on the tests that reach them, first seeds: the array unit
+tests, the small build's ``top_array_*`` tests, ``top_smp_basic``,
+``top_smp_overflow``, ``top_smp_dc``, ``top_timebase``, ``top_port_reset``,
+``top_core_reset``, ``top_notch_one``, ``top_notch_reset``,
+``top_meas_port_reset``, ``top_meas_stopped_clock``, ``top_meas_all_down``
+and ``top_meas_all_down_failover``. The run was
+``make test SIM=verilator COVERAGE=1 FIRST_SEED=1 T=`` with these names,
+followed by ``dv/scripts/coverage.py``, which are the two steps of
+``make coverage``. It merged 46 of 47 runs, because
+``top_array_enable_abort`` fails (see the known issues) and leaves no
+coverage file. The merge is a union, so a full ``make coverage`` can only
+raise these figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``grd_array``
+     - 100% (105 of 105)
+     - 100% (38 of 38)
+   * - ``grd_array_beam``
+     - 100% (87 of 87)
+     - 100% (10 of 10)
+   * - ``grd_array_cov``
+     - 100% (44 of 44)
+     - 100% (22 of 22)
+   * - ``grd_array_gain``
+     - 100% (36 of 36)
+     - 100% (10 of 10)
+   * - ``grd_array_lms``
+     - 100% (153 of 153)
+     - 100% (45 of 45)
+   * - ``grd_array_regs``
+     - 100% (154 of 154)
+     - 100% (55 of 55)
+   * - ``grd_array_pair``
+     - 100% (188 of 188)
+     - 98.6% (69 of 70)
+   * - ``grd_ingest``
+     - 100% (144 of 144)
+     - 98.1% (53 of 54)
+   * - ``grd_ingest_port``
+     - 100% (49 of 49)
+     - 100% (18 of 18)
+   * - ``grd_ingest_tail``
+     - 100% (33 of 33)
+     - 100% (8 of 8)
+   * - ``grd_ingest_wr``
+     - 100% (17 of 17)
+     - 100% (6 of 6)
+   * - ``grd_timebase``
+     - 100% (118 of 118)
+     - 100% (30 of 30)
+   * - ``grd_sbuf``
+     - 100% (29 of 29)
+     - 100% (10 of 10)
+   * - ``grd_sbuf_port``
+     - 100% (21 of 21)
+     - 100% (19 of 19)
+
+Verilator does not count the arms of an ``if`` that end in a ``return``
+inside a function, so their points read zero however often the arms run.
+The clamps of the beam former (``sat_beam``, ``sat_reduced``), the gains
+(``clamp_gain``), the adaptation (``sat_acc``, ``clamp_next``) and the
+requantizer (``requantize``) are written that way, and their arms are
+excluded. To see that the tests reach them, a copy of the RTL with each of
+these functions assigning a result variable instead was run once with
+coverage. The array unit tests took every arm of the first five, and
+``top_array_ident`` and ``top_array_beams`` took both clips of the
+requantizer.
+
+Two tests were written for points that no other test reached.
+``array_edges_*`` commit gains beyond both limits, hold an automatic gain at
+its upper limit and drive adaptive beams at ``STEP`` 0 until their weights
+clamp, with every beam and register checked against the model.
+``top_array_fast_*`` run one port's sample clock far above the ingest rate
+until its drop run saturates, with array mode off (the port restarts) and
+on (the restart mark is a pairing error).
+
+Two branches stay unhit. In ``grd_ingest`` and ``grd_array_pair`` a port
+that has a new entry at its FIFO's head (a restart mark, or any entry after
+a FIFO's worth of discarded ones) while the core still sees its sample
+domain in reset is left waiting. The release reaches the core through two
+flops and the entry's write pointer through three, so no simulation without
+metastability gets there. A
+synchronizer flop that resolves late in silicon can, so the arms are kept
+in the figures rather than excluded. The exit of ``grd_array_pair``'s
+enabling state on a cleared ``EN`` counts as hit only through the cycles
+before reset of runs that start from a random state, because the test that
+drives it, ``top_array_enable_abort``, fails.
 
 Targets
 -------
