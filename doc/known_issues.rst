@@ -214,7 +214,6 @@ reason. A test that is known to fail is listed here and in
        together. A stop longer than a FIFO's depth leaves every later round
        erased, with ``DROP_COUNT`` of the other elements rising, and no
        pairing error is raised.
-<<<<<<< HEAD
    * - Element reset alone before a core reset
      - A core reset clears ``UNPAIRED``, but each element's count of its
        sample-clock edges runs on through it. After a reset of one element
@@ -227,7 +226,6 @@ reason. A test that is known to fail is listed here and in
        every element together after a core reset before it enables array
        mode, as ``top_array_more_core_reset`` does. This follows from the
        specification and was not run in simulation.
-=======
    * - Core reset into the element write side
      - Each element's FIFO write-side reset is formed in ``grd_ingest_wr``
        from the sample reset and the core reset with logic only. The core
@@ -242,7 +240,6 @@ reason. A test that is known to fail is listed here and in
        the victim's FIFO for the decision at which ``EN`` is first seen
        cleared, because the pins cannot place one on that decision. The second
        test therefore covers the decision, not the write side's restart mark.
->>>>>>> arrfix
    * - Element reset within a core reset
      - The core sees no sample reset while it is itself in reset, so a reset
        of one element alone that lies within a core reset, or overlaps its
@@ -292,9 +289,10 @@ reason. A test that is known to fail is listed here and in
        from one sample clock. ``top_array_review_pairing`` and the other
        pairing cases write one entry of an element with its tag one behind,
        and ``top_array_review_overflow`` holds an element's write side off
-       for six samples, both by forcing signals inside the design. No test
-       puts a restart mark at the head of an element's FIFO while the array
-       is up, which the specification also counts as a pairing error. In
+       for six samples, both by forcing signals inside the design.
+       ``top_array_fast_array`` raises a pairing error from the pins only by
+       running one element's sample clock past the integration rule, until
+       its drop run saturates and its restart mark reaches the head. In
        ``top_array_review_snapshot`` the channels on every beam start from
        one START and run open loop, so their snapshots share the code phase
        whatever the beams carry. The alignment of the beams there rests on
@@ -302,3 +300,18 @@ reason. A test that is known to fail is listed here and in
        not checked after a core reset (``top_array_more_core_reset``).
        ``top_array_extra_edge`` runs on the small build only, and the large
        build's array tests are not run under Verilator.
+   * - Array enable cleared while enabling
+     - When ``EN`` is cleared before the enabling state ends (16 core
+       cycles after it was set), the head goes from enabling straight to
+       disabling, where the time base follows the array count ``A``. ``A``
+       is loaded with ``T`` only at the end of enabling, so it still holds
+       its value from reset or from the last array period, and the time
+       base steps back to it (from 504 to 2 in ``top_array_enable_abort``,
+       seed 1). The ports then come up re-aligned to that index. The test
+       fails and is listed in ``dv/known_failing.list``.
+   * - Lower limit of the automatic gain
+     - An automatic gain never steps below -7 with four elements, or -6
+       with two. At those gains even full-scale elements through weights
+       near 2 keep the beam's power average below the level that steps the
+       gain down, so the limit flag at -8 cannot be raised, and
+       ``array_edges_gain`` checks the flag at the upper limit only.
