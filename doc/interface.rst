@@ -591,7 +591,8 @@ moves it between the states.
      - The end of a frame with ``EN`` seen cleared
      - disabling
      - Every port goes down. For 32 core cycles the head goes on draining
-       and counting as in the down state.
+       and counting as in the down state. From enabling, ``A`` is first
+       loaded with ``T``, as at the end of enabling.
    * - disabling
      - 32 cycles passed
      - off

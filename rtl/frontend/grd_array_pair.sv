@@ -410,7 +410,7 @@ module grd_array_pair
       count_r <= '0;
       time_r  <= '0;
     end else begin
-      if (state_r == ARR_ENABLING && state_nxt == ARR_DOWN) begin
+      if (state_r == ARR_ENABLING && down_now) begin
         count_r <= i_time;
       end else if (count_step) begin
         count_r <= count_r + SMP_IDX_W'(1);
@@ -420,7 +420,7 @@ module grd_array_pair
       // follows the count once the first round is written, because the time
       // base reads it again from the first cycle of the down state, where an
       // older value would step T back
-      if (state_r == ARR_ENABLING && state_nxt == ARR_DOWN) begin
+      if (state_r == ARR_ENABLING && down_now) begin
         time_r <= i_time;
       end else if (state_r != ARR_UP || written_r) begin
         time_r <= count_r;
