@@ -458,7 +458,7 @@ Spatial nulling
 The array mode was reviewed the same way before its RTL was written, by
 working cases of the plan through the pairing, the time base and the
 adaptation. The rows from SN-6 on come from a review of the RTL against the
-specification, and SN-10 and SN-11 from the tests written for it. Each row has
+specification, and SN-10, SN-11 and SN-13 from the tests written for it. Each row has
 a test at the top in both builds unless it says otherwise.
 
 .. list-table::
@@ -628,3 +628,13 @@ a test at the top in both builds unless it says otherwise.
        that decision counts nothing on either path.
      - ``top_array_fix_restart_disable`` (small build only, a restart mark
        forced onto that decision)
+   * - SN-13
+     - ``EN`` cleared within 16 core cycles of being set takes the head from
+       enabling straight to disabling, where the time base follows the
+       array count. The count is loaded with ``T`` only at the end of
+       enabling, so it still holds its value from reset or from the last
+       array period, and ``T`` steps back (from 504 to 2 on seed 1).
+     - medium
+     - The count and its copy for the time base are loaded with ``T`` on
+       either way out of enabling.
+     - ``top_array_enable_abort`` (fails on the old design)

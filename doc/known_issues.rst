@@ -300,15 +300,6 @@ reason. A test that is known to fail is listed here and in
        not checked after a core reset (``top_array_more_core_reset``).
        ``top_array_extra_edge`` runs on the small build only, and the large
        build's array tests are not run under Verilator.
-   * - Array enable cleared while enabling
-     - When ``EN`` is cleared before the enabling state ends (16 core
-       cycles after it was set), the head goes from enabling straight to
-       disabling, where the time base follows the array count ``A``. ``A``
-       is loaded with ``T`` only at the end of enabling, so it still holds
-       its value from reset or from the last array period, and the time
-       base steps back to it (from 504 to 2 in ``top_array_enable_abort``,
-       seed 1). The ports then come up re-aligned to that index. The test
-       fails and is listed in ``dv/known_failing.list``.
    * - Lower limit of the automatic gain
      - An automatic gain never steps below -7 with four elements, or -6
        with two. At those gains even full-scale elements through weights
