@@ -637,4 +637,4 @@ a test at the top in both builds unless it says otherwise.
      - medium
      - The count and its copy for the time base are loaded with ``T`` on
        either way out of enabling.
-     - ``top_array_enable_abort`` (fails on the old design)
+     - ``top_array_enable_abort`` (small build only, fails on the old design)
