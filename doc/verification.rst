@@ -441,6 +441,15 @@ throughput, ``grd_gnss_large``.
        enabled with every beam bit-exact to its element. The power average
        after a core reset is not checked, because the rounds before the
        first anchor are not known to the sample.
+   * - ``top_array_enable_abort``
+     - ``EN`` set and cleared again within the enabling state, with a tic
+       due: ``T`` never steps back, and the ports come back up re-aligned to
+       the index that element 0's count gives.
+   * - ``top_array_fast_off``, ``top_array_fast_array``
+     - One port's sample clock far above the ingest rate until its drop run
+       saturates. Array mode off: the port restarts. Array mode on: the
+       restart mark is a pairing error, and the array comes back after every
+       element is reset together.
    * - ``top_array_more_enable_tic`` (both builds)
      - A tic and a PPS edge fall due a few samples after an array enable,
        and again after a disable. The tic interrupt, ``TIC_COUNT`` and both
@@ -958,9 +967,9 @@ and ``top_meas_all_down_failover``. The run was
 ``make test SIM=verilator COVERAGE=1 FIRST_SEED=1 T=`` with these names,
 followed by ``dv/scripts/coverage.py``, which are the two steps of
 ``make coverage``. It merged 46 of 47 runs, because
-``top_array_enable_abort`` fails (see the known issues) and leaves no
-coverage file. The merge is a union, so a full ``make coverage`` can only
-raise these figures.
+``top_array_enable_abort`` then failed on the fault that SN-13 of the design
+review has since fixed, and left no coverage file. The merge is a union, so a
+full ``make coverage`` can only raise these figures.
 
 .. list-table::
    :header-rows: 1
@@ -1038,9 +1047,10 @@ flops and the entry's write pointer through three, so no simulation without
 metastability gets there. A
 synchronizer flop that resolves late in silicon can, so the arms are kept
 in the figures rather than excluded. The exit of ``grd_array_pair``'s
-enabling state on a cleared ``EN`` counts as hit only through the cycles
-before reset of runs that start from a random state, because the test that
-drives it, ``top_array_enable_abort``, fails.
+enabling state on a cleared ``EN`` counted as hit in that run only through
+the cycles before reset of runs that start from a random state, because the
+test that drives it, ``top_array_enable_abort``, failed then. It passes since
+the fix and runs in ``make coverage``.
 
 Targets
 -------
