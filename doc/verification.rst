@@ -442,9 +442,10 @@ throughput, ``grd_gnss_large``.
        after a core reset is not checked, because the rounds before the
        first anchor are not known to the sample.
    * - ``top_array_enable_abort``
-     - ``EN`` set and cleared again within the enabling state, with a tic
-       due: ``T`` never steps back, and the ports come back up re-aligned to
-       the index that element 0's count gives.
+     - ``EN`` set and cleared again within the enabling state: ``T`` never
+       steps back, it moves with the reference port's edges to within two
+       samples, and every port goes down once, drops nothing and comes back
+       up aligned with the others.
    * - ``top_array_fast_off``, ``top_array_fast_array``
      - One port's sample clock far above the ingest rate until its drop run
        saturates. Array mode off: the port restarts. Array mode on: the
