@@ -118,6 +118,10 @@ module grd_acq_finish
   logic        [      ACQ_BAND_W-1:0] band_sum;
   logic        [ACQ_BAND_CELLS_W-1:0] band_cells;
   logic        [   POWER_SHIFT_W-1:0] shift_r;
+  logic                               exclude_hi_r;
+  logic        [        SUM_HI_W-1:0] exclude_minuend;
+  logic        [        SUM_HI_W-1:0] exclude_band;
+  logic        [          SUM_HI_W:0] exclude_diff;
   logic        [   POWER_SHIFT_W-1:0] shift_best;
 
   // Multiplier
@@ -255,15 +259,27 @@ module grd_acq_finish
     endcase
   end
 
+  // Band exclusion, one subtractor for both halves of the noise sum. The half
+  // is chosen by a flag registered from the state a cycle ahead, because the
+  // state decode in front of the subtract left it short of the cycle.
+  assign exclude_minuend = exclude_hi_r ? dividend_r[ACQ_SUM_W-1:SUM_LO_W]
+      : SUM_HI_W'(dividend_r[SUM_LO_W-1:0]);
+  assign exclude_band = exclude_hi_r ? SUM_HI_W'(band_sum >> SUM_LO_W)
+      : SUM_HI_W'(band_sum[SUM_LO_W-1:0]);
+  assign exclude_diff = {1'b0, exclude_minuend} - {1'b0, exclude_band}
+      - (SUM_HI_W + 1)'(exclude_hi_r && borrow_r);
+
   // Restoring divider step for the noise floor
   assign rem_shift = {rem_r, dividend_r[ACQ_SUM_W-1]};
 
   // Sequence
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= FIN_IDLE;
-      rec_valid_r <= 1'b0;
+      state_r      <= FIN_IDLE;
+      rec_valid_r  <= 1'b0;
+      exclude_hi_r <= 1'b0;
     end else begin
+      exclude_hi_r <= state_r == FIN_EXCLUDE_LO;
       case (state_r)
         FIN_IDLE: begin
           if (i_start) begin
@@ -384,13 +400,12 @@ module grd_acq_finish
         entry_r    <= '0;
       end
       FIN_EXCLUDE_LO: begin
-        {borrow_r, dividend_r[SUM_LO_W-1:0]} <= {1'b0, dividend_r[SUM_LO_W-1:0]}
-            - (SUM_LO_W + 1)'(band_sum[SUM_LO_W-1:0]);
+        dividend_r[SUM_LO_W-1:0] <= exclude_diff[SUM_LO_W-1:0];
+        borrow_r <= exclude_diff[SUM_HI_W];
         cells_r <= cells_r - ACQ_CELLS_W'(band_cells);
       end
       FIN_EXCLUDE_HI: begin
-        dividend_r[ACQ_SUM_W-1:SUM_LO_W] <= dividend_r[ACQ_SUM_W-1:SUM_LO_W]
-            - SUM_HI_W'(band_sum >> SUM_LO_W) - SUM_HI_W'(borrow_r);
+        dividend_r[ACQ_SUM_W-1:SUM_LO_W] <= exclude_diff[SUM_HI_W-1:0];
         entry_r <= entry_r + 1'b1;
       end
       FIN_DIVIDE: begin
@@ -570,6 +585,9 @@ module grd_acq_finish
       >= (SUM_HI_W + 1)'(band_sum >> SUM_LO_W) + (SUM_HI_W + 1)'(borrow_r)
       && cells_r != '0)
     else $error("%m: noise-floor bands larger than the noise sum or its cells");
+  a_exclude_half: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      exclude_hi_r == (state_r == FIN_EXCLUDE_HI))
+    else $error("%m: band exclusion half out of step with the sequence");
   a_start_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start |-> state_r == FIN_IDLE)
     else $error("%m: finish started while busy");
