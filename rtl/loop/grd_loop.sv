@@ -63,6 +63,7 @@ module grd_loop
   logic  [  STAGES:1][ SLOT_W-1:0]               tag;
   logic                                          done;
   logic  [SLOT_W-1:0]                            done_tag;
+  dump_t                                         done_dump_r;
 
   grd_loop_admit #(
       .NUM_ENGINES (NUM_ENGINES),
@@ -79,10 +80,17 @@ module grd_loop
       .o_stage     (stage),
       .o_tag       (tag),
       .o_done      (done),
-      .i_done_ch   (slot_dump_r[done_tag].ch)
+      .i_done_ch   (done_dump_r.ch)
   );
 
   assign done_tag = tag[ST_DONE];
+
+  // The dump at ST_DONE is read from its slot a stage ahead, to keep the slot
+  // select off the record's path into the measurements. A slot is written
+  // again only eight admissions later, so the copy still matches it.
+  always_ff @(posedge i_clk) begin
+    done_dump_r <= slot_dump_r[tag[ST_DONE-1]];
+  end
 
   // Record FIFO
   dump_rec_t record;
@@ -460,7 +468,7 @@ module grd_loop
       .i_rst_n       (i_rst_n),
       .i_done        (done),
       .i_vector      (vector),
-      .i_dump        (slot_dump_r[done_tag]),
+      .i_dump        (done_dump_r),
       .i_mag         (slot_mag_r[done_tag]),
       .i_angle       (slot_angle_r[done_tag]),
       .i_prescale    (slot_prescale_r[done_tag]),
@@ -553,6 +561,9 @@ module grd_loop
   a_lock_magnitudes: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stage[ST_LATE] |-> ##3 lock_mag_tag == $past(late_tag, 3))
     else $error("%m: lock supervisor read the magnitudes of another dump");
+  a_done_dump: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done |-> done_dump_r == slot_dump_r[done_tag])
+    else $error("%m: dump read ahead differs from its slot at ST_DONE");
   a_quiet_in_reset: assert property (@(posedge i_clk)
       !i_rst_n |-> o_dump_ready == '0 && !o_rec_valid)
     else $error("%m: a handshake signal active during reset");
