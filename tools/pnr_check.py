@@ -15,6 +15,11 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 CROSSING_BOUND = 2500.0
+# The required time of a bounded path is the bound less the capture flop's
+# setup time, which some slow-corner flops of the library give as negative, so
+# a path that carries the bound can be required a few ps past it. A required
+# time further out means that the bound did not reach the path.
+SETUP_ALLOWANCE = 20.0
 SYNC_NAME = re.compile(r"u_(wr|rd)_ptr_sync|u_mark_sync")
 
 
@@ -206,7 +211,8 @@ def main():
         faults.append("the netlist has synchronizers but no crossing flop was found")
     if flops:
         reached = {name.rsplit("/", 1)[0] for name, _, _, _ in endpoints}
-        late = [name for name, required, _, slack in endpoints if slack < 0 or required > CROSSING_BOUND]
+        late = [name for name, required, _, slack in endpoints
+                if slack < 0 or required > CROSSING_BOUND + SETUP_ALLOWANCE]
         if len(reached) != flops:
             faults.append(f"{flops} crossing flops but {len(reached)} bounded paths")
         if late:
