@@ -125,6 +125,23 @@ reason. A test that is known to fail is listed here and in
        M72, M99 and M105 are out of the table because their copies do not
        build. ``make ci`` does not run the equivalence proofs again, and
        ``dv/mutants/reprove.sh`` does (see the verification plan).
+   * - Layout estimate of the tops
+     - Synthesis's layout estimate, which ``make synth`` prints, gives
+       -26.4 ps for the small top and -29.1 ps for the large top on the
+       paths from the sample-domain reset inputs ``i_smp_rst_n`` to the first
+       flop of their synchronizers, whose input delay in the constraints
+       leaves about 66 ps. The small top's next path, inside the engine's
+       NCO, estimates +22.9 ps. ``grd_frontend``, which carries these
+       inputs, meets setup at both corners when laid out. The tops are not
+       laid out whole, so the estimate has not been checked against a
+       layout of either.
+   * - Notch product margin in the small top
+     - The small top's worst path before layout (+81.5 ps) runs through a
+       notch's stage-1 product, started by a flop of the smallest drive
+       that feeds 40 loads. The same pattern in the notch coefficient's
+       interpolation missed the large top's clock by 1.0 ps before its low
+       offset was split, and such paths move by about 100 ps between nearly
+       equal netlists.
    * - Layouts not run
      - Only ``grd_meas_merge``, ``grd_code_ram`` and ``grd_frontend`` are laid
        out at the large build's sizes. ``grd_host`` at the large size has more
