@@ -137,11 +137,11 @@ reason. A test that is known to fail is listed here and in
        layout of either.
    * - Notch product margin in the small top
      - The small top's worst path before layout (+81.5 ps) runs through a
-       notch's stage-1 product, started by a flop of the smallest drive
-       that feeds 40 loads. The same pattern in the notch coefficient's
-       interpolation missed the large top's clock by 1.0 ps before its low
-       offset was split, and such paths move by about 100 ps between nearly
-       equal netlists.
+       notch filter's gradient product, from ``s2_pf_q_r`` to
+       ``s3_grad_i_r``. The notch coefficient's interpolation product, started
+       by a flop of the smallest drive that fed 40 loads, missed the large
+       top's clock by 1.0 ps before its low offset was split, and the notch
+       paths moved by about 100 ps between nearly equal netlists.
    * - Layouts not run
      - Only ``grd_meas_merge``, ``grd_code_ram`` and ``grd_frontend`` are laid
        out at the large build's sizes. ``grd_host`` at the large size has more
