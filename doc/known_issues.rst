@@ -136,7 +136,7 @@ reason. A test that is known to fail is listed here and in
        laid out whole, so the estimate has not been checked against a
        layout of either.
    * - Notch product margin in the small top
-     - The small top's worst path before layout (+81.5 ps) runs through a
+     - The small top's worst path before layout (+76.0 ps) runs through a
        notch filter's gradient product, from ``s2_pf_q_r`` to
        ``s3_grad_i_r``. The notch coefficient's interpolation product, started
        by a flop of the smallest drive that fed 40 loads, missed the large
