@@ -315,8 +315,10 @@ reason. A test that is known to fail is listed here and in
        whatever the beams carry. The alignment of the beams there rests on
        the dumps, which are compared with the model. The power average is
        not checked after a core reset (``top_array_more_core_reset``).
-       ``top_array_extra_edge`` runs on the small build only, and the large
-       build's array tests are not run under Verilator.
+       ``top_array_extra_edge``, ``top_array_fast_off``,
+       ``top_array_fast_array`` and ``top_array_enable_abort`` run on the
+       small build only, and the large build's array tests are not run under
+       Verilator.
    * - Lower limit of the automatic gain
      - An automatic gain never steps below -7 with four elements, or -6
        with two. At those gains even full-scale elements through weights
