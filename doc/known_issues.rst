@@ -222,6 +222,8 @@ reason. A test that is known to fail is listed here and in
        A lower utilization has not been tried, and we have not checked
        whether the violations sit at the pins of the unit's RAM macros, as
        they did in ``grd_meas_merge`` before its loop fields moved to flops.
+       That run was made once, before the loop engine's done record was
+       read a stage early, and was not repeated.
    * - Array pairing outside the integration rule
      - Pairing follows each element's count of its sample-clock edges. A
        sample clock that stops, skips or adds edges on one element while
