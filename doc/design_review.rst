@@ -451,6 +451,18 @@ in the specification.
      - ``acq_boc_rule``, ``acq_boc_rule_large``, ``top_acq_boc_rule``,
        ``top_acq_boc_rule_large`` (the last two fail on the old design),
        ``top_acq_reacq_rejump``
+   * - DR-41
+     - A refused reacquisition entry starts the acquisition's finish in the
+       cycle of its request, before the cache-hit register takes that
+       request, so its record carries the cache-hit flag of the last search.
+       A BOC entry refused after a search that hit the cache gets a record
+       with ``CACHE_HIT`` set, and under Verilator's random start state
+       ``top_acq_reacq_rejump`` got one on its first refusal.
+     - low
+     - The finish takes the cache-hit flag as clear for a request that starts
+       it from the idle state.
+     - ``acq_boc_rule`` (a cache hit now comes before the refused entry, and
+       the test fails on the old design), ``top_acq_reacq_rejump``
 
 Spatial nulling
 ---------------

@@ -874,6 +874,12 @@ class grd_acq_cases extends grd_acq_checks;
     search(r, "BOC(1,1) at four samples a chip after the refusals", sat0, res, 1);
     check(res != null && res.side_made && res.side_ok, "BOC(1,1) after the refusals: side-peak test not made or failed");
 
+    // The same code again from the cache, so that the refused entry below follows a cache hit
+    r = good.copy();
+    r.start = soon(0);
+    search(r, "BOC(1,1) again from the code cache", sat0, res, 1);
+    check(res != null && res.cache_hit, "BOC(1,1) again: the code spectrum was not taken from the cache");
+
     // A reacquisition entry for a BOC(1,1) channel while the registers give two samples a chip
     r = base_request(1, sat1, 1, 1, 1, -2, 3, 1, 0);
     r.handoff_en = 1;

@@ -127,6 +127,7 @@ module grd_acq
   logic        [         DRAIN_W-1:0] drain_r;
   logic                               fin_start;
   acq_status_e                        fin_status;
+  logic                               fin_cache_hit;
   logic                               cache_valid_r;
   acq_tag_t                           cache_tag_r;
   acq_tag_t                           req_tag;
@@ -297,6 +298,10 @@ module grd_acq
       || (state_r == ACQ_DRAIN && drain_r == '0)
       || (state_r == ACQ_IDLE && request && !accept);
   assign fin_status = state_r == ACQ_IDLE ? req_status : status_r;
+
+  // A refusal starts the finish in its request's own cycle, before cache_hit_r
+  // takes the request, so its record would carry the last search's hit
+  assign fin_cache_hit = state_r != ACQ_IDLE && cache_hit_r;
 
   // Search time, from the end of the capture to the record, without the wait
   // for the hand-off verdict
@@ -520,7 +525,7 @@ module grd_acq
       .i_start        (fin_start),
       .i_status       (fin_status),
       .i_req          (req_r),
-      .i_cache_hit    (cache_hit_r),
+      .i_cache_hit    (fin_cache_hit),
       .i_peaks        (peaks),
       .i_noise_sum    (noise_sum),
       .i_side_tested  (side_tested),
