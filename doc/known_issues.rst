@@ -86,21 +86,17 @@ reason. A test that is known to fail is listed here and in
        long run of hand-offs delays the ring's commands.
    * - CI time
      - ``make ci`` aims at half an hour and misses it. The last ``bash
-       .ci/run`` on a clean clone of the release (eight cores, seven jobs,
-       nothing else running) took 57.9 minutes: lint 1.0, the simulator's tests
-       48.0 and the Verilator runs with coverage 48.6 side by side on the seven
-       job slots, synthesis lint 0.1, then the formal proofs 4.6 and the
-       mutants 4.7. The two test steps are packed tightly: their builds and
-       runs add up to 336 job-minutes (Verilator runs 157, Verilator builds 96,
-       simulator runs 83), so seven jobs cannot finish them in less than 48
-       minutes. Most of it is the Verilator runs of the top-level tests with
-       coverage on, of which the longest (``top_vector_scalar``,
-       ``top_acq_ring_wrap``, ``top_lock_symsync``, ``top_acq_reacq``,
-       ``props_top_acq_handoff``) take 8 to 13 minutes each. The small top's
-       coverage builds share the top as a hierarchical block through ccache,
-       and ``tb_top_e2e_single``, which forces signals inside the top, is built
-       whole. Reaching the half hour needs shorter Verilator top-level runs or
-       fewer of them, which was not done.
+       .ci/run`` on a clean clone (eight cores, seven jobs, nothing else
+       running) took 54.1 minutes: lint 0.4, the simulator's tests 48.9 and
+       the Verilator runs with coverage 48.4 side by side on the seven job
+       slots, then the formal proofs 2.2 and the mutants 3.1. Most of it is
+       the Verilator runs of the top-level tests with coverage on, of which
+       the longest take 8 to 13 minutes each. Reaching the half hour needs
+       shorter Verilator top-level runs or fewer of them, which was not done.
+       That run was made on the tree before the fix of DR-41, and its
+       coverage step failed on ``top_acq_reacq_rejump`` under Verilator, the
+       fault that the fix removes. The whole run was not repeated after the
+       fix.
    * - Formal proofs that are bounded, missing or simulation only
      - ``make formal`` proves the asynchronous FIFO's order in full at two
        entries of one bit, and only to 44 steps at four entries, where PDR does
