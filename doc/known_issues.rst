@@ -91,7 +91,8 @@ reason. A test that is known to fail is listed here and in
        the Verilator runs with coverage 48.4 side by side on the seven job
        slots, then the formal proofs 2.2 and the mutants 3.1. Most of it is
        the Verilator runs of the top-level tests with coverage on, of which
-       the longest take 8 to 13 minutes each. Reaching the half hour needs
+       the longest, ``top_array_lock`` and ``top_array_lock_raw``, take about
+       16 minutes each and the next four 6 to 8 minutes. Reaching the half hour needs
        shorter Verilator top-level runs or fewer of them, which was not done.
        That run was made on the tree before the fix of DR-41, and its
        coverage step failed on ``top_acq_reacq_rejump`` under Verilator, the
