@@ -124,21 +124,25 @@ reason. A test that is known to fail is listed here and in
        ``dv/mutants/reprove.sh`` does (see the verification plan).
    * - Layout estimate of the tops
      - Synthesis's layout estimate, which ``make synth`` prints, gives
-       -26.4 ps for the small top and -29.1 ps for the large top on the
+       -27.7 ps for the small top and -31.7 ps for the large top on the
        paths from the sample-domain reset inputs ``i_smp_rst_n`` to the first
        flop of their synchronizers, whose input delay in the constraints
-       leaves about 66 ps. The small top's next path, inside the engine's
-       NCO, estimates +22.9 ps. ``grd_frontend``, which carries these
+       leaves about 66 ps. ``grd_frontend``, which carries these
        inputs, meets setup at both corners when laid out. The tops are not
        laid out whole, so the estimate has not been checked against a
        layout of either.
-   * - Notch product margin in the small top
-     - The small top's worst path before layout (+76.0 ps) runs through a
-       notch filter's gradient product, from ``s2_pf_q_r`` to
-       ``s3_grad_i_r``. The notch coefficient's interpolation product, started
-       by a flop of the smallest drive that fed 40 loads, missed the large
-       top's clock by 1.0 ps before its low offset was split, and the notch
-       paths moved by about 100 ps between nearly equal netlists.
+   * - Small top margin before layout
+     - The last ``make synth UNIT=grd_gnss_small SIZE=small`` meets 2.5 ns
+       by 12.2 ps, on the lock supervisor's phase filter (``k_phase_r`` to
+       ``pf_r``), with the array's weight update next at +31.4 ps. A run a
+       few minutes earlier, on RTL that differed by one gate in the
+       acquisition engine, met it by 76.0 ps with a notch filter's gradient
+       product (``s2_pf_q_r`` to ``s3_grad_i_r``) as the worst path. The
+       notch coefficient's interpolation product, started by a flop of the
+       smallest drive that fed 40 loads, missed the large top's clock by
+       1.0 ps before its low offset was split. Such paths move by 60 to
+       100 ps between nearly equal netlists, so the small top's margin is
+       thin.
    * - Layouts not run
      - Only ``grd_meas_merge``, ``grd_code_ram`` and ``grd_frontend`` are laid
        out at the large build's sizes. ``grd_host`` at the large size has more

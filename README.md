@@ -97,28 +97,47 @@ CI runs `bash .ci/run`, which installs what the checks use and runs `make ci`.
 The tools that run each step, with their versions, are listed in
 [tools/README.rst](tools/README.rst).
 
-## Release 1.0
+## Release 1.0 and array mode
 
-This is release 1.0 of the block. Every feature in the table above is built
-and checked at the top level, and the known issues list no data loss,
-corruption or hang. Two release checks are missed and listed in the known
-issues: the large build's `grd_meas_merge` does not route clean, so `make pnr`
-does not pass as a whole, and the large top misses 2.5 ns before layout by
-28.1 ps in the loop engine's CORDIC.
+This is release 1.0 of the block with the array mode added. Every feature in
+the table above is built and checked at the top level. The known issues
+list no data loss, corruption or hang inside the specification's rules,
+but array mode pairs the elements wrongly, with no status, when one
+element's sample clock breaks the integration rule or when a core reset
+follows a lone element reset without every element then being reset
+together. Both tops meet 2.5 ns before layout,
+and each of the 14 layouts of `make pnr` passes every check with its routed
+netlist proved equal to its RTL. The array mode misses the spread condition
+of two of its targets: over the 4 ms that `make nulling` measures, the SNR
+estimates spread by more than the 0.2 dB that targets 1 and 2 ask for, so
+those runs are listed as known failures (see the known issues). A review of
+the array RTL and the tests written for it found eight faults, SN-6 to SN-13
+in the design review, and each is fixed with a test that fails on the old
+design.
 
-What was run on the release RTL:
+What was run on this RTL:
 
-- `bash .ci/run` on a clean clone (`make ci`): every step passed in 57.9
-  minutes, with 466 test runs passed and none failed on the two simulators.
-- `make pnr UNIT=<unit> SIZE=<build>` for each of the 14 layouts below, of
-  which 13 pass every check.
-- `make synth` of both tops, and `make gate-xstart` and `make gate-e2e` on
-  the small top's netlist.
+- `bash .ci/run` on a clean clone (`make ci`) of the tree before the last
+  fix, DR-41 in the design review, took 54.1 minutes. Every step passed but
+  the coverage step, which failed only on `top_acq_reacq_rejump` under
+  Verilator, the fault that DR-41 fixes: of 647 test runs on the two
+  simulators, 638 passed and 9 failed, the other 8 being the nulling runs of
+  the known failures. After the fix, `top_acq_reacq_rejump` and
+  `acq_boc_rule` pass on both simulators, and `make lint` passes. The whole
+  CI run was not repeated.
+- `make synth` of both tops.
+- `make pnr UNIT=<unit> SIZE=<build>` for each of the 14 layouts of `make
+  pnr`, one at a time. `make pnr` without UNIT runs the same layouts in turn
+  and was not run as one command.
+- `make gate-xstart` and `make gate-e2e` on the small top's netlist.
+- `dv/mutants/reprove.sh` on every proved row of the mutant table (17
+  proofs, all proved).
 
-What was not run for the release: layouts of the other units at the large
-build's sizes and of the tops whole, and gate-level runs of the large top.
-The equivalence proofs of the mutant table (`dv/mutants/reprove.sh`) were
-run during the release work and are not part of `make ci`.
+What was not run: layouts of the other units at the large build's sizes
+(`grd_loop` at its large size was laid out once and does not route clean,
+see the known issues) and of the tops whole, and gate-level runs of the
+large top. The equivalence proofs of the mutant table are not part of
+`make ci`.
 
 ## Results
 
@@ -129,21 +148,28 @@ run during the release work and are not part of `make ci`.
 | Code jitter against double precision, 35, 40 and 45 dB-Hz, 20,000 updates | within 0.022 dB in every case (limit 0.5 dB) | `make loop-accuracy` |
 | Double-estimator bias without multipath | at most 0.00028 chips (limit 0.002) | `make loop-accuracy` |
 | False-lock recovery, BOCs(1,1), 200 trials per mode | double estimator 98.5%, bump-jumping 98.0% corrected within 200 updates (target 95% each); no dump with the ambiguity-valid flag set half a sub-chip or more off | `make false-lock` |
+| The same double-estimator trials with four-point discriminators | 97.5% corrected within 200 updates (printed, not held to a target); no dump with the ambiguity-valid flag set half a sub-chip or more off | `make false-lock` |
+| Bump-jumping channel given a one-chip code step in mid-track | the ambiguity-valid flag is clear on the dump that spans the step, and the monitor re-jumps to the right peak | `make test T=top_track_bj_code_step` |
+| BOC(1,1) search at two samples a chip | refused with status `BOC` in both builds, by `GO` and by a reacquisition entry | `make test T=top_acq_boc_rule,top_acq_boc_rule_large` |
 | Symbol synchronization at 35 dB-Hz, overlays of 25 and 100 | every search within the specification's bound; 4 false slips in 19,305 counting dumps at the right alignment (specification's figure 19.8) | `make test T=lock_symsync_noise` |
 | Large build, 96 channels for 10 ms with the loops closed | no overrun, no drop, worst wait for a pass 1,506 cycles (budget 3,620) | `make test T=perf_loop_10ms` |
 | CW tone on one port, notch at radius 6 | 37.9 dB down, as the double-precision model | `make test T=top_notch_one` |
 | Acquisition search time, C/A-like code | 199,994 cycles small, 107,140 large, inside the specification's formula | `make test T=top_acq_time,top_acq_time_large` |
 | Acquisition of strong signals, BPSK and BOC(1,1) at 45, 55 and 60 dB-Hz | no clipped cell, code phase and Doppler found, side-peak test passed on the BOC main peak, in both builds | `make test T=acq_strong,acq_strong_large` |
 | Records under write backpressure, write channel held for a 1 ms tic period | every snapshot and dump record delivered, in both builds | `make test T=top_meas_hold_period,top_meas_hold_period_large,top_dump_burst,top_dump_burst_large` |
-| Worst setup slack at 2.5 ns before layout, small top | +134.1 ps, no failing endpoint, 518,965 cells | `make synth UNIT=grd_gnss_small SIZE=small` |
-| Worst setup slack at 2.5 ns before layout, large top | **-28.1 ps**, 3 failing endpoints in the loop engine's CORDIC, 1,123,826 cells (see the known issues) | `make synth UNIT=grd_gnss_large SIZE=large` |
+| Nulling target 1: SNR of beam 0 against the double-precision power-inversion beam, 1 ms after identity weights, every 45 dB-Hz satellite 30 degrees or more from the jammers | **missed on the estimate spread**: losses -0.37 to 0.90 dB for one and two wideband jammers and CW jammers at J/N 30 and 40 dB, and up to 1.46 dB for three wideband jammers (0.44 dB over 12 ms), within 1 dB but with spreads of 0.4 to 2.9 dB over 4 ms against the 0.2 dB asked for | `make nulling` (4 ms), `make nulling NULLING_MS=12` |
+| Nulling target 2: gain over the reference element, one wideband jammer at J/N 40 dB | 15.7 to 22.0 dB over the four satellites (target 15 dB), **missed on the estimate spread** (0.7 to 2.3 dB over 4 ms) | `make nulling` |
+| Nulling target 3: beam 0's output power after a jammer at J/N 40 dB switches on | within 1 dB of its final value 0.031 ms after the switch (target 1 ms) | `make nulling` |
+| Channel at 50 dB-Hz through a jammer at J/N 30 dB switched on mid-track | keeps code and phase lock on an adaptive beam 0 and loses them on the raw element, in both builds | `make test T=top_array_lock,top_array_lock_raw,top_array_lock_large,top_array_lock_raw_large` |
+| Worst setup slack at 2.5 ns before layout, small top | +12.2 ps, no failing endpoint, 551,028 cells (worst path in the lock supervisor's phase filter, see the known issues) | `make synth UNIT=grd_gnss_small SIZE=small` |
+| Worst setup slack at 2.5 ns before layout, large top | +124.7 ps, no failing endpoint, 1,260,888 cells | `make synth UNIT=grd_gnss_large SIZE=large` |
 | Gate level, small top from unknown values | 13 control outputs known in each of 4,096 cycles after reset | `make gate-xstart` |
 | Gate level, `top_e2e` on the synthesized small top | passes, 67 dump records checked, 198,677 core cycles (seed 1) | `make gate-e2e` |
-| Layout of the units at WC and BC | 13 of 14 layouts pass every check; `grd_meas_merge` at the large size leaves 9 router DRC violations (see below) | `make pnr UNIT=<unit> SIZE=<build>` |
-| Formal proofs at small sizes | 25 tasks pass: 13 full proofs (among them the asynchronous FIFO at two entries, the scheduler on two ports and the token merge's passage at two channels on two engines), 2 bounded (the four-entry asynchronous FIFO to 44 steps, the closing record's 64-cycle bound at three channels to 36 steps), 10 cover tasks | `make formal` |
-| Line and branch coverage of the Verilator runs | 97.6% of lines, 97.8% of branches (goal 90%), all 40 cover points hit | `make coverage` |
-| Mutants (deliberate test bugs) | 92 rows: 77 killed, 13 proved equivalent, 2 waived, none surviving | `make mutants` |
-| CI time, eight cores, seven jobs | 57.9 minutes (aim 30), every step passing | `make ci` |
+| Layout of the units at WC and BC | all 14 layouts pass every check, with every routed netlist proved equal to its RTL (table below) | `make pnr UNIT=<unit> SIZE=<build>` |
+| Formal proofs at small sizes | 27 tasks pass: 14 full proofs (among them the asynchronous FIFO at two entries, the scheduler on two ports, the token merge's passage at two channels on two engines and one tag and one index in every slot of an array round), 2 bounded (the four-entry asynchronous FIFO to 44 steps, the closing record's 64-cycle bound at three channels to 36 steps), 11 cover tasks | `make formal` |
+| Line and branch coverage of the Verilator runs | 98.4% of lines, 98.1% of branches (goal 90%), all 40 cover points hit, over 218 of 220 runs (the two that failed left no coverage file) | `make coverage` |
+| Mutants (deliberate test bugs) | 109 rows: 91 killed, 17 proved equivalent, 1 waived, none surviving | `make mutants` |
+| CI time, eight cores, seven jobs | 54.1 minutes (aim 30); every step passed but coverage, as above | `make ci` |
 
 ### Layout of the units
 
@@ -151,8 +177,8 @@ The tops are too large to lay out whole, so each unit that `grd_gnss`
 instantiates is laid out on its own at its build's parameters
 (`syn/units.list`), at the slow (WC) and fast (BC) ASAP7 corners with a
 2.5 ns core clock, each corner timed in a mode of its own. Every row was
-measured by `make pnr UNIT=<unit> SIZE=<build>` on the release RTL with the
-release constraints. Cells are synthesized and routed, the routed count
+measured by `make pnr UNIT=<unit> SIZE=<build>` on this RTL with the
+constraints of `syn/`. Cells are synthesized and routed, the routed count
 without fill and tap cells. Slacks are in ps. Only `grd_meas_merge`,
 `grd_code_ram` and `grd_frontend` are laid out at the large build's sizes.
 
@@ -160,18 +186,23 @@ without fill and tap cells. Slacks are in ps. Only `grd_meas_merge`,
 |---|---|---|---|---|---|---|---|---|---|
 | `grd_cmd_src` | small | 1,232 / 2,905 | +1329.7 | +59.2 | +1389.5 | +20.2 | all routed, 0 | none | proved |
 | `grd_meas` | small | 6,234 / 8,667 | +313.4 | +41.8 | +874.2 | +16.2 | all routed, 0 | none | proved |
-| `grd_host` | small | 6,173 / 10,367 | +1272.2 | +67.9 | +1378.0 | +18.5 | all routed, 0 | none | proved |
+| `grd_host` | small | 6,468 / 10,714 | +1269.4 | +63.2 | +1387.9 | +17.9 | all routed, 0 | none | proved |
 | `grd_dma` | small | 18,632 / 23,737 | +238.4 | +53.8 | +864.9 | +21.6 | all routed, 0 | none | proved |
 | `grd_code_ram` | small | 4,160 / 7,621 | +1046.9 | +65.6 | +1297.8 | +24.2 | all routed, 0 | none | proved |
-| `grd_meas_merge` | small | 30,341 / 33,935 | +733.7 | +50.0 | +1297.3 | +22.3 | all routed, 0 | none | proved |
-| `grd_frontend` | small | 41,531 / 48,430 | +439.1 | +50.9 | +1262.6 | +17.7 | all routed, 0 | 30 inputs, longest 681.7 of 2,500 | proved |
-| `grd_chan` | small | 66,642 / 81,218 | +572.6 | +40.7 | +1233.2 | +15.3 | all routed, 0 | none | proved |
-| `grd_acq` | small | 81,710 / 90,817 | +524.8 | +26.7 | +1206.9 | +13.7 | all routed, 0 | none | proved |
-| `grd_engine` | small | 133,197 / 153,117 | +529.3 | +55.9 | +1195.2 | +15.7 | all routed, 0 | none | proved |
-| `grd_loop` | small | 145,364 / 169,785 | +454.0 | +46.9 | +1131.7 | +11.3 | all routed, 0 | none | proved |
-| `grd_meas_merge` | large | 34,393 / – | – | – | – | – | **9 router DRC violations on M4** | – | not run |
+| `grd_meas_merge` | small | 30,432 / 34,045 | +843.6 | +51.1 | +1317.9 | +21.4 | all routed, 0 | none | proved |
+| `grd_frontend` | small | 70,661 / 81,227 | +463.6 | +51.8 | +1241.9 | +17.0 | all routed, 0 | 30 inputs, longest 714.6 of 2,500 | proved |
+| `grd_chan` | small | 66,983 / 82,089 | +476.6 | +46.0 | +1102.1 | +17.0 | all routed, 0 | none | proved |
+| `grd_acq` | small | 81,734 / 91,537 | +463.8 | +25.5 | +1219.1 | +14.4 | all routed, 0 | none | proved |
+| `grd_engine` | small | 133,016 / 155,951 | +508.3 | +52.1 | +1100.0 | +16.8 | all routed, 0 | none | proved |
+| `grd_loop` | small | 146,703 / 172,852 | +453.6 | +43.7 | +1162.6 | +12.9 | all routed, 0 | none | proved |
+| `grd_meas_merge` | large | 112,604 / 124,456 | +687.1 | +47.0 | +1153.8 | +19.6 | all routed, 0 | none | proved |
 | `grd_code_ram` | large | 4,967 / 10,833 | +686.7 | +50.8 | +1162.1 | +25.0 | all routed, 0 | none | proved |
-| `grd_frontend` | large | 61,033 / 77,048 | +420.3 | +47.4 | +1249.4 | +16.5 | all routed, 0 | 60 inputs, longest 776.7 of 2,500 | proved |
+| `grd_frontend` | large | 117,679 / 137,040 | +484.4 | +49.9 | +1260.5 | +14.6 | all routed, 0 | 60 inputs, longest 838.9 of 2,500 | proved |
+
+The crossing check allows a synchronizer path's required time 20 ps past the
+2,500 ps bound, for the capture flop's setup time, which the slow corner
+gives as negative for some flops. Three paths of the large `grd_frontend`
+are required at up to 2501.5 ps, with 802 ps of delay.
 
 The targets, the make target that measures each one and its result are in
 [doc/verification.rst](doc/verification.rst). Missing features and unmet
