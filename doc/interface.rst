@@ -621,11 +621,11 @@ within a few frames, and a down caused by an element's stopped clock ends
 when that element is live again. A reset of one element alone leaves the
 array unpaired.
 
-The array going down while ``EN`` stays set, and ``UNPAIRED`` being set while
-``EN`` is set, set ``IRQ_ARRAY_DOWN``. A write that sets ``EN`` while
-``UNPAIRED`` is set is refused by the array registers (see Array (0x4000)).
-If ``UNPAIRED`` is set while ``EN`` is set, the array stays down and comes up
-by itself once every element has been in reset together.
+The array going from up to down while ``EN`` stays set, and ``UNPAIRED``
+being set while ``EN`` is set, set ``IRQ_ARRAY_DOWN``. A write that sets
+``EN`` while ``UNPAIRED`` is set is refused by the array registers (see Array
+(0x4000)). If ``UNPAIRED`` is set while ``EN`` is set, the array stays down
+and comes up by itself once every element has been in reset together.
 
 Only the samples of rounds pass DC removal and blanking, so samples drained
 or discarded update no DC estimate, are not counted in the histograms and
@@ -1674,8 +1674,9 @@ Steps per dump
    ``e = bitlen(x) - 1`` and ``f = ((x 2^8) >> e) - 256``, the eight bits
    below the leading one (zeros below bit 0 when ``e < 8``), and
    ``LOG2T[f] = round(256 log2(1 + f / 256))`` for ``f`` = 0 to 255 (0, 1,
-   3, 4, 6, 7, 9, 10, 11, 13, and so on up to 255; no entry is within 10^-3
-   of a half). ``lg`` is in units of 2^-8 octave and below 2^14. With
+   3, 4, 6, 7, 9, 10, 11, 13, and so on up to 255; ``f = 32``, at 43.5008,
+   is the only entry within 10^-3 of a half, and rounds to 44). ``lg`` is in
+   units of 2^-8 octave and below 2^14. With
    ``D = SP - SN``, the estimate is ``cn0 = 0`` when ``SN = 0`` or
    ``D <= 0``. Otherwise ``d = lg(D) - lg(SN)`` and
    ``cn0 = clamp(((7706 d + 2^15) >>> 16) + CN0_OFS, 0, 1023)`` in units of
@@ -2066,7 +2067,8 @@ an overlay slip. Beat 15 holds:
      - ``MF``, ``MS``
    * - [70:64]
      - Flags: [0] stop request, [1] loss of lock, [2] false lock detected,
-       [3] re-jump, [4] ambiguity cleared by this dump, [5] the dump wins
+       [3] re-jump, [4] a clearing event of step 7 in this dump, whether or
+       not the ambiguity is watched, [5] the dump wins
        (step 5), [6] forced re-jump (detected by the side taps)
    * - [79:72]
      - ``FLC_L``
@@ -2354,7 +2356,8 @@ The engine is busy (``BUSY`` in ``ACQ_STATUS``) from the cycle after it takes
 a request, a ``GO`` write or a queue entry, until the cycle after the
 request's record is handed to the ring writer. A ``GO`` refused by its checks
 keeps it busy for five cycles only. A ``GO`` that arrives while the engine is
-busy is refused at once, and its write is answered in the next cycle.
+busy is refused at once, and its write is answered as quickly as a write to
+any other acquisition register, without waiting for the checks.
 
 A request is checked in this order, and the first check that fails gives the
 status. A refused ``GO`` write is answered with SLVERR, writes no record,
@@ -3533,8 +3536,8 @@ writes (see Commit and snapshot). Weight words hold ``wr`` in bits [15:0] and
      - ``ARRAY_DOWNS``
      - RO
      - 0
-     - Times the array went down while ``EN`` stayed set, or became
-       unpaired while ``EN`` was set (32 bits, wraps). Each also sets
+     - Times the array went from up to down while ``EN`` stayed set, or
+       became unpaired while ``EN`` was set (32 bits, wraps). Each also sets
        ``IRQ_ARRAY_DOWN``.
    * - 0x010
      - ``PAIR_ERRORS``
@@ -4040,10 +4043,13 @@ Core reset (``i_rst_n``)
   interconnect must be reset with the core. Each port's write side drops
   samples and counts nothing. Samples captured in the first three sample
   clocks after the core reset begins may be taken into the FIFO before the
-  write side notices, and are flushed. After the reset every port is down and comes up
-  when its FIFO next delivers a sample. The first port up starts at ``W = T``
-  with ``T = 0``. Both AXI interfaces can take a transfer in the first cycle
-  after the reset ends. The code RAM keeps its contents.
+  write side notices, and are flushed. After the reset, and at power-up, the
+  captures of up to 12 sample clocks after the later release of the core reset
+  and the port's reset are dropped while the FIFO's reset handshake ends. They
+  are not counted. Every port is down and comes up with the first capture that
+  its FIFO delivers. The first port up starts at ``W = T`` with ``T = 0``.
+  Both AXI interfaces can take a transfer in the first cycle after the reset
+  ends. The code RAM keeps its contents.
 
 Sample-domain reset of port ``p`` alone
   The port goes down as above. Its FIFO is flushed logically: the entries
@@ -4102,6 +4108,10 @@ Order of meeting requests
      - The order is free: write the shadow before issuing START.
    * - Commit arm in the cycle of the tic
      - Taken by that tic or the next; the order is free.
+   * - ``TIC_NEXT`` written, or ``TIC_EN`` cleared, while ``T`` reaches the
+       old ``TIC_NEXT``
+     - The old tic fires or not; the order is free. After a write,
+       ``TIC_NEXT`` holds the written value.
    * - Shadow write in the cycle of the freeze
      - Written or refused with SLVERR; the order is free.
    * - Host write to a code slot in use
