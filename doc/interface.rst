@@ -491,8 +491,9 @@ Array count
   an erased sample inserted for a drop, adds one to ``A``. The entry that
   makes an element live is not counted. ``A`` holds while no element is
   live. When array mode is enabled, ``A`` is loaded with ``T`` at the end of
-  the enabling state (see Array up and down). A failover from one counting
-  element to another continues the count with the new element's samples, so
+  the enabling state, whichever state follows it (see Array up and down). A
+  failover from one counting element to another continues the count with the
+  new element's samples, so
   it can differ by one sample from a count of the old element, as a port
   failover does in array-off mode. When the counting element's sample domain goes into
   reset, its entries that the head has not taken by the cycle in which the
@@ -572,11 +573,11 @@ moves it between the states.
      - ``EN`` set
      - enabling
      - The head takes nothing, so that the last samples of array-off mode
-       reach the buffer.
+       are written and counted in ``T`` before ``A`` is loaded.
    * - enabling
      - The end of the first frame that ends 16 or more core cycles after
        ``EN`` was seen set
-     - down
+     - down, or disabling if ``EN`` is seen cleared there
      - ``A`` is loaded with ``T``, and every port goes down.
    * - down
      - A round is taken while ``EN`` is set, ``UNPAIRED`` is clear and every
@@ -587,12 +588,11 @@ moves it between the states.
      - An element stops being live, a pairing error, or ``UNPAIRED`` set
      - down
      - Every port goes down.
-   * - enabling, down or up
+   * - down or up
      - The end of a frame with ``EN`` seen cleared
      - disabling
      - Every port goes down. For 32 core cycles the head goes on draining
-       and counting as in the down state. From enabling, ``A`` is first
-       loaded with ``T``, as at the end of enabling.
+       and counting as in the down state.
    * - disabling
      - 32 cycles passed
      - off
