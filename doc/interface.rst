@@ -493,10 +493,9 @@ Array count
   live. When array mode is enabled, ``A`` is loaded with ``T`` at the end of
   the enabling state, whichever state follows it (see Array up and down). A
   failover from one counting element to another continues the count with the
-  new element's samples, so
-  it can differ by one sample from a count of the old element, as a port
-  failover does in array-off mode. When the counting element's sample domain goes into
-  reset, its entries that the head has not taken by the cycle in which the
+  new element's samples, so it can differ by one sample from a count of the
+  old element, as a port failover does in array-off mode. When the counting
+  element's sample domain goes into reset, its entries that the head has not taken by the cycle in which the
   core sees the reset are discarded uncounted. They are at most two, because
   the head takes one sample of every element per frame while the element is
   live. For example, when every element is reset together, the count (and
