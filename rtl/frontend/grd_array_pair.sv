@@ -295,12 +295,12 @@ module grd_array_pair
           state_nxt = ARR_ENABLING;
         end
       end
+      // Enabling waits for its guard also when EN is cleared, because it ends by
+      // loading the count from T, and T takes the last samples of array-off mode
+      // only a few cycles before the guard runs out
       ARR_ENABLING: begin
-        if (frame_end && !en_r) begin
-          state_nxt = ARR_DISABLING;
-          down_now  = 1'b1;
-        end else if (frame_end && guard_done) begin
-          state_nxt = ARR_DOWN;
+        if (frame_end && guard_done) begin
+          state_nxt = en_r ? ARR_DOWN : ARR_DISABLING;
           down_now  = 1'b1;
         end
       end
@@ -521,6 +521,9 @@ module grd_array_pair
   a_pair_error_enabled: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_evt_pair_error |-> en_r)
     else $error("%m: pairing error counted at a decision that disables the array");
+  a_load_after_guard: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ARR_ENABLING && down_now |-> guard_done)
+    else $error("%m: count loaded from T before the enabling guard ran out");
   // verilog_format: on
 
 endmodule
