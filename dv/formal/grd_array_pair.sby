@@ -25,7 +25,8 @@ dv/formal/grd_array_pair_props.sv
 module top
   import grd_pkg::*;
 #(
-    parameter int NUM_PORTS = 2
+    parameter int NUM_PORTS    = 2,
+    parameter int ENABLE_GUARD = 4
 ) (
     input logic                                      i_clk,
     input logic                                      i_rst_n,
@@ -68,6 +69,7 @@ module top
   logic                                 o_count_live;
   logic                                 o_evt_down;
   logic                                 o_evt_pair_error;
+  logic                                 time_seen_r;
 
   always_ff @(posedge i_clk) first_r <= 1'b0;
 
@@ -124,20 +126,40 @@ module top
   );
 
   grd_array_pair_props #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS   (NUM_PORTS),
+      .ENABLE_GUARD(ENABLE_GUARD)
   ) u_props (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_slot      (slot_r),
+      .i_time      (i_time),
       .o_emit_valid(o_emit_valid),
       .o_emit_first(o_emit_first),
       .o_emit_tag  (o_emit_tag),
-      .o_emit_index(o_emit_index)
+      .o_emit_index(o_emit_index),
+      .o_active    (o_active),
+      .o_time_valid(o_time_valid),
+      .o_time      (o_time)
   );
+
+  // First count of an array period
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !o_active) begin
+      time_seen_r <= 1'b0;
+    end else if (o_time_valid) begin
+      time_seen_r <= 1'b1;
+    end
+  end
 
   // A round of every element, and then one with a tag of its own
   c_round: cover property (@(posedge i_clk) i_rst_n && o_emit_valid && slot_r == 2'd1);
   c_second_round: cover property (@(posedge i_clk)
       i_rst_n && o_emit_valid && slot_r == 2'd1 && !o_emit_first);
+
+  // Enabling left for down, and for disabling with EN cleared during it
+  c_enable_down: cover property (@(posedge i_clk)
+      i_rst_n && o_time_valid && !time_seen_r && $past(i_en, 2));
+  c_enable_abort: cover property (@(posedge i_clk)
+      i_rst_n && o_time_valid && !time_seen_r && !$past(i_en, 2) && $past(i_en, 6));
 
 endmodule

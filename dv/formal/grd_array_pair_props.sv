@@ -1,19 +1,27 @@
 // Rounds of grd_array_pair seen at its ports: every slot of a round carries
 // one tag and one index, a round fills its frame, and the rounds of one up
-// period follow one index apart
+// period follow one index apart. The count for the time base starts from T
+// only once the enabling guard has run out.
 module grd_array_pair_props
   import grd_pkg::*;
 #(
-    parameter int NUM_PORTS = SMALL_PORTS
+    parameter int NUM_PORTS    = SMALL_PORTS,
+    parameter int ENABLE_GUARD = 16
 ) (
     input logic                 i_clk,
     input logic                 i_rst_n,
     input logic [   PORT_W-1:0] i_slot,
+    input logic [SMP_IDX_W-1:0] i_time,
     input logic                 o_emit_valid,
     input logic                 o_emit_first,
     input logic [    TAG_W-1:0] o_emit_tag,
-    input logic [SMP_IDX_W-1:0] o_emit_index
+    input logic [SMP_IDX_W-1:0] o_emit_index,
+    input logic                 o_active,
+    input logic                 o_time_valid,
+    input logic [SMP_IDX_W-1:0] o_time
 );
+
+  localparam int ACTIVE_W = $clog2(ENABLE_GUARD + 1);
 
   logic                 prev_valid_r;
   logic [    TAG_W-1:0] prev_tag_r;
@@ -23,6 +31,11 @@ module grd_array_pair_props
   logic                 round_start;
   logic                 in_round;
   logic                 beyond;
+
+  // Cycles since the head left the off state, and T a cycle back
+  logic [ ACTIVE_W-1:0] active_cycles_r;
+  logic                 time_seen_r;
+  logic [SMP_IDX_W-1:0] time_in_r;
 
   always_ff @(posedge i_clk) begin
     prev_valid_r <= i_rst_n && o_emit_valid;
@@ -40,6 +53,25 @@ module grd_array_pair_props
       last_valid_r <= 1'b1;
       last_index_r <= o_emit_index;
     end
+  end
+
+  // First count for the time base of an array period
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !o_active) begin
+      active_cycles_r <= '0;
+      time_seen_r     <= 1'b0;
+    end else begin
+      if (active_cycles_r != ACTIVE_W'(ENABLE_GUARD)) begin
+        active_cycles_r <= active_cycles_r + ACTIVE_W'(1);
+      end
+      if (o_time_valid) begin
+        time_seen_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    time_in_r <= i_time;
   end
 
   assign in_round = i_slot != '0 && 32'(i_slot) < NUM_PORTS;
@@ -60,6 +92,10 @@ module grd_array_pair_props
   p_round_in_frame: assert property (@(posedge i_clk)
       !i_rst_n || !beyond || !o_emit_valid)
     else $error("%m: round sample in the slot of an absent port");
+  p_time_after_guard: assert property (@(posedge i_clk)
+      !i_rst_n || !o_time_valid || time_seen_r
+        || (o_active && active_cycles_r == ACTIVE_W'(ENABLE_GUARD) && o_time == time_in_r))
+    else $error("%m: count for the time base taken from T before the enabling guard ran out");
   // verilog_format: on
 
 endmodule
