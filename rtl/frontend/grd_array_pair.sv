@@ -300,8 +300,12 @@ module grd_array_pair
       // only a few cycles before the guard runs out
       ARR_ENABLING: begin
         if (frame_end && guard_done) begin
-          state_nxt = en_r ? ARR_DOWN : ARR_DISABLING;
-          down_now  = 1'b1;
+          down_now = 1'b1;
+          if (en_r) begin
+            state_nxt = ARR_DOWN;
+          end else begin
+            state_nxt = ARR_DISABLING;
+          end
         end
       end
       ARR_DOWN: begin
