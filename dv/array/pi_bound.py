@@ -10,6 +10,11 @@ Each stream has a twin, made from the same noise draws without the satellites. T
 of a stream is taken from its prompt correlations minus those of its twin, which removes nearly
 all of the noise from that estimate, and the noise power from off-peak correlations of the
 stream itself, so that a few milliseconds give a spread of a few tenths of a dB.
+
+The verdict goes to --verdict as one word. A target is met, missed, or unmet only on the spread
+condition ("spread"). A loss or gain that misses its limit by less than its own estimate spread,
+with that spread over the condition, cannot be told from one that meets it, and gives
+"within-spread". Every verdict but "met" exits 1, and a run that reaches none writes no word.
 """
 
 import argparse
@@ -32,6 +37,40 @@ POWER_BLOCK = 1023
 def fail(message):
     print(f"CHECK FAILED: {message}")
     sys.exit(1)
+
+
+class Outcome:
+    """Misses of one target, worst first: missed, within-spread, spread."""
+
+    def __init__(self, target):
+        self.target = target
+        self.missed = self.within = self.spread = False
+
+    def spread_unmet(self, what, spread):
+        if not spread < T1_SPREAD_DB:
+            print(f"TARGET {self.target} SPREAD UNMET: {what}, limit {T1_SPREAD_DB} dB")
+            self.spread = True
+
+    def figure(self, what, shortfall, spread):
+        """A figure short of its limit by shortfall dB, with its estimate spread."""
+        if not math.isfinite(shortfall) or not math.isfinite(spread):
+            print(f"TARGET {self.target} MISSED: {what}, not a finite figure")
+            self.missed = True
+        elif shortfall <= 0.0:
+            return
+        elif shortfall < spread and not spread < T1_SPREAD_DB:
+            print(f"TARGET {self.target} WITHIN SPREAD: {what}, {shortfall:.2f} dB short, spread {spread:.2f} dB")
+            self.within = True
+        else:
+            print(f"TARGET {self.target} MISSED: {what}")
+            self.missed = True
+
+    def verdict(self):
+        if self.missed:
+            return "missed"
+        if self.within:
+            return "within-spread"
+        return "spread" if self.spread else "met"
 
 
 def read_case(path):
@@ -141,32 +180,26 @@ def target_snr(case, args):
     ref = case["ref"]
     print(f"{case['name']}: {x.shape[1]} rounds, {dumps} dumps of 1 ms, {case['erased']} erased beam samples")
     print("bound weights: " + " ".join(f"{v.real:+.4f}{v.imag:+.4f}j" for v in w / w[case['ref']]))
-    ok = True
+    outcome = Outcome(args.target)
     for sat in case["sats"]:
         s_beam, spread_beam = snr(beam, case["twin_beam"], sat, t, dumps)
         s_bound, spread_bound = snr(bound, bound_twin, sat, t, dumps)
         s_ref, spread_ref = snr(x[ref], case["twin_x"][ref], sat, t, dumps)
         loss = s_bound - s_beam
+        gain = s_beam - s_ref
         print(f"sat {sat['id']} (az {sat['az']:.0f}, el {sat['el']:.0f}): beam 0 {s_beam:.2f} dB "
               f"(spread {spread_beam:.2f} dB), bound {s_bound:.2f} dB (spread {spread_bound:.2f} dB), "
               f"element {ref} {s_ref:.2f} dB (spread {spread_ref:.2f} dB); loss {loss:.2f} dB, "
-              f"gain over the element {s_beam - s_ref:.2f} dB")
+              f"gain over the element {gain:.2f} dB")
         if args.target == 1:
-            if not loss <= T1_LIMIT_DB:
-                print(f"TARGET 1 MISSED: sat {sat['id']} loss {loss:.2f} dB, limit {T1_LIMIT_DB} dB")
-                ok = False
-            if not spread_beam < T1_SPREAD_DB:
-                print(f"TARGET 1 SPREAD UNMET: sat {sat['id']} estimate spread {spread_beam:.2f} dB, "
-                      f"limit {T1_SPREAD_DB} dB")
-                ok = False
-        if args.target == 2 and not max(spread_beam, spread_ref) < T1_SPREAD_DB:
-            print(f"TARGET 2 SPREAD UNMET: sat {sat['id']} estimate spreads {spread_beam:.2f} and "
-                  f"{spread_ref:.2f} dB, limit {T1_SPREAD_DB} dB")
-            ok = False
-        if args.target == 2 and not s_beam - s_ref >= T2_LIMIT_DB:
-            print(f"TARGET 2 MISSED: sat {sat['id']} gain {s_beam - s_ref:.2f} dB, limit {T2_LIMIT_DB} dB")
-            ok = False
-    return ok
+            outcome.figure(f"sat {sat['id']} loss {loss:.2f} dB, limit {T1_LIMIT_DB} dB",
+                           loss - T1_LIMIT_DB, spread_beam)
+            outcome.spread_unmet(f"sat {sat['id']} estimate spread {spread_beam:.2f} dB", spread_beam)
+        if args.target == 2:
+            spread = max(spread_beam, spread_ref)
+            outcome.figure(f"sat {sat['id']} gain {gain:.2f} dB, limit {T2_LIMIT_DB} dB", T2_LIMIT_DB - gain, spread)
+            outcome.spread_unmet(f"sat {sat['id']} estimate spreads {spread_beam:.2f} and {spread_ref:.2f} dB", spread)
+    return outcome.verdict()
 
 
 def target_power(case):
@@ -187,19 +220,23 @@ def target_power(case):
         fail("the run after the switch is shorter than twice the limit")
     if not settle <= T3_LIMIT_S:
         print(f"TARGET 3 MISSED: settled {settle * 1e3:.3f} ms after the switch")
-        return False
-    return True
+        return "missed"
+    return "met"
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("path")
     parser.add_argument("--target", type=int, choices=(1, 2, 3), required=True)
+    parser.add_argument("--verdict", help="file for the verdict word")
     args = parser.parse_args()
     case = read_case(args.path)
-    ok = target_power(case) if args.target == 3 else target_snr(case, args)
-    print(f"TARGET {args.target} {'MET' if ok else 'MISSED'}")
-    sys.exit(0 if ok else 1)
+    verdict = target_power(case) if args.target == 3 else target_snr(case, args)
+    print(f"TARGET {args.target} {verdict.upper()}")
+    if args.verdict:
+        with open(args.verdict, "w") as out:
+            out.write(verdict + "\n")
+    sys.exit(0 if verdict == "met" else 1)
 
 
 if __name__ == "__main__":

@@ -55,6 +55,8 @@ if [[ ${1:-} == --build || ${1:-} == --run ]]; then
     verdict="FAIL exit $rc"
   elif grep -q 'TEST FAILED' "$log"; then
     verdict="FAIL printed TEST FAILED"
+  elif missed=$(grep -m 1 -o '^TEST MISSED [a-z-]*' "$log"); then
+    verdict="MISSED ${missed#TEST MISSED }"
   elif ! grep -q 'TEST PASSED' "$log"; then
     verdict="FAIL no TEST PASSED line"
   else
@@ -104,10 +106,15 @@ for name in ${only//,/ }; do
 done
 ((${#tests[@]} > 0)) || { echo "run_tests.sh: no test listed" >&2; exit 2; }
 
+# Known failures: NAME MISSES REASON, where MISSES lists the words of the
+# TEST MISSED lines that the test may end on
 declare -A known=()
 if [[ -f $known_list ]]; then
-  while read -r name _; do
-    [[ -z $name || $name == \#* ]] || known[$name]=1
+  while read -r name misses reason; do
+    [[ -z $name || $name == \#* ]] && continue
+    [[ $misses =~ ^[a-z-]+(,[a-z-]+)*$ && -n $reason ]] ||
+      { echo "$known_list: bad line for $name (want NAME MISSES REASON)" >&2; exit 2; }
+    known[$name]=$misses
   done < "$known_list"
 fi
 
@@ -300,7 +307,8 @@ for t in "${tests[@]}"; do
     else
       failed=$((failed + 1))
       label=FAIL
-      [[ -n ${known[$name]:-} ]] && label=KNOWN-FAIL || unexpected=$((unexpected + 1))
+      [[ $verdict == MISSED\ * && ,${known[$name]:-}, == *,${verdict#MISSED },* ]] && label=KNOWN-FAIL ||
+        unexpected=$((unexpected + 1))
       printf '%-11s %-32s seed %-6s %6s s  %s (%s)\n' "$label" "$name" "$seed" "$took" \
         "${verdict#FAIL }" "$out/$name/seed_$seed.log"
     fi

@@ -29,6 +29,8 @@ int                offset_next[NP];
 // Rounds written to the bound's file while it is open
 int                bound_fd = 0;
 string             bound_path;
+// The bound's verdict when the target is unmet on the spread condition alone
+string             bound_miss = "";
 
 // Every element on one sample clock, every reset released on one edge; the generator computes
 // all elements of an instant together
@@ -359,13 +361,39 @@ function automatic void bound_switch(longint unsigned round_number);
   if (bound_fd != 0) $fwrite(bound_fd, "switch %0d\n", round_number);
 endfunction
 
-// The bound's verdict is the test's: the script prints each figure and its limit
+// The bound prints each figure and its limit, and leaves its verdict word in a file. A miss on
+// the spread condition alone is kept for the test's verdict, and anything else short of "met"
+// fails. The word is read because Verilator's $system gives 0 for a script killed by a signal.
 task automatic bound_run(int target);
-  if (bound_fd == 0) return;
+  string verdict_path;
+  string verdict;
+  int status;
+  int fd;
+  if (bound_fd == 0) begin
+    fail($sformatf("target %0d: no bound file open", target));
+    return;
+  end
   $fclose(bound_fd);
   bound_fd = 0;
-  if ($system($sformatf("python3 dv/array/pi_bound.py --target %0d %s", target, bound_path)) != 0)
-    fail($sformatf("target %0d missed, or the double-precision bound failed or could not run", target));
+  verdict_path = {bound_path, ".verdict"};
+  void'($system({"rm -f '", verdict_path, "'"}));
+  status = $system($sformatf("python3 dv/array/pi_bound.py --target %0d --verdict %s %s", target, verdict_path,
+                             bound_path));
+
+  verdict = "";
+  fd = $fopen(verdict_path, "r");
+  if (fd != 0) begin
+    void'($fscanf(fd, "%s", verdict));
+    $fclose(fd);
+  end
+  if (status == 0 && verdict == "met") return;
+  if (status == 1 && (verdict == "spread" || verdict == "within-spread")) begin
+    note($sformatf("target %0d unmet on the spread condition (%s)", target, verdict));
+    bound_miss = verdict;
+    return;
+  end
+  fail($sformatf("target %0d missed, or the double-precision bound failed or could not run (verdict '%s', exit %0d)",
+                 target, verdict, status));
 endtask
 
 // The records go below the make variable BUILD when it was given. The simulators offer no

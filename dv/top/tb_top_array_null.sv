@@ -169,6 +169,12 @@ module tb_top_array_null;
       "switch": null_case(3, 1, 0, 40.0, 1);
       default: fail({"unknown case ", case_name});
     endcase
+
+    // Every other check passed, so the run ends on its own verdict for the runner's known failures
+    if (errors == 0 && bound_miss != "") begin
+      $display("TEST MISSED %s (%0d core cycles)", bound_miss, cycle);
+      $finish;
+    end
     finish_test();
   end
 endmodule
