@@ -3,7 +3,8 @@ Known issues
 
 Each row is an unmet check, a limit or a weakness of release 1.0, with its
 reason. A test that is known to fail is listed here and in
-``dv/known_failing.list``, and it stays in the suite without failing CI.
+``dv/known_failing.list`` with the verdicts it may end on, and it stays in
+the suite without failing CI. Any other failure of a listed test fails CI.
 
 .. list-table::
    :header-rows: 1
@@ -299,10 +300,13 @@ reason. A test that is known to fail is listed here and in
        (``make nulling NULLING_MS=12``, run for one and three wideband
        jammers) the spreads were 0.34 to 1.9 dB, so 0.2 dB needs about
        35 ms for the best-placed satellites and several hundred ms for
-       those near a jammer's null. No such run was made. The ``top_array_null_*`` runs of targets 1 and 2 therefore
-       fail on the spread, whatever their loss and gain. In
+       those near a jammer's null. No such run was made. The
+       ``top_array_null_*`` runs of targets 1 and 2 therefore end on the
+       verdict ``MISSED spread``, which is their only accepted failure. In
        ``top_array_null_wb3_large`` one satellite also loses 1.46 dB over
-       4 ms (spread 0.95 dB), and 0.44 dB over 12 ms.
+       4 ms (spread 0.95 dB), and 0.44 dB over 12 ms, so that run ends on
+       ``MISSED within-spread``. A loss or gain that misses its limit by its
+       spread or more fails these runs.
    * - Array tests not written
      - A pairing error and a FIFO overflow on one element cannot be produced
        at the pins under the integration rule, because every element runs

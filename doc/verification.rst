@@ -18,6 +18,16 @@ checks the figures (see Coverage). ``make ci`` runs ``make lint``,
 file under ``dv/`` and prints ``TEST PASSED`` or fails, and a cycle watchdog
 fails a test that hangs.
 
+A test that is known to miss a target ends, when every other check has
+passed, with ``TEST MISSED`` and a word that names the miss (for example
+``TEST MISSED spread``), and the runner gives the run the verdict
+``MISSED spread``. ``dv/known_failing.list`` gives each such test with the
+words it may end on and the reason. The runner labels a run ``KNOWN-FAIL``
+only when its verdict is ``MISSED`` with one of its test's words. Any other
+failure of a listed test, such as a model mismatch, an assertion, the
+watchdog, a time-out, a build failure or a bound that could not run, is
+unexpected and fails ``make test`` as in any other test.
+
 Invariants
 ----------
 
@@ -1162,7 +1172,13 @@ in 1 ms dumps with the generator's exact replica. The noise power is taken
 from 128 correlations at other code delays. The signal power is taken from
 the prompt correlation minus that of the stream's twin without the
 satellites, which removes nearly all of the noise from the signal estimate.
-The script prints every figure with its spread and its limit. At J/N 40 dB
+The script prints every figure with its spread and its limit, and gives the
+testbench one verdict per run: ``met``, ``missed``, ``spread`` when only the
+spread condition is unmet, or ``within-spread`` when, besides, a loss or gain
+misses its limit by less than its own spread. A run whose other checks all
+pass ends with ``TEST MISSED`` and the last two words. A figure that misses
+its limit by its spread or more, or that is not finite, fails the run, as
+does a bound that writes no verdict. At J/N 40 dB
 the 4-bit quantization noise of the elements lies about 23 dB above the
 thermal noise, so even the bound's SNR is near -5 dB per 1 ms dump, and the
 spread of an estimate over 4 ms is 0.3 to 2.9 dB. The spread falls with the
