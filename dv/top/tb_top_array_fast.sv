@@ -1,5 +1,5 @@
 // A sample clock far above the ingest rate on one port until its drop run saturates, with array
-// mode off and on, and an array enable that is cancelled before the enabling state ends
+// mode off and on, and array enables that are cancelled in or just after the enabling state
 //
 // Each drop run is written while the head fills in the run ahead of it, so every run of the
 // sixteen FIFO entries is the one before it times the ratio of the clock to the rate at which
@@ -317,6 +317,159 @@ module tb_top_array_fast;
     check_quiet_window("enable cancelled, array off");
   endtask
 
+  // One write with AW and W presented together from cycle start on, B taken as soon as it comes.
+  // The handshake is the cycle in which the later of AW and W was accepted.
+  task automatic timed_write(input bit [15:0] addr, input bit [31:0] data, input longint unsigned start,
+                             output longint unsigned handshake, output bit [1:0] resp);
+    bit aw_done;
+    bit w_done;
+    while (cycle < start) @(posedge clk);
+    s_awaddr <= addr;
+    s_awprot <= 3'h0;
+    s_awvalid <= 1'b1;
+    s_wdata <= data;
+    s_wstrb <= 4'hF;
+    s_wvalid <= 1'b1;
+    aw_done = 0;
+    w_done = 0;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (!aw_done && s_awready) begin
+        aw_done = 1;
+        s_awvalid <= 1'b0;
+      end
+      if (!w_done && s_wready) begin
+        w_done = 1;
+        s_wvalid <= 1'b0;
+      end
+    end
+    handshake = cycle;
+    do @(posedge clk); while (!s_bvalid);
+    resp = s_bresp;
+  endtask
+
+  // Two writes of one register, the second handshake delay cycles after the first
+  task automatic write_pair(input bit [15:0] addr, input bit [31:0] first, input bit [31:0] second,
+                            input int delay, output longint unsigned first_at,
+                            output longint unsigned second_at, output bit [1:0] first_resp,
+                            output bit [1:0] second_resp);
+    host_lock();
+    s_bready <= 1'b1;
+    timed_write(addr, first, cycle, first_at, first_resp);
+    timed_write(addr, second, first_at + longint'(delay) - 1, second_at, second_resp);
+    s_bready <= 1'b0;
+    host_unlock();
+  endtask
+
+  // ARRAY_CTRL written with EN set and again with EN clear a given number of cycles after the
+  // first write's handshake, then TB_NOW_LO read back to back. Returns whether the array had
+  // time to come up in between (a second down of every port).
+  task automatic enable_clear_trial(int trial, int delay, output bit came_up);
+    longint unsigned w1[NP];
+    longint unsigned t0;
+    longint unsigned t1;
+    longint unsigned e0;
+    longint unsigned e1;
+    longint unsigned set_at;
+    longint unsigned clear_at;
+    longint signed difference;
+    bit [31:0] down0[NP];
+    bit [31:0] drop0[NP];
+    bit [31:0] down1[NP];
+    bit [31:0] drop1[NP];
+    bit [31:0] last;
+    bit [31:0] now;
+    bit [31:0] value;
+    bit [1:0] set_resp;
+    bit [1:0] clear_resp;
+    string what;
+    what = $sformatf("trial %0d, EN cleared %0d cycles after the set", trial, delay);
+    came_up = 0;
+
+    smp_pause();
+    read_tb_now(t0);
+    e0 = smp_edges[OTHER];
+    read_counts(down0, drop0);
+    clear_flags();
+    smp_resume();
+    repeat (test_rng.range(0, 40)) @(posedge clk);
+
+    // Set, then clear on the chosen cycle
+    write_pair(REG_ARRAY + 16'(ARR_CTRL), 32'h81, 32'h80, delay, set_at, clear_at, set_resp, clear_resp);
+    check(set_resp == AXI_RESP_OKAY && !amodel.reg_write(ARR_CTRL, 32'h81, 0),
+          $sformatf("%s: enable answered %0d", what, set_resp));
+    check(clear_resp == AXI_RESP_OKAY && !amodel.reg_write(ARR_CTRL, 32'h80, 0),
+          $sformatf("%s: disable answered %0d", what, clear_resp));
+    check(clear_at - set_at == longint'(delay),
+          $sformatf("testbench: %s, but the handshakes were %0d cycles apart", what, clear_at - set_at));
+
+    // The time base holds or counts on
+    last = t0[31:0];
+    for (int i = 0; i < 48; i++) begin
+      rd(REG_TB_NOW_LO, now);
+      check(now >= last, $sformatf("%s: TB_NOW_LO from %0d back to %0d, read %0d", what, last, now, i));
+      last = now;
+    end
+    for (int p = 0; p < NP; p++) wait_port_up(p);
+    wait_samples(OTHER, 40);
+
+    // Ports back up aligned, counted down once (twice if the array came up), and T on the
+    // reference port's count
+    smp_pause();
+    read_write_indexes(32'h0, w1);
+    read_tb_now(t1);
+    check(t1 >= longint'(last), $sformatf("%s: T %0d after TB_NOW_LO read %0d", what, t1, last));
+    e1 = smp_edges[OTHER];
+    read_counts(down1, drop1);
+    difference = longint'(t1 - t0) - longint'(e1 - e0);
+    check(difference >= -2 && difference <= 2,
+          $sformatf("%s: T moved by %0d over %0d edges of port %0d", what, longint'(t1 - t0), e1 - e0, OTHER));
+    came_up = down1[0] - down0[0] == 2;
+    for (int p = 0; p < NP; p++) begin
+      check_aligned(OTHER, w1[OTHER], p, w1[p], what);
+      check(down1[p] - down0[p] == 1 || (delay >= 16 && down1[p] - down0[p] == 32'(1 + came_up)),
+            $sformatf("%s: port %0d went down %0d times", what, p, down1[p] - down0[p]));
+      check(drop1[p] == drop0[p], $sformatf("%s: port %0d dropped %0d samples", what, p, drop1[p] - drop0[p]));
+      rd(port_reg(p, REG_PORT_STATUS), value);
+      check(value[2:0] == 3'b101, $sformatf("%s: port %0d PORT_STATUS 0x%h", what, p, value));
+    end
+    smp_resume();
+
+    // Array registers: off, paired, nothing counted
+    arr_expect(ARR_CTRL, {what, ": ARRAY_CTRL"});
+    rd_expect(REG_ARRAY + 16'(ARR_STATUS), amodel.reg_read(ARR_ARM) << 8, {what, ": ARRAY_STATUS"});
+    arr_expect(ARR_FLAGS, {what, ": ARRAY_FLAGS"});
+    arr_expect(ARR_REFUSED, {what, ": ARRAY_REFUSED"});
+    rd_expect(REG_ARRAY + 16'(ARR_DOWNS), 0, {what, ": ARRAY_DOWNS"});
+    rd_expect(REG_ARRAY + 16'(ARR_PAIR_ERRORS), 0, {what, ": PAIR_ERRORS"});
+    check_irq(IRQ_PORT_DOWN, 1, what);
+    check_irq(IRQ_ARRAY_DOWN, 0, what);
+  endtask
+
+  // Trials with EN cleared 6 to 10 cycles after the set, inside the enabling state, and 11 to 20
+  // cycles after it, across its end, each at a random phase of the samples and frames
+  task automatic enable_clear_case();
+    longint unsigned now;
+    int trials;
+    int delay;
+    int ups;
+    bit came_up;
+    if (!$value$plusargs("TRIALS=%d", trials)) trials = 150;
+    read_tb_now(now);
+    if (now < 1000) wait_samples(OTHER, int'(1000 - now));
+    host_max_skew = 0;
+    host_max_resp_wait = 0;
+    ups = 0;
+    for (int i = 0; i < trials; i++) begin
+      delay = (i % 3 == 2) ? 11 + (i / 3) % 10 : 6 + i % 5;
+      enable_clear_trial(i, delay, came_up);
+      ups += came_up;
+      wait_samples(OTHER, 20 + test_rng.range(0, 30));
+    end
+    note($sformatf("%0d trials, the array up before the clear in %0d", trials, ups));
+    check_quiet_window("after the trials, array off");
+  endtask
+
   initial begin
     watchdog_cycles = 6_000_000;
     if (!$value$plusargs("CASE=%s", case_name)) case_name = "off";
@@ -331,6 +484,7 @@ module tb_top_array_fast;
       "off": fast_off_case();
       "array": fast_array_case();
       "enable_abort": enable_abort_case();
+      "enable_clear": enable_clear_case();
       default: fail({"unknown case ", case_name});
     endcase
     finish_test();
