@@ -456,6 +456,18 @@ throughput, ``grd_gnss_large``.
        steps back, it moves with the reference port's edges to within two
        samples, and every port goes down once, drops nothing and comes back
        up aligned with the others.
+   * - ``top_array_enable_clear`` (both builds)
+     - 150 trials per seed of ``EN`` set and cleared again, the second
+       write's handshake 6 to 10 core cycles after the first's (inside the
+       enabling state) in two trials of three and 11 to 20 cycles after it
+       in the others, each at a random phase of the samples. ``TB_NOW_LO``
+       is read back to back after the clear and never steps back. After each
+       trial every port went down once (or twice, when the array came up
+       before a clear 16 or more cycles after the set), dropped nothing and is
+       up and aligned, ``T`` moved with the reference port's edges to within
+       two samples, ``ARRAY_STATUS`` reads off and paired, ``ARRAY_CTRL``,
+       ``ARRAY_FLAGS`` and ``ARRAY_REFUSED`` match the model, and
+       ``ARRAY_DOWNS``, ``PAIR_ERRORS`` and ``IRQ_ARRAY_DOWN`` stay clear.
    * - ``top_array_fast_off``, ``top_array_fast_array``
      - One port's sample clock far above the ingest rate until its drop run
        saturates. Array mode off: the port restarts. Array mode on: the
