@@ -59,7 +59,7 @@ class Outcome:
         elif shortfall <= 0.0:
             return
         elif shortfall < spread and not spread < T1_SPREAD_DB:
-            print(f"TARGET {self.target} WITHIN SPREAD: {what}, {shortfall:.2f} dB short, spread {spread:.2f} dB")
+            print(f"TARGET {self.target} WITHIN SPREAD: {what}, missed by {shortfall:.2f} dB, spread {spread:.2f} dB")
             self.within = True
         else:
             print(f"TARGET {self.target} MISSED: {what}")
