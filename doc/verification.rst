@@ -18,6 +18,16 @@ checks the figures (see Coverage). ``make ci`` runs ``make lint``,
 file under ``dv/`` and prints ``TEST PASSED`` or fails, and a cycle watchdog
 fails a test that hangs.
 
+A test that is known to miss a target ends, when every other check has
+passed, with ``TEST MISSED`` and a word that names the miss (for example
+``TEST MISSED spread``), and the runner gives the run the verdict
+``MISSED spread``. ``dv/known_failing.list`` gives each such test with the
+words it may end on and the reason. The runner labels a run ``KNOWN-FAIL``
+only when its verdict is ``MISSED`` with one of its test's words. Any other
+failure of a listed test, such as a model mismatch, an assertion, the
+watchdog, a time-out, a build failure or a bound that could not run, is
+unexpected and fails ``make test`` as in any other test.
+
 Invariants
 ----------
 
@@ -446,6 +456,18 @@ throughput, ``grd_gnss_large``.
        steps back, it moves with the reference port's edges to within two
        samples, and every port goes down once, drops nothing and comes back
        up aligned with the others.
+   * - ``top_array_enable_clear`` (both builds)
+     - 150 trials per seed of ``EN`` set and cleared again, the second
+       write's handshake 6 to 10 core cycles after the first's (inside the
+       enabling state) in two trials of three and 11 to 20 cycles after it
+       in the others, each at a random phase of the samples. ``TB_NOW_LO``
+       is read back to back after the clear and never steps back. After each
+       trial every port went down once (or twice, when the array came up
+       before a clear 16 or more cycles after the set), dropped nothing and is
+       up and aligned, ``T`` moved with the reference port's edges to within
+       two samples, ``ARRAY_STATUS`` reads off and paired, ``ARRAY_CTRL``,
+       ``ARRAY_FLAGS`` and ``ARRAY_REFUSED`` match the model, and
+       ``ARRAY_DOWNS``, ``PAIR_ERRORS`` and ``IRQ_ARRAY_DOWN`` stay clear.
    * - ``top_array_fast_off``, ``top_array_fast_array``
      - One port's sample clock far above the ingest rate until its drop run
        saturates. Array mode off: the port restarts. Array mode on: the
@@ -1162,7 +1184,13 @@ in 1 ms dumps with the generator's exact replica. The noise power is taken
 from 128 correlations at other code delays. The signal power is taken from
 the prompt correlation minus that of the stream's twin without the
 satellites, which removes nearly all of the noise from the signal estimate.
-The script prints every figure with its spread and its limit. At J/N 40 dB
+The script prints every figure with its spread and its limit, and gives the
+testbench one verdict per run: ``met``, ``missed``, ``spread`` when only the
+spread condition is unmet, or ``within-spread`` when, besides, a loss or gain
+misses its limit by less than its own spread. A run whose other checks all
+pass ends with ``TEST MISSED`` and the last two words. A figure that misses
+its limit by its spread or more, or that is not finite, fails the run, as
+does a bound that writes no verdict. At J/N 40 dB
 the 4-bit quantization noise of the elements lies about 23 dB above the
 thermal noise, so even the bound's SNR is near -5 dB per 1 ms dump, and the
 spread of an estimate over 4 ms is 0.3 to 2.9 dB. The spread falls with the
