@@ -42,6 +42,11 @@ All ports other than the sample ports belong to the core clock ``i_clk``
 must be synchronous to its own clock. The integrator supplies reset
 synchronizers.
 
+Every sample clock must be derived from one frequency reference. The ports
+may differ in phase but not in frequency, because one time base counts the
+samples of all of them. A port whose count departs from the time base anyway
+is brought back by the drift check (see Sample path).
+
 .. list-table::
    :header-rows: 1
 
@@ -325,19 +330,57 @@ Histogram
 Port up and down
   A port is down after reset and whenever its sample domain is in reset, when
   its FIFO has delivered nothing for 2,048 consecutive core cycles (a stopped
-  sample clock), or after a drop run of 65,535. Going down sets the sticky
-  ``DISCONTINUITY`` status, increments ``DOWN_COUNT`` and sets
-  ``IRQ_PORT_DOWN``. Every running channel on the port is stopped with reason
-  ``PORT`` at its next pass boundary. Samples already in the buffer stay
-  readable. A down port comes up when its FIFO next delivers a sample, and
-  ``W[p]`` is then set to the time base's current value, so its index is
-  aligned to the time base to within one sample.
+  sample clock), after a drop run of 65,535, or when the drift check below
+  takes it down. Going down sets the sticky ``DISCONTINUITY`` status,
+  increments ``DOWN_COUNT`` and sets ``IRQ_PORT_DOWN``. Every running channel
+  on the port is stopped with reason ``PORT`` at its next pass boundary, also
+  when the port has come up again before that boundary. Samples already in
+  the buffer stay readable. A down port comes up when its FIFO next delivers
+  a sample. That sample is written at the time base's current value ``T``,
+  so the port's index is aligned to the time base to within one sample, and
+  its index is the port's come-up index ``U[p]``. Drops that the sample
+  carries and that were not yet replaced by erased samples are counted in
+  ``DROP_COUNT`` (with ``OVERFLOW`` and ``IRQ_FIFO_OVERFLOW``) but not written,
+  except for a restart mark, which is not counted.
+
+Drift check
+  With array mode off, a port that is up and is not the active reference
+  (the port that the time base follows) is taken down when ``W[p]`` and
+  ``T`` differ by more than 256 samples (``|W[p] - T| > 256``, one block). It
+  goes down within 4 core cycles of the first cycle in which they do, with
+  the effects of any port down, and the sticky ``DRIFT`` status is set as
+  well. The port then comes up with its next sample, re-aligned to ``T``.
+  The check is off while the head is in any array state other than off
+  (enabling, down, up, disabling), because array mode aligns the beams
+  itself.
+
+  A port whose clock is off frequency therefore goes down and comes back
+  re-aligned every time it has gained or lost one block against the time
+  base. Software sees ``DRIFT`` and the ``PORT`` stops and can restart the
+  channels. For example, a front end 20 ppm fast against the reference
+  drifts one block in about 0.4 s. A burst of fast edges that overflows the
+  FIFO adds erased samples for its drops, so the port can go down several
+  times during the burst and then runs on at its last re-alignment. The
+  limit of 256 keeps a port within the buffer's margin. A pass over block
+  ``b`` waits for ``T >= 256 (b + 1)``, so a port up to one block ahead of
+  ``T`` loses at most one of its four blocks to that wait, and a tic's
+  membership point waits for a slow port for at most one block. A stopped
+  sample clock still takes its port down through the watchdog first (2,048
+  core cycles are about 168 samples).
 
 Sample buffer
   Each port keeps the last 1,024 samples (four blocks of 256). Block ``b``
   holds indexes ``256b`` to ``256b + 255``. It is complete once
   ``W[p] >= 256(b + 1)``. A channel reading block ``b`` after ``W[p]`` has
   reached ``256(b + 4)`` reads overwritten data: this is an overrun.
+
+  A pass never integrates an index that its port has not written since the
+  port last came up. When a port comes up, the word holding ``U[p]`` is
+  started with erased samples in its lanes below ``U[p]``. The buffer places
+  of the indexes that the port jumped over still hold older samples, so a
+  START whose target lies below ``U[p]`` when its pass is issued overruns (see
+  Command checks). A running channel never reaches below ``U[p]``, because
+  the port down stops it at its next pass boundary.
 
 Time base
 ---------
@@ -1186,8 +1229,17 @@ STOP is never rejected except as ``MALFORMED``. A channel that stops for any
 reason (STOP, port down, overrun, configuration error) has its queue flushed
 when the stop is decided, and the ``ORDER`` check starts afresh. A STOP for a
 stopped channel only flushes its queue and leaves the last stop reason as it
-was. A START queued while its port goes down waits for the port to come up,
-and its pass then overruns if the target's block has been overwritten. A rejected command changes
+was. A START queued while its port goes down waits for the port to come up.
+When its pass is issued, a target below the port's come-up index ``U[p]``
+makes the pass overrun exactly as a pass over an overwritten block does (no
+dump, the channel stopped with ``OVERRUN``, its ``OVERRUN`` flag and
+``IRQ_OVERRUN``), whether or not the target's block has been overwritten. A
+target at or above ``U[p]`` is unaffected, because samples of the block below
+the target are never processed. For example, a START for target 10,240 is
+accepted while ``W[p]`` is 9,600. The port goes down at ``W[p] = 9,700``
+and comes up at ``U[p] = 10,600``, so the pass overruns, although the
+target's buffer place still holds the samples of block 36 and was never
+overwritten. A rejected command changes
 nothing, is counted in its reason's counter, sets ``IRQ_CMD_REJECT`` and, on
 the register path, answers the ``CMD_ISSUE`` write with SLVERR. No command
 source ever waits for a channel. Because an accepted target is never below the
@@ -2138,7 +2190,8 @@ that applies a START with a target in ``b_K``.
    * - The pass over ``b_K`` applies a START above ``K`` for a channel that
        was not running
      - None, the channel is no member
-   * - The pass over ``b_K`` read an overwritten word
+   * - The pass over ``b_K`` overruns (it read an overwritten word, or its
+       START lies below the come-up index, see Command checks)
      - Note ``OVERRUN``
    * - The pass over ``b_K`` stops the channel on the code rate check at or
        before the vector of ``K``
@@ -2954,7 +3007,8 @@ Ports (0x0100 + 0x40 p)
      - ``PORT_STATUS``
      - RO, W1C
      - 0
-     - [0] ``UP`` (RO), [1] ``OVERFLOW`` (W1C), [2] ``DISCONTINUITY`` (W1C)
+     - [0] ``UP`` (RO), [1] ``OVERFLOW`` (W1C), [2] ``DISCONTINUITY`` (W1C),
+       [3] ``DRIFT`` (W1C): the drift check took the port down
    * - 0x10
      - ``DROP_COUNT``
      - RO
@@ -4119,7 +4173,10 @@ Order of meeting requests
        window.
    * - Port down while a pass of one of its channels is under way
      - The pass completes from buffered samples, and the channel stops at its
-       end.
+       end, also when the port comes up again before the pass ends.
+   * - Drift check and another cause of a port down in one cycle
+     - The port goes down once (``DOWN_COUNT`` plus one) and ``DRIFT`` is
+       set.
    * - A command arriving in the cycle in which a stop of its channel is
        decided (overrun, port, configuration)
      - Accepted and then flushed with the queue, or rejected as ``STOPPED``;
@@ -4183,9 +4240,10 @@ Errors
    * - FIFO overflow
      - Erased samples in place of the lost ones, ``DROP_COUNT``,
        ``OVERFLOW``, ``IRQ_FIFO_OVERFLOW``
-   * - Port down (reset, stopped clock, long drop run)
+   * - Port down (reset, stopped clock, long drop run, drift)
      - Channels on the port stopped with ``PORT``, ``DISCONTINUITY``,
-       ``IRQ_PORT_DOWN``, time-base failover, re-alignment on return
+       ``IRQ_PORT_DOWN``, time-base failover, re-alignment on return, and
+       ``DRIFT`` for a drift
    * - Core reset
      - Ports drop and hold, the AXI slave accepts nothing
    * - Buffer overrun
