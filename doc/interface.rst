@@ -360,7 +360,9 @@ Drift check
   channels. For example, a front end 20 ppm fast against the reference
   drifts one block in about 0.4 s. A burst of fast edges that overflows the
   FIFO adds erased samples for its drops, so the port can go down several
-  times during the burst and then runs on at its last re-alignment. The
+  times during the burst and then runs on at its last re-alignment. On a
+  port other than the active reference, the drift check therefore takes the
+  port down long before a drop run can reach 65,535. The
   limit of 256 keeps a port within the buffer's margin. A pass over block
   ``b`` waits for ``T >= 256 (b + 1)``, so a port up to one block ahead of
   ``T`` loses at most one of its four blocks to that wait, and a tic's

@@ -42,6 +42,8 @@ package grd_pkg;
   localparam int HIST_BINS = 16;
   localparam int HIST_CNT_W = 32;
   localparam int PORT_WATCHDOG_CYCLES = 2048;
+  localparam int PORT_DRIFT_LIMIT = 256;
+  localparam int PORT_DRIFT_CYCLES = 4;
 
   // Time base
   localparam int TIC_MIN = 32736;
@@ -234,6 +236,7 @@ package grd_pkg;
     logic [31:0]           hist_seq;
     logic [15:0]           down_count;
     logic [NOTCHES-1:0][NOTCH_FREQ_W-1:0] notch_freq;
+    logic                  drift;
   } port_status_t;
 
   // Engine read of the sample buffer (issued in the engine's slot)
@@ -371,6 +374,7 @@ package grd_pkg;
     logic                     snap_valid;
     logic                     snap_slot;
     logic [MEAS_VEC_W-1:0]    snap_vec;
+    logic                     unwritten;
   } pass_in_t;
 
   // Result of one pass

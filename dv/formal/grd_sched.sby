@@ -39,6 +39,8 @@ module top
     input logic [NUM_PORTS-1:0][SMP_IDX_W-1:0] i_wr_index,
     input logic [NUM_PORTS-1:0] i_port_up,
     input logic [NUM_PORTS-1:0] i_port_down,
+    input logic [NUM_PORTS-1:0] i_port_settled,
+    input logic [NUM_PORTS-1:0][SMP_IDX_W-1:0] i_up_index,
     input logic [SMP_IDX_W-1:0] i_time,
     input logic i_pass_ready,
     input logic i_done_valid,
@@ -134,6 +136,8 @@ module top
       .i_wr_index        (i_wr_index),
       .i_port_up         (i_port_up),
       .i_port_down       (i_port_down),
+      .i_port_settled    (i_port_settled),
+      .i_up_index        (i_up_index),
       .i_time            (i_time),
       .o_pass_valid      (o_pass_valid),
       .i_pass_ready      (i_pass_ready),

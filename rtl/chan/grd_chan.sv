@@ -71,6 +71,7 @@ module grd_chan
   localparam logic [1:0] STATUS_EPOCH = 2'd1;
   localparam logic [1:0] STATUS_DUMPS = 2'd2;
   localparam int STATE_OVERRUN_BIT = 10;
+  localparam int UP_SETTLE = 3;
 
   // Register routing
   reg_req_t                                                         vtrk_req;
@@ -133,6 +134,11 @@ module grd_chan
   logic      [        CH_W-1:0]                                     upd_ch;
   logic      [       ENG_W-1:0]                                     upd_bank;
   logic      [     LOCAL_W-1:0]                                     upd_local;
+
+  // Come-up index of each port and whether it is in place
+  logic      [   NUM_PORTS-1:0][   SMP_IDX_W-1:0]                   up_index_r;
+  logic      [   NUM_PORTS-1:0][   UP_SETTLE-1:0]                   up_hist_r;
+  logic      [   NUM_PORTS-1:0]                                     port_settled;
 
   // Tic membership
   logic      [   MEAS_OPEN-1:0]                                     pending_r;
@@ -221,6 +227,27 @@ module grd_chan
   assign upd_ch    = i_upd.ch;
   assign upd_bank  = ENG_W'(upd_ch & CH_W'(NUM_ENGINES - 1));
   assign upd_local = LOCAL_W'(upd_ch >> ENG_SHIFT);
+
+  // The write index in the first cycle a port shows up is one past the
+  // sample it came up with. A port counts as settled once that index has been
+  // held for a few cycles, and not in the cycle of a port down.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_index_r <= '0;
+      up_hist_r  <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        up_hist_r[p] <= {up_hist_r[p][UP_SETTLE-2:0], i_port_up[p]};
+        if (i_port_up[p] && !up_hist_r[p][0]) begin
+          up_index_r[p] <= i_wr_index[p];
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_settled
+    assign port_settled[p] = i_port_up[p] && !i_port_down[p] && &up_hist_r[p];
+  end
 
   // Membership point of each open tic, where the schedulers gather its
   // possible members: every port that is up has passed the tic's sample, and
@@ -468,6 +495,8 @@ module grd_chan
         .i_wr_index        (i_wr_index),
         .i_port_up         (i_port_up),
         .i_port_down       (i_port_down),
+        .i_port_settled    (port_settled),
+        .i_up_index        (up_index_r),
         .i_time            (i_time),
         .o_pass_valid      (o_pass_valid[e]),
         .i_pass_ready      (i_pass_ready[e]),

@@ -26,6 +26,8 @@ module grd_sched
     input logic [NUM_PORTS-1:0][SMP_IDX_W-1:0] i_wr_index,
     input logic [NUM_PORTS-1:0]                i_port_up,
     input logic [NUM_PORTS-1:0]                i_port_down,
+    input logic [NUM_PORTS-1:0]                i_port_settled,
+    input logic [NUM_PORTS-1:0][SMP_IDX_W-1:0] i_up_index,
     input logic [SMP_IDX_W-1:0]                i_time,
 
     // Engine
@@ -238,7 +240,8 @@ module grd_sched
       .i_pick_valid      (pick_valid),
       .i_pick_local      (pick_local),
       .i_lim_blk         (lim_blk),
-      .i_port_up         (i_port_up),
+      .i_port_settled    (i_port_settled),
+      .i_up_index        (i_up_index),
       .i_run             (run_r),
       .i_next_blk        (next_blk_r),
       .i_run_port        (run_port_r),

@@ -5,7 +5,9 @@
 // complete on the port the pass will read. A pass that goes ahead has its
 // context, active configuration, shadow, queued command and loop update
 // fetched and held for the engine, which can take it while the previous pass
-// still streams. A START makes the shadow active as its pass goes out.
+// still streams. A START makes the shadow active as its pass goes out. A START
+// whose target lies below the index at which its port last came up is marked
+// unwritten, and the engine then treats the pass as an overrun.
 module grd_sched_build
   import grd_pkg::*;
   import grd_chan_pkg::*;
@@ -24,7 +26,8 @@ module grd_sched_build
     input  logic                                i_pick_valid,
     input  logic [  LOCAL_W-1:0]                i_pick_local,
     input  logic [NUM_PORTS-1:0][BLK_IDX_W-1:0] i_lim_blk,
-    input  logic [NUM_PORTS-1:0]                i_port_up,
+    input  logic [NUM_PORTS-1:0]                i_port_settled,
+    input  logic [NUM_PORTS-1:0][SMP_IDX_W-1:0] i_up_index,
 
     // Channel state
     input logic [CPE-1:0]                i_run,
@@ -116,6 +119,10 @@ module grd_sched_build
   logic                                        cmp_in_block_r;
   logic                                        cmp_run_complete_r;
   logic                                        cmp_start_complete_r;
+  logic         [BLK_IDX_W-1:0]                sel_up_blk_r;
+  logic         [          7:0]                sel_up_ofs_r;
+  logic                                        cmp_below_up_r;
+  logic                                        cmp_at_up_r;
   logic         [MEAS_OPEN-1:0]                cmp_snap_r;
   logic         [MEAS_OPEN-1:0]                cur_owed;
   logic                                        decide_snap;
@@ -141,6 +148,11 @@ module grd_sched_build
   logic                                        hdr_upd_r;
   logic                                        hdr_snap_r;
   logic                                        hdr_snap_slot_r;
+  logic                                        hdr_below_up_r;
+  logic                                        hdr_at_up_r;
+  logic                                        hdr_unwritten_r;
+  logic                                        queue_data_r;
+  logic                                        unwritten_ready_r;
   logic         [   PORT_W-1:0]                hdr_port_r;
   logic                                        need_ctx_r;
   logic                                        need_upd_r;
@@ -170,6 +182,8 @@ module grd_sched_build
   logic                                        cur_upd_pend;
   logic         [          1:0]                cur_cfg_ver;
   logic         [SMP_IDX_W-1:0]                cur_commit_tic;
+  logic         [SMP_IDX_W-1:0]                cur_up_index;
+  logic         [          8:0]                target_next;
 
   assign lim_all = (MAX_PORTS * BLK_IDX_W)'(i_lim_blk);
 
@@ -186,6 +200,12 @@ module grd_sched_build
     cur_upd_pend    = 1'b0;
     cur_cfg_ver     = '0;
     cur_commit_tic  = '0;
+    cur_up_index    = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (cur_shadow_port == PORT_W'(p)) begin
+        cur_up_index = i_up_index[p];
+      end
+    end
     for (int l = 0; l < CPE; l++) begin
       if (cur_r == LOCAL_W'(l)) begin
         cur_run         = i_run[l];
@@ -214,8 +234,10 @@ module grd_sched_build
   assign head_in_block = cmp_in_block_r && cur_count != 2'd0;
   assign decide_start = head_in_block && sel_head_start_r;
   assign decide_port = decide_start ? sel_shadow_port_r : sel_run_port_r;
+  // A START also waits until its port has been up for a few cycles, so that
+  // its come-up index was in place when the pass was selected
   assign decide_complete = decide_start ? cmp_start_complete_r && port_bit(
-      MAX_PORTS'(i_port_up), sel_shadow_port_r, NUM_PORTS
+      MAX_PORTS'(i_port_settled), sel_shadow_port_r, NUM_PORTS
   ) : cmp_run_complete_r;
   assign decide_ok = (sel_run_r || decide_start) && decide_complete;
   assign decide_commit = cur_frozen && !decide_start;
@@ -252,6 +274,15 @@ module grd_sched_build
       sel_shadow_wr_blk_r  <= '0;
       cmp_run_complete_r   <= 1'b0;
       cmp_start_complete_r <= 1'b0;
+      sel_up_blk_r         <= '0;
+      sel_up_ofs_r         <= '0;
+      cmp_below_up_r       <= 1'b0;
+      cmp_at_up_r          <= 1'b0;
+      hdr_below_up_r       <= 1'b0;
+      hdr_at_up_r          <= 1'b0;
+      hdr_unwritten_r      <= 1'b0;
+      queue_data_r         <= 1'b0;
+      unwritten_ready_r    <= 1'b0;
       cmp_snap_r           <= '0;
       hdr_snap_r           <= 1'b0;
       hdr_snap_slot_r      <= 1'b0;
@@ -277,6 +308,11 @@ module grd_sched_build
     end else begin
       shadow_capture_r <= o_shadow_rd_req && i_shadow_rd_gnt;
       queue_rd_r <= state_r == BUILD_DECIDE && decide_ok && head_in_block;
+      queue_data_r <= queue_rd_r;
+      if (queue_data_r) begin
+        hdr_unwritten_r   <= hdr_below_up_r || (hdr_at_up_r && target_next < {1'b0, sel_up_ofs_r});
+        unwritten_ready_r <= 1'b1;
+      end
       decided_r <= state_r == BUILD_DECIDE && decide_ok;
       aborted_r <= state_r == BUILD_DECIDE && !decide_ok;
       if (shadow_capture_r) begin
@@ -307,12 +343,16 @@ module grd_sched_build
           sel_run_wr_blk_r     <= port_block(lim_all, cur_run_port, NUM_PORTS);
           sel_shadow_port_ok_r <= 32'(cur_shadow_port) < NUM_PORTS;
           sel_shadow_wr_blk_r  <= port_block(lim_all, cur_shadow_port, NUM_PORTS);
+          sel_up_blk_r         <= cur_up_index[SMP_IDX_W-1:8];
+          sel_up_ofs_r         <= cur_up_index[7:0];
           state_r              <= BUILD_COMPARE;
         end
         BUILD_COMPARE: begin
           cmp_in_block_r       <= sel_queued_r && sel_head_blk_r == decide_blk;
           cmp_run_complete_r   <= run_complete;
           cmp_start_complete_r <= start_complete;
+          cmp_below_up_r       <= decide_blk < sel_up_blk_r;
+          cmp_at_up_r          <= decide_blk == sel_up_blk_r;
           for (int t = 0; t < MEAS_OPEN; t++) begin
             cmp_snap_r[t] <= decide_blk == i_snap_blk[t];
           end
@@ -329,6 +369,10 @@ module grd_sched_build
             hdr_snap_r                        <= decide_snap;
             hdr_snap_slot_r                   <= decide_snap_slot;
             hdr_port_r                        <= decide_port;
+            hdr_below_up_r                    <= decide_start && cmp_below_up_r;
+            hdr_at_up_r                       <= decide_start && cmp_at_up_r;
+            hdr_unwritten_r                   <= 1'b0;
+            unwritten_ready_r                 <= 1'b0;
             need_ctx_r                        <= !decide_start;
             need_upd_r                        <= decide_upd;
             need_active_r                     <= !decide_start;
@@ -393,6 +437,11 @@ module grd_sched_build
     o_active_wdata.port = hdr_port_r;
   end
 
+  // The START's target against the come-up index. The index held is one past
+  // the come-up sample, so the target lies below that sample when the target
+  // plus one lies below the index held.
+  assign target_next  = {1'b0, i_queue_rdata.target[7:0]} + 9'd1;
+
   // Pass contents
   assign o_pass_valid = state_r == BUILD_READY && !taken_r;
 
@@ -428,6 +477,7 @@ module grd_sched_build
       o_pass.snap_slot  = hdr_snap_slot_r;
       o_pass.snap_vec   = i_snap_vec[hdr_snap_slot_r];
     end
+    o_pass.unwritten = hdr_start_r && hdr_unwritten_r;
   end
 
   // Decision and hand-off checks
@@ -443,6 +493,18 @@ module grd_sched_build
   a_pass_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pass_valid && !i_pass_ready |=> o_pass_valid && $stable(o_pass))
     else $error("%m: pass withdrawn or changed before the engine took it");
+  a_unwritten_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pass_valid && hdr_start_r |-> unwritten_ready_r)
+    else $error("%m: START pass offered before its come-up check");
+  a_unwritten_exact: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pass_valid && hdr_start_r |->
+          o_pass.unwritten == (i_queue_rdata.target + 1'b1 < {sel_up_blk_r, sel_up_ofs_r}))
+    else $error("%m: START below the come-up index not marked, or marked above it");
+  a_run_above_up: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == BUILD_DECIDE && decide_ok && !decide_start &&
+          sel_run_port_ok_r && port_bit(MAX_PORTS'(i_port_settled), sel_run_port_r, NUM_PORTS) |->
+          {decide_blk, 8'd0} >= i_up_index[sel_run_port_r])
+    else $error("%m: running channel scheduled below its port's come-up index");
   // verilog_format: on
 
 endmodule

@@ -211,7 +211,7 @@ module grd_engine
         setup_bank_r                <= accept_next_r;
         setup_done_r                <= 1'b0;
         window_done_r               <= 1'b0;
-        stale_r[accept_next_r]      <= 1'b0;
+        stale_r[accept_next_r]      <= i_pass.unwritten;
       end else begin
         if (setup_done) begin
           setup_done_r <= 1'b1;

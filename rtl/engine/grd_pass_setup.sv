@@ -555,6 +555,10 @@ module grd_pass_setup
   assign o_win_ovl_len = bank_r.cfg_old.ovl_len;
   assign o_win_ovl_offset = {bank_r.cfg_new.ovl_offset, bank_r.cfg_old.ovl_offset};
 
+  // The engine takes the come-up mark as the pass is accepted
+  logic unused_unwritten;
+  assign unused_unwritten = pass_r.unwritten;
+
   // Setup checks
   // verilog_format: off
   a_step_onehot: assert property (@(posedge i_clk) disable iff (!i_rst_n)

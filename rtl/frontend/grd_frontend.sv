@@ -57,6 +57,9 @@ module grd_frontend
   logic                 mark_valid;
   logic [   PORT_W-1:0] mark_port;
   logic [SMP_IDX_W-1:0] mark_index;
+  logic                 arr_active;
+  logic [NUM_PORTS-1:0] check_en;
+  logic [NUM_PORTS-1:0] drift;
 
   // Round-robin slot, shared by the ingest ports and the engine reads
   always_ff @(posedge i_clk) begin
@@ -93,6 +96,8 @@ module grd_frontend
       .o_wr_array         (wr_array),
       .o_wr_index         (wr_index),
       .o_port_down        (o_port_down),
+      .i_drift            (drift),
+      .o_arr_active       (arr_active),
       .o_evt_overflow     (o_evt_overflow),
       .o_status           (o_port_status),
       .o_hist             (o_hist),
@@ -123,16 +128,24 @@ module grd_frontend
       .i_wr_array  (wr_array),
       .i_wr_index  (wr_index),
       .i_port_down (o_port_down),
+      .i_check_en  (check_en),
       .i_time      (time_now),
       .i_time_next (time_next),
       .o_wr_index  (o_wr_index),
       .o_port_up   (o_port_up),
+      .o_drift     (drift),
       .o_mark_valid(mark_valid),
       .o_mark_port (mark_port),
       .o_mark_index(mark_index),
       .i_req       (i_sbuf_req),
       .o_rsp       (o_sbuf_rsp)
   );
+
+  // Drift check on every port but the one the time base follows, with array
+  // mode off
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
+    assign check_en[p] = !arr_active && o_tb_status.active_ref != PORT_W'(p);
+  end
 
   grd_timebase #(
       .NUM_PORTS(NUM_PORTS)

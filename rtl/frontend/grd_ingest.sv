@@ -34,6 +34,8 @@ module grd_ingest
     output logic                                                        o_wr_array,
     output logic         [SMP_IDX_W-1:0]                                o_wr_index,
     output logic         [NUM_PORTS-1:0]                                o_port_down,
+    input  logic         [NUM_PORTS-1:0]                                i_drift,
+    output logic                                                        o_arr_active,
     output logic         [NUM_PORTS-1:0]                                o_evt_overflow,
     output port_status_t [NUM_PORTS-1:0]                                o_status,
     output logic         [NUM_PORTS-1:0][HIST_BINS-1:0][HIST_CNT_W-1:0] o_hist,
@@ -236,6 +238,7 @@ module grd_ingest
           .i_leave         (arr_leave),
           .i_arr_active    (arr_active),
           .i_arr_port_down (arr_port_down),
+          .i_drift         (i_drift[p]),
           .o_up            (port_head_up[p]),
           .o_inserted      (port_inserted[p]),
           .o_lost          (port_lost[p]),
@@ -312,11 +315,16 @@ module grd_ingest
           head_skip = 1'b1;
         end
       end else if (!head_up) begin
-        // First sample after the port was down is placed at the time base
+        // First sample after the port was down is placed at the time base.
+        // Drops of the entry not yet filled in when the port went down are
+        // counted here, since the port may go down in the middle of a run.
         head_pop     = 1'b1;
         head_emit    = 1'b1;
         head_realign = 1'b1;
         head_go_up   = 1'b1;
+        if (head_entry.drops != '1) begin
+          head_drops = head_entry.drops - port_inserted[i_slot];
+        end
       end else if (head_entry.drops == '1) begin
         // A saturated drop run cannot be filled in, so the port restarts
         head_pop     = 1'b1;
@@ -582,6 +590,8 @@ module grd_ingest
       .o_wr_index  (o_wr_index),
       .o_notch_freq(notch_freq)
   );
+
+  assign o_arr_active = arr_active;
 
   // Pipeline checks
   // verilog_format: off

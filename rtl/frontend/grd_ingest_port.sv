@@ -34,6 +34,7 @@ module grd_ingest_port
     input  logic                       i_leave,
     input  logic                       i_arr_active,
     input  logic                       i_arr_port_down,
+    input  logic                       i_drift,
     output logic                       o_up,
     output logic      [DROP_RUN_W-1:0] o_inserted,
     output logic                       o_lost,
@@ -75,6 +76,7 @@ module grd_ingest_port
   logic                       watchdog_expired;
   logic                       lost;
   logic                       go_down;
+  logic                       drift_down;
   logic                       head_up_r;
   logic      [DROP_RUN_W-1:0] inserted_r;
 
@@ -140,8 +142,12 @@ module grd_ingest_port
   // its slot. A restart mark on a port that is up takes it down and brings it
   // straight back at the time base. In array mode the up state tells that the
   // element is live, and the array head takes the ports down.
-  assign lost    = head_up_r && (in_reset || o_fifo_peer_down || watchdog_expired);
-  assign go_down = i_arr_active ? i_arr_port_down : lost || i_restart;
+  // A drift takes the port down and leaves the count of erased samples put
+  // in for the head entry, so that the sample that brings the port back up
+  // counts the rest of its drops. A restart in the same cycle realigns anyway.
+  assign lost       = head_up_r && (in_reset || o_fifo_peer_down || watchdog_expired);
+  assign drift_down = !i_arr_active && head_up_r && i_drift;
+  assign go_down    = i_arr_active ? i_arr_port_down : lost || i_restart || drift_down;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || lost || in_reset || i_leave) begin
@@ -150,10 +156,15 @@ module grd_ingest_port
     end else if (i_go_up || i_restart) begin
       head_up_r  <= 1'b1;
       inserted_r <= '0;
-    end else if (i_insert || i_skip) begin
-      inserted_r <= inserted_r + DROP_RUN_W'(1);
-    end else if (i_pop) begin
-      inserted_r <= '0;
+    end else begin
+      if (drift_down) begin
+        head_up_r <= 1'b0;
+      end
+      if (i_insert || i_skip) begin
+        inserted_r <= inserted_r + DROP_RUN_W'(1);
+      end else if (i_pop) begin
+        inserted_r <= '0;
+      end
     end
   end
 
@@ -179,6 +190,7 @@ module grd_ingest_port
   logic [          31:0] blank_count_r;
   logic [          15:0] down_count_r;
   logic                  port_down_r;
+  logic                  drift_r;
   logic                  overflow_r;
 
   always_ff @(posedge i_clk) begin
@@ -188,9 +200,11 @@ module grd_ingest_port
       blank_count_r <= '0;
       down_count_r  <= '0;
       port_down_r   <= 1'b0;
+      drift_r       <= 1'b0;
       overflow_r    <= 1'b0;
     end else begin
       port_down_r  <= go_down;
+      drift_r      <= drift_down;
       overflow_r   <= i_drops != '0;
       drop_add_r   <= i_drops;
       drop_count_r <= drop_count_r + 32'(drop_add_r);
@@ -250,6 +264,7 @@ module grd_ingest_port
   assign o_status.hist_seq      = hist_seq;
   assign o_status.down_count    = down_count_r;
   assign o_status.notch_freq    = i_notch_freq;
+  assign o_status.drift         = drift_r;
 
   // Handshake checks
   // verilog_format: off
@@ -260,8 +275,14 @@ module grd_ingest_port
       i_pop |-> o_fifo_valid)
     else $error("%m: pop from an empty FIFO");
   a_insert_bounded: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_up_r && o_fifo_valid |-> inserted_r <= o_fifo_data.drops)
+      o_fifo_valid && (head_up_r || inserted_r != '0) && !o_await |-> inserted_r <= o_fifo_data.drops)
     else $error("%m: more erased samples than drops");
+  a_drift_is_down: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drift_r |-> port_down_r)
+    else $error("%m: drift reported without the port going down");
+  a_drift_single: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drift_down |=> !drift_down)
+    else $error("%m: one drift taken twice");
   // verilog_format: on
 
 endmodule

@@ -21,10 +21,12 @@ module grd_sbuf
     input  logic                                          i_wr_array,
     input  logic         [  SMP_IDX_W-1:0]                i_wr_index,
     input  logic         [  NUM_PORTS-1:0]                i_port_down,
+    input  logic         [  NUM_PORTS-1:0]                i_check_en,
     input  logic         [  SMP_IDX_W-1:0]                i_time,
     input  logic         [  SMP_IDX_W-1:0]                i_time_next,
     output logic         [  NUM_PORTS-1:0][SMP_IDX_W-1:0] o_wr_index,
     output logic         [  NUM_PORTS-1:0]                o_port_up,
+    output logic         [  NUM_PORTS-1:0]                o_drift,
     output logic                                          o_mark_valid,
     output logic         [     PORT_W-1:0]                o_mark_port,
     output logic         [  SMP_IDX_W-1:0]                o_mark_index,
@@ -95,12 +97,14 @@ module grd_sbuf
           .i_time      (i_time),
           .i_time_next (i_time_next),
           .i_port_down (i_port_down[p]),
+          .i_check_en  (i_check_en[p]),
           .i_rd_en     (ram_re[p]),
           .i_rd_addr   (req.word[BUF_ADDR_W-1:0]),
           .o_rd_data   (rdata_pad[p]),
           .o_index     (index_pad[p]),
           .o_wr_index  (w_pad[p]),
-          .o_up        (o_port_up[p])
+          .o_up        (o_port_up[p]),
+          .o_drift     (o_drift[p])
       );
 
       assign ram_re[p]     = req.valid && req.port == PORT_W'(p);

@@ -5,6 +5,9 @@
 // RAM by the time the write index says it is complete. A re-aligned sample
 // takes its index from the time base and starts its word with erased samples.
 // A beam of array mode brings its round's index along and is written there.
+// The drift check compares the write index with the time base in two halves
+// over two cycles and asks for the port to go down when they are more than a
+// block apart.
 module grd_sbuf_port
   import grd_pkg::*;
 (
@@ -18,16 +21,23 @@ module grd_sbuf_port
     input  logic [ SMP_IDX_W-1:0] i_time,
     input  logic [ SMP_IDX_W-1:0] i_time_next,
     input  logic                  i_port_down,
+    input  logic                  i_check_en,
     input  logic                  i_rd_en,
     input  logic [BUF_ADDR_W-1:0] i_rd_addr,
     output logic [BUF_WORD_W-1:0] o_rd_data,
     output logic [ SMP_IDX_W-1:0] o_index,
     output logic [ SMP_IDX_W-1:0] o_wr_index,
-    output logic                  o_up
+    output logic                  o_up,
+    output logic                  o_drift
 );
 
   localparam int LANE_W = $clog2(WORD_SAMPLES);
   localparam smp_t ERASED = '{erased: 1'b1, i: '0, q: '0};
+  localparam int HALF_W = SMP_IDX_W / 2;
+  localparam logic [HALF_W-1:0] LIMIT = HALF_W'(PORT_DRIFT_LIMIT);
+  localparam logic [HALF_W-1:0] LIMIT_NEG = HALF_W'(-PORT_DRIFT_LIMIT);
+  localparam logic signed [SMP_IDX_W-1:0] DRIFT_MAX = SMP_IDX_W'(PORT_DRIFT_LIMIT);
+  localparam logic signed [SMP_IDX_W-1:0] DRIFT_MIN = -DRIFT_MAX;
 
   logic [   SMP_IDX_W-1:0] index;
   logic [      LANE_W-1:0] lane;
@@ -39,6 +49,22 @@ module grd_sbuf_port
   smp_t [WORD_SAMPLES-2:0] stage;
   logic                    ram_we;
   logic [  BUF_WORD_W-1:0] ram_wdata;
+
+  // Drift check
+  logic                    check;
+  logic [        HALF_W:0] low_diff;
+  logic [      HALF_W-1:0] high_diff;
+  logic [      HALF_W-1:0] high_diff_borrow;
+  logic                    chk_valid_r;
+  logic [        HALF_W:0] chk_low_r;
+  logic                    chk_zero_r;
+  logic                    chk_ones_r;
+  logic                    chk_borrow_zero_r;
+  logic                    chk_borrow_ones_r;
+  logic                    chk_zero;
+  logic                    chk_ones;
+  logic                    chk_near;
+  logic                    off_r;
 
   assign index     = i_wr_array ? i_wr_index : i_wr_realign ? i_time : w_r;
   assign lane      = index[LANE_W-1:0];
@@ -82,6 +108,39 @@ module grd_sbuf_port
     end
   end
 
+  // Drift check: W - T in two halves. The first stage forms the low half
+  // with its borrow and the high half for both borrows, the second picks one
+  // and asks whether the difference lies in [-LIMIT, LIMIT].
+  assign check            = i_check_en && up_r && !i_port_down;
+  assign low_diff         = {1'b0, w_r[HALF_W-1:0]} - {1'b0, i_time[HALF_W-1:0]};
+  assign high_diff        = w_r[SMP_IDX_W-1:HALF_W] - i_time[SMP_IDX_W-1:HALF_W];
+  assign high_diff_borrow = w_r[SMP_IDX_W-1:HALF_W] + ~i_time[SMP_IDX_W-1:HALF_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_valid_r       <= 1'b0;
+      chk_low_r         <= '0;
+      chk_zero_r        <= 1'b0;
+      chk_ones_r        <= 1'b0;
+      chk_borrow_zero_r <= 1'b0;
+      chk_borrow_ones_r <= 1'b0;
+      off_r             <= 1'b0;
+    end else begin
+      chk_valid_r       <= check;
+      chk_low_r         <= low_diff;
+      chk_zero_r        <= high_diff == '0;
+      chk_ones_r        <= &high_diff;
+      chk_borrow_zero_r <= high_diff_borrow == '0;
+      chk_borrow_ones_r <= &high_diff_borrow;
+      off_r             <= chk_valid_r && check && !chk_near;
+    end
+  end
+
+  assign chk_zero = chk_low_r[HALF_W] ? chk_borrow_zero_r : chk_zero_r;
+  assign chk_ones = chk_low_r[HALF_W] ? chk_borrow_ones_r : chk_ones_r;
+  assign chk_near = (chk_zero && chk_low_r[HALF_W-1:0] <= LIMIT) ||
+      (chk_ones && chk_low_r[HALF_W-1:0] >= LIMIT_NEG);
+
   grd_ram_1r1w #(
       .WIDTH(BUF_WORD_W),
       .DEPTH(BUF_WORDS)
@@ -98,6 +157,7 @@ module grd_sbuf_port
   assign o_index    = index;
   assign o_wr_index = w_r;
   assign o_up       = up_r;
+  assign o_drift    = off_r && check;
 
   // Write index checks
   // verilog_format: off
@@ -125,6 +185,18 @@ module grd_sbuf_port
   a_down_wins: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_port_down |=> !up_r)
     else $error("%m: port up right after going down");
+  a_realign_from_down: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_sel && i_wr_realign |-> !up_r)
+    else $error("%m: re-aligned sample written while the port is up");
+  a_drift_bounded: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check && ($signed(w_r - i_time) > DRIFT_MAX || $signed(w_r - i_time) < DRIFT_MIN)
+      |-> ##[0:PORT_DRIFT_CYCLES] (!up_r || !i_check_en))
+    else $error("%m: port stayed up more than a block away from the time base");
+  a_drift_real: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_drift |-> $past(up_r && i_check_en, 2) &&
+          ($past($signed(w_r - i_time), 2) > DRIFT_MAX ||
+           $past($signed(w_r - i_time), 2) < DRIFT_MIN))
+    else $error("%m: drift reported for a port within a block of the time base");
   // verilog_format: on
 
 endmodule

@@ -59,6 +59,7 @@ module grd_regs_port
   port_cfg_t [NUM_PORTS-1:0] port_cfg_r;
   logic      [NUM_PORTS-1:0] overflow_r;
   logic      [NUM_PORTS-1:0] discontinuity_r;
+  logic      [NUM_PORTS-1:0] drift_r;
 
   function automatic logic [NOTCH_RADIUS_W-1:0] notch_radius_clamp(
       logic [NOTCH_RADIUS_W-1:0] value);
@@ -85,6 +86,7 @@ module grd_regs_port
         port_cfg_r[p]      <= '0;
         overflow_r[p]      <= 1'b0;
         discontinuity_r[p] <= 1'b0;
+        drift_r[p]         <= 1'b0;
         for (int k = 0; k < NOTCHES; k++) begin
           port_cfg_r[p].notch_radius[k] <= NOTCH_RADIUS_RESET;
           port_cfg_r[p].notch_step[k]   <= NOTCH_STEP_RESET;
@@ -117,6 +119,8 @@ module grd_regs_port
             || i_set_overflow[p];
         discontinuity_r[p] <= (discontinuity_r[p]
             && !(sel && port_word == P_STATUS && i_wdata[2])) || i_set_discontinuity[p];
+        drift_r[p] <= (drift_r[p] && !(sel && port_word == P_STATUS && i_wdata[3]))
+            || i_port_status[p].drift;
       end
     end
   end
@@ -143,6 +147,7 @@ module grd_regs_port
               local_rdata[0] = i_port_status[port_idx].up;
               local_rdata[1] = overflow_r[port_idx];
               local_rdata[2] = discontinuity_r[port_idx];
+              local_rdata[3] = drift_r[port_idx];
             end
             P_DROP_COUNT: local_rdata = i_port_status[port_idx].drop_count;
             P_BLANK_COUNT: local_rdata = i_port_status[port_idx].blank_count;
@@ -185,6 +190,11 @@ module grd_regs_port
         <= NOTCH_RADIUS_MAX && port_cfg_r[$past(port_idx)].notch_radius[NOTCHES-1]
         <= NOTCH_RADIUS_MAX)
     else $error("%m: notch radius above its limit");
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_status_check
+    a_drift_with_discontinuity: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_port_status[p].drift |-> i_set_discontinuity[p])
+      else $error("%m: drift status without a port down");
+  end
   // verilog_format: on
 
 endmodule
