@@ -335,6 +335,17 @@ taken down, which covers a stopped sample clock whose reset stays high. When
 samples arrive again, the port's write index is set to the time base, so it is
 aligned to within one sample.
 
+Every sample clock comes from one frequency reference, but a front end that
+is off frequency or takes a burst of fast edges must not leave its channels,
+or a tic, waiting on a port that has drifted. Each port's write side in
+``grd_sbuf_port`` therefore compares its write index with the time base over
+two cycles, and the ingest takes the port down when they are more than one
+block apart (not the reference, and not in array mode). The port comes back
+re-aligned with its next sample, and ``DRIFT`` tells software why. Channel
+control keeps the write index at which each port last came up, and a START
+pass whose target lies below it is handed to the engine marked, so that it
+overruns instead of reading buffer places that the port jumped over.
+
 A core reset stops every channel and empties every core queue. The AXI4-Lite
 slave holds its ready signals low and the AXI4 master drives no valid. Each
 port's write side drops samples while the core is in reset. Both AXI

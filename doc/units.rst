@@ -58,7 +58,8 @@ notch and requantization tail ``grd_ingest_tail``.
      - ``W[p]``
    * - ``o_port_up``, ``o_port_down``
      - ``[P]``
-     - Port state, and a one-cycle pulse when a port goes down
+     - Port state, and a one-cycle pulse when a port goes down (also for a
+       drift, flagged in ``o_port_status``)
    * - ``o_tic``, ``o_tic_index``
      - 1, 64
      - One-cycle tic pulse and the tic's index
@@ -180,7 +181,9 @@ multiples), ``grd_pass_setup_phase`` (NCO state at the first sample) and
      - Read slot from the front end
    * - ``i_pass_valid``, ``o_pass_ready``, ``i_pass``
      - ``pass_in_t``
-     - Next pass; taken when valid and ready are both high
+     - Next pass; taken when valid and ready are both high. A pass with
+       ``unwritten`` set (a START below its port's come-up index) counts as
+       stale from its start.
    * - ``o_done_valid``, ``o_done``
      - ``pass_out_t``
      - One-cycle pulse at the end of each pass with the context to write back;

@@ -5,9 +5,9 @@
 // RAM by the time the write index says it is complete. A re-aligned sample
 // takes its index from the time base and starts its word with erased samples.
 // A beam of array mode brings its round's index along and is written there.
-// The drift check compares the write index with the time base in two halves
-// over two cycles and asks for the port to go down when they are more than a
-// block apart.
+// The drift check compares the write index with the time base over two
+// cycles and asks for the port to go down when they are more than a block
+// apart.
 module grd_sbuf_port
   import grd_pkg::*;
 (
@@ -33,9 +33,6 @@ module grd_sbuf_port
 
   localparam int LANE_W = $clog2(WORD_SAMPLES);
   localparam smp_t ERASED = '{erased: 1'b1, i: '0, q: '0};
-  localparam int HALF_W = SMP_IDX_W / 2;
-  localparam logic [HALF_W-1:0] LIMIT = HALF_W'(PORT_DRIFT_LIMIT);
-  localparam logic [HALF_W-1:0] LIMIT_NEG = HALF_W'(-PORT_DRIFT_LIMIT);
   localparam logic signed [SMP_IDX_W-1:0] DRIFT_MAX = SMP_IDX_W'(PORT_DRIFT_LIMIT);
   localparam logic signed [SMP_IDX_W-1:0] DRIFT_MIN = -DRIFT_MAX;
 
@@ -52,17 +49,14 @@ module grd_sbuf_port
 
   // Drift check
   logic                    check;
-  logic [        HALF_W:0] low_diff;
-  logic [      HALF_W-1:0] high_diff;
-  logic [      HALF_W-1:0] high_diff_borrow;
+  logic [   BLK_IDX_W-1:0] w_blk;
+  logic [   BLK_IDX_W-1:0] t_blk;
   logic                    chk_valid_r;
-  logic [        HALF_W:0] chk_low_r;
-  logic                    chk_zero_r;
-  logic                    chk_ones_r;
-  logic                    chk_borrow_zero_r;
-  logic                    chk_borrow_ones_r;
-  logic                    chk_zero;
-  logic                    chk_ones;
+  logic                    chk_equal_r;
+  logic                    chk_above_r;
+  logic                    chk_below_r;
+  logic                    chk_le_r;
+  logic                    chk_ge_r;
   logic                    chk_near;
   logic                    off_r;
 
@@ -108,38 +102,50 @@ module grd_sbuf_port
     end
   end
 
-  // Drift check: W - T in two halves. The first stage forms the low half
-  // with its borrow and the high half for both borrows, the second picks one
-  // and asks whether the difference lies in [-LIMIT, LIMIT].
-  assign check            = i_check_en && up_r && !i_port_down;
-  assign low_diff         = {1'b0, w_r[HALF_W-1:0]} - {1'b0, i_time[HALF_W-1:0]};
-  assign high_diff        = w_r[SMP_IDX_W-1:HALF_W] - i_time[SMP_IDX_W-1:HALF_W];
-  assign high_diff_borrow = w_r[SMP_IDX_W-1:HALF_W] + ~i_time[SMP_IDX_W-1:HALF_W];
+  // Drift check, with W and T split into a block and an offset in it. The
+  // difference lies within one block exactly when the blocks are equal, or
+  // the write index is one block ahead at an offset not above the time
+  // base's, or one block behind at an offset not below it. The block steps
+  // are found without a carry chain, and the second stage combines them. A
+  // step across 2^56 blocks counts as far, because the index never wraps.
+  function automatic logic next_of(logic [BLK_IDX_W-1:0] upper, logic [BLK_IDX_W-1:0] lower);
+    logic [BLK_IDX_W:0] flip;
+    logic               result;
+    flip   = {1'b0, upper ^ lower};
+    result = flip[0];
+    for (int i = 0; i < BLK_IDX_W; i++) begin
+      if (flip[i]) begin
+        result = result && upper[i] == !flip[i+1] && (i == 0 || flip[i-1]);
+      end
+    end
+    return result;
+  endfunction
+
+  assign check = i_check_en && up_r && !i_port_down;
+  assign w_blk = w_r[SMP_IDX_W-1:8];
+  assign t_blk = i_time[SMP_IDX_W-1:8];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      chk_valid_r       <= 1'b0;
-      chk_low_r         <= '0;
-      chk_zero_r        <= 1'b0;
-      chk_ones_r        <= 1'b0;
-      chk_borrow_zero_r <= 1'b0;
-      chk_borrow_ones_r <= 1'b0;
-      off_r             <= 1'b0;
+      chk_valid_r <= 1'b0;
+      chk_equal_r <= 1'b0;
+      chk_above_r <= 1'b0;
+      chk_below_r <= 1'b0;
+      chk_le_r    <= 1'b0;
+      chk_ge_r    <= 1'b0;
+      off_r       <= 1'b0;
     end else begin
-      chk_valid_r       <= check;
-      chk_low_r         <= low_diff;
-      chk_zero_r        <= high_diff == '0;
-      chk_ones_r        <= &high_diff;
-      chk_borrow_zero_r <= high_diff_borrow == '0;
-      chk_borrow_ones_r <= &high_diff_borrow;
-      off_r             <= chk_valid_r && check && !chk_near;
+      chk_valid_r <= check;
+      chk_equal_r <= w_blk == t_blk;
+      chk_above_r <= next_of(w_blk, t_blk);
+      chk_below_r <= next_of(t_blk, w_blk);
+      chk_le_r    <= w_r[7:0] <= i_time[7:0];
+      chk_ge_r    <= w_r[7:0] >= i_time[7:0];
+      off_r       <= chk_valid_r && check && !chk_near;
     end
   end
 
-  assign chk_zero = chk_low_r[HALF_W] ? chk_borrow_zero_r : chk_zero_r;
-  assign chk_ones = chk_low_r[HALF_W] ? chk_borrow_ones_r : chk_ones_r;
-  assign chk_near = (chk_zero && chk_low_r[HALF_W-1:0] <= LIMIT) ||
-      (chk_ones && chk_low_r[HALF_W-1:0] >= LIMIT_NEG);
+  assign chk_near = chk_equal_r || (chk_above_r && chk_le_r) || (chk_below_r && chk_ge_r);
 
   grd_ram_1r1w #(
       .WIDTH(BUF_WORD_W),

@@ -115,7 +115,9 @@ module tb_sbuf_port;
     wr_sel = 1'b0;
     wr_realign = 1'b0;
     wr_smp = '0;
-    time_now = '0;
+    // Indexes never wrap at 2^64 in the life of the part, so the walk starts
+    // well above zero
+    time_now = 64'h0000_0001_0000_0000 - 64'd5000;
     check_en = 1'b1;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -137,7 +139,7 @@ module tb_sbuf_port;
         0: time_now <= wr_index - SMP_IDX_W'(LIMIT + $urandom_range(0, 2));
         1: time_now <= wr_index + SMP_IDX_W'(LIMIT - 1 + $urandom_range(0, 2));
         2: begin
-          base = longint'({$urandom_range(0, 3), 32'hFFFF_FF00});
+          base = longint'({$urandom_range(1, 4), 32'hFFFF_FF00});
           time_now <= SMP_IDX_W'(base);
         end
         3: check_en <= !check_en;
