@@ -346,6 +346,14 @@ control keeps the write index at which each port last came up, and a START
 pass whose target lies below it is handed to the engine marked, so that it
 overruns instead of reading buffer places that the port jumped over.
 
+A port re-aligned back, from ahead of the time base, has already written the
+places of its earlier blocks. ``grd_sbuf_port`` therefore keeps a mark of the
+highest block its write index has reached. The mark follows the index a cycle
+late, holds from a re-aligned sample on, and follows again once a compare in
+two halves finds the index at or above it. ``grd_sbuf`` checks each read
+against both the index and the mark, in the same split compare, so a pass
+that stalled across the re-alignment still overruns.
+
 A core reset stops every channel and empties every core queue. The AXI4-Lite
 slave holds its ready signals low and the AXI4 master drives no valid. Each
 port's write side drops samples while the core is in reset. Both AXI

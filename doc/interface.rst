@@ -374,7 +374,13 @@ Sample buffer
   Each port keeps the last 1,024 samples (four blocks of 256). Block ``b``
   holds indexes ``256b`` to ``256b + 255``. It is complete once
   ``W[p] >= 256(b + 1)``. A channel reading block ``b`` after ``W[p]`` has
-  reached ``256(b + 4)`` reads overwritten data: this is an overrun.
+  reached ``256(b + 4)`` reads overwritten data: this is an overrun. The
+  check uses the highest value that ``W[p]`` has reached since reset, not its
+  present value, because a port re-aligned back to ``T`` has already
+  overwritten the places of its earlier blocks. For example, a port at
+  ``W[p] = 3,000`` that comes up again at ``T = 2,600`` overruns a read of
+  block 7 (indexes 1,792 to 2,047), although ``W[p]`` is then below
+  ``256 × 11``.
 
   A pass never integrates an index that its port has not written since the
   port last came up. When a port comes up, the word holding ``U[p]`` is

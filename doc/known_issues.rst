@@ -20,16 +20,6 @@ reason. A test that is known to fail is listed here and in
        can then run through ``K`` with no record for that tic. A tic fired
        in the block of an open tic (after a write of ``TIC_NEXT``) is
        skipped, because a channel takes one snapshot per pass.
-   * - Overrun of a pass across a re-alignment back
-     - The overrun check compares the read block with the port's present
-       write index. When a port that ran ahead of the time base is
-       re-aligned back (by the drift check or a reset), a pass that was
-       issued before and still reads words of its block afterwards compares
-       them with the lower new index. Such a pass must have stalled in
-       mid-block while its port ran three blocks past that block, so its
-       earlier reads were normally flagged already, but a word read after
-       the re-alignment whose place the old index had overwritten is not
-       flagged. No test reaches this case.
    * - Bump-jumping false-lock misses
      - ``make false-lock`` corrects 197 of 200 double-estimator and 196
        of 200 bump-jumping trials, which meets the 95% target in both

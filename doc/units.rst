@@ -72,9 +72,10 @@ notch and requantization tail ``grd_ingest_tail``.
    * - ``i_sbuf_req``, ``o_sbuf_rsp``
      - ``sbuf_rd_req_t [E]``, ``sbuf_rd_rsp_t [E]``
      - Buffer read. A request in the engine's slot returns its word
-       ``SBUF_RD_LAT`` (2) cycles later. ``stale`` is set when
-       ``W[port] >= 256 (block + 4)`` in the request cycle. Sample ``k`` of the
-       word is at bits ``[9k + 8 : 9k]``.
+       ``SBUF_RD_LAT`` (2) cycles later. ``stale`` is set when the highest
+       ``W[port]`` reached by the request cycle is at least
+       ``256 (block + 4)``. Sample ``k`` of the word is at bits
+       ``[9k + 8 : 9k]``.
    * - ``i_arr_reg_req``, ``o_arr_reg_rsp``
      - ``reg_req_t``, ``reg_rsp_t``
      - The 0x4000 window, passed to ``grd_array``

@@ -2,8 +2,10 @@
 //
 // Samples arrive one per clock from the ingest pipeline and go to their port's
 // write side. Engines read in their own slot of four, which gives each port RAM
-// at most one read per cycle. The stale flag is a 57-bit compare of block
-// numbers, split over the two cycles of read latency.
+// at most one read per cycle. A read is stale when its port's write index, or
+// the highest block that index has reached, is four or more blocks past the
+// block read. Each is a 57-bit compare of block numbers, split over the two
+// cycles of read latency.
 module grd_sbuf
   import grd_pkg::*;
 #(
@@ -42,6 +44,7 @@ module grd_sbuf
   sbuf_rd_req_t [ TDM_SLOTS-1:0]                 req_pad;
   logic         [ TDM_SLOTS-1:0][ SMP_IDX_W-1:0] index_pad;
   logic         [ TDM_SLOTS-1:0][ SMP_IDX_W-1:0] w_pad;
+  logic         [ TDM_SLOTS-1:0][ BLK_IDX_W-1:0] mark_pad;
   logic         [ TDM_SLOTS-1:0][BUF_WORD_W-1:0] rdata_pad;
   logic         [ TDM_SLOTS-1:0]                 ram_re;
 
@@ -49,17 +52,14 @@ module grd_sbuf
   sbuf_rd_req_t                                  req;
   logic         [ BLK_IDX_W-1:0]                 req_block;
   logic         [ BLK_IDX_W-1:0]                 w_block;
+  logic         [ BLK_IDX_W-1:0]                 mark_block;
 
   logic                                          r1_valid_r;
   logic         [     ENG_W-1:0]                 r1_engine_r;
   logic         [    PORT_W-1:0]                 r1_port_r;
   logic         [ BLK_IDX_W-1:0]                 r1_w_block_r;
   logic         [ BLK_IDX_W-1:0]                 r1_req_block_r;
-  logic         [    BLK_LO_W:0]                 low_diff;
-  logic         [    BLK_HI_W:0]                 high_diff;
-  logic         [    BLK_HI_W:0]                 high_diff_borrow;
-  logic                                          high_negative;
-  logic                                          high_zero;
+  logic         [ BLK_IDX_W-1:0]                 r1_mark_block_r;
   logic                                          r1_stale;
 
   logic                                          r2_valid_r;
@@ -79,9 +79,10 @@ module grd_sbuf
     end
   end
 
-  assign req       = req_pad[i_slot];
-  assign req_block = req.word[WORD_BLK_SHIFT+:BLK_IDX_W];
-  assign w_block   = w_pad[req.port][BLK_SHIFT+:BLK_IDX_W];
+  assign req        = req_pad[i_slot];
+  assign req_block  = req.word[WORD_BLK_SHIFT+:BLK_IDX_W];
+  assign w_block    = w_pad[req.port][BLK_SHIFT+:BLK_IDX_W];
+  assign mark_block = mark_pad[req.port];
 
   // Per-port write side and RAM
   for (genvar p = 0; p < TDM_SLOTS; p++) begin : g_port
@@ -104,7 +105,8 @@ module grd_sbuf
           .o_index     (index_pad[p]),
           .o_wr_index  (w_pad[p]),
           .o_up        (o_port_up[p]),
-          .o_drift     (o_drift[p])
+          .o_drift     (o_drift[p]),
+          .o_mark_blk  (mark_pad[p])
       );
 
       assign ram_re[p]     = req.valid && req.port == PORT_W'(p);
@@ -113,6 +115,7 @@ module grd_sbuf
       assign ram_re[p]    = 1'b0;
       assign index_pad[p] = '0;
       assign w_pad[p]     = '0;
+      assign mark_pad[p]  = '0;
       assign rdata_pad[p] = '0;
     end
   end
@@ -127,23 +130,35 @@ module grd_sbuf
   end
 
   always_ff @(posedge i_clk) begin
-    r1_engine_r    <= i_slot;
-    r1_port_r      <= req.port;
-    r1_w_block_r   <= w_block;
-    r1_req_block_r <= req_block;
+    r1_engine_r     <= i_slot;
+    r1_port_r       <= req.port;
+    r1_w_block_r    <= w_block;
+    r1_req_block_r  <= req_block;
+    r1_mark_block_r <= mark_block;
   end
 
-  // Read stage 2: stale when the write index is four or more blocks ahead
-  // The 57-bit difference is formed in two halves, with both borrows tried on
-  // the high half, so no carry runs the whole width.
-  assign low_diff = {1'b0, r1_w_block_r[BLK_LO_W-1:0]} - {1'b0, r1_req_block_r[BLK_LO_W-1:0]};
-  assign high_diff = {1'b0, r1_w_block_r[BLK_LO_W+:BLK_HI_W]}
-      - {1'b0, r1_req_block_r[BLK_LO_W+:BLK_HI_W]};
-  assign high_diff_borrow = {1'b0, r1_w_block_r[BLK_LO_W+:BLK_HI_W]}
-      + ~{1'b0, r1_req_block_r[BLK_LO_W+:BLK_HI_W]};
-  assign high_negative = low_diff[BLK_LO_W] ? high_diff_borrow[BLK_HI_W] : high_diff[BLK_HI_W];
-  assign high_zero = low_diff[BLK_LO_W] ? high_diff_borrow == '0 : high_diff == '0;
-  assign r1_stale = !high_negative && (!high_zero || |low_diff[BLK_LO_W-1:2]);
+  // Read stage 2: stale when the write index or the mark is four or more
+  // blocks ahead. The 57-bit difference is formed in two halves, with both
+  // borrows tried on the high half, so no carry runs the whole width.
+  function automatic logic four_ahead(logic [BLK_IDX_W-1:0] upper, logic [BLK_IDX_W-1:0] lower);
+    logic [BLK_LO_W:0] low_diff;
+    logic [BLK_HI_W:0] high_diff;
+    logic [BLK_HI_W:0] high_diff_borrow;
+    logic              high_negative;
+    logic              high_zero;
+    low_diff = {1'b0, upper[BLK_LO_W-1:0]} - {1'b0, lower[BLK_LO_W-1:0]};
+    high_diff = {1'b0, upper[BLK_LO_W+:BLK_HI_W]} - {1'b0, lower[BLK_LO_W+:BLK_HI_W]};
+    high_diff_borrow = {1'b0, upper[BLK_LO_W+:BLK_HI_W]} + ~{1'b0, lower[BLK_LO_W+:BLK_HI_W]};
+    high_negative = low_diff[BLK_LO_W] ? high_diff_borrow[BLK_HI_W] : high_diff[BLK_HI_W];
+    high_zero = low_diff[BLK_LO_W] ? high_diff_borrow == '0 : high_diff == '0;
+    return !high_negative && (!high_zero || |low_diff[BLK_LO_W-1:2]);
+  endfunction
+
+  assign r1_stale = four_ahead(
+      r1_w_block_r, r1_req_block_r
+  ) || four_ahead(
+      r1_mark_block_r, r1_req_block_r
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -194,6 +209,9 @@ module grd_sbuf
   a_write_port_present: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_valid |-> 32'(i_wr_port) < NUM_PORTS)
     else $error("%m: write to an absent port");
+  a_stale_at_mark: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      r1_valid_r && r1_mark_block_r >= r1_req_block_r + BLK_IDX_W'(4) |-> r1_stale)
+    else $error("%m: read of a block the port has overwritten not marked stale");
   // verilog_format: on
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_slot_check

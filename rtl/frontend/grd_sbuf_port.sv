@@ -7,7 +7,8 @@
 // A beam of array mode brings its round's index along and is written there.
 // The drift check compares the write index with the time base over two
 // cycles and asks for the port to go down when they are more than a block
-// apart.
+// apart. The mark keeps the highest block the write index has reached, so
+// that a read after a re-alignment back is still checked against it.
 module grd_sbuf_port
   import grd_pkg::*;
 (
@@ -28,13 +29,15 @@ module grd_sbuf_port
     output logic [ SMP_IDX_W-1:0] o_index,
     output logic [ SMP_IDX_W-1:0] o_wr_index,
     output logic                  o_up,
-    output logic                  o_drift
+    output logic                  o_drift,
+    output logic [ BLK_IDX_W-1:0] o_mark_blk
 );
 
   localparam int LANE_W = $clog2(WORD_SAMPLES);
   localparam smp_t ERASED = '{erased: 1'b1, i: '0, q: '0};
   localparam logic signed [SMP_IDX_W-1:0] DRIFT_MAX = SMP_IDX_W'(PORT_DRIFT_LIMIT);
   localparam logic signed [SMP_IDX_W-1:0] DRIFT_MIN = -DRIFT_MAX;
+  localparam int MARK_LO_W = BLK_IDX_W / 2;
 
   logic [   SMP_IDX_W-1:0] index;
   logic [      LANE_W-1:0] lane;
@@ -59,6 +62,15 @@ module grd_sbuf_port
   logic                    chk_ge_r;
   logic                    chk_near;
   logic                    off_r;
+
+  // High-water mark
+  logic                    behind_r;
+  logic [   BLK_IDX_W-1:0] mark_blk_r;
+  logic                    pass_valid_r;
+  logic                    pass_high_gt_r;
+  logic                    pass_high_eq_r;
+  logic                    pass_low_ge_r;
+  logic                    passed;
 
   assign index     = i_wr_array ? i_wr_index : i_wr_realign ? i_time : w_r;
   assign lane      = index[LANE_W-1:0];
@@ -147,6 +159,37 @@ module grd_sbuf_port
 
   assign chk_near = chk_equal_r || (chk_above_r && chk_le_r) || (chk_below_r && chk_ge_r);
 
+  // High-water mark. The mark follows the write index a cycle late and holds
+  // from a re-aligned sample on, until a compare in two halves finds the
+  // write index at or above it again. A compare that saw the index from
+  // before a re-aligned sample is dropped, because a step back would
+  // otherwise release the mark.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      behind_r       <= 1'b0;
+      mark_blk_r     <= '0;
+      pass_valid_r   <= 1'b0;
+      pass_high_gt_r <= 1'b0;
+      pass_high_eq_r <= 1'b0;
+      pass_low_ge_r  <= 1'b0;
+    end else begin
+      pass_valid_r   <= !(i_wr_sel && i_wr_realign);
+      pass_high_gt_r <= w_blk[BLK_IDX_W-1:MARK_LO_W] > mark_blk_r[BLK_IDX_W-1:MARK_LO_W];
+      pass_high_eq_r <= w_blk[BLK_IDX_W-1:MARK_LO_W] == mark_blk_r[BLK_IDX_W-1:MARK_LO_W];
+      pass_low_ge_r  <= w_blk[MARK_LO_W-1:0] >= mark_blk_r[MARK_LO_W-1:0];
+      if (i_wr_sel && i_wr_realign) begin
+        behind_r <= 1'b1;
+      end else if (passed) begin
+        behind_r <= 1'b0;
+      end
+      if (!behind_r || passed) begin
+        mark_blk_r <= w_blk;
+      end
+    end
+  end
+
+  assign passed = behind_r && pass_valid_r && (pass_high_gt_r || (pass_high_eq_r && pass_low_ge_r));
+
   grd_ram_1r1w #(
       .WIDTH(BUF_WORD_W),
       .DEPTH(BUF_WORDS)
@@ -164,6 +207,7 @@ module grd_sbuf_port
   assign o_wr_index = w_r;
   assign o_up       = up_r;
   assign o_drift    = off_r && check;
+  assign o_mark_blk = mark_blk_r;
 
   // Write index checks
   // verilog_format: off
@@ -203,6 +247,15 @@ module grd_sbuf_port
           ($past($signed(w_r - i_time), 2) > DRIFT_MAX ||
            $past($signed(w_r - i_time), 2) < DRIFT_MIN))
     else $error("%m: drift reported for a port within a block of the time base");
+  a_mark_covers: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      1'b1 |=> w_blk >= $past(w_blk) || mark_blk_r >= $past(w_blk))
+    else $error("%m: block reached by the write index is above both the index and the mark");
+  a_mark_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      behind_r && !passed |=> mark_blk_r == $past(mark_blk_r))
+    else $error("%m: mark moved while the write index is below it");
+  a_mark_passed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $fell(behind_r) |-> w_blk >= mark_blk_r)
+    else $error("%m: mark released while the write index is below it");
   // verilog_format: on
 
 endmodule
