@@ -209,6 +209,7 @@ package grd_pkg;
 
   // Notch filters of one port
   localparam int NOTCHES = 2;
+  localparam int NOTCH_LAT = 3;
   localparam int NOTCH_RADIUS_W = 4;
   localparam int NOTCH_STEP_W = 5;
   localparam int NOTCH_FREQ_W = 24;

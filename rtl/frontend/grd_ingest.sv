@@ -70,6 +70,12 @@ module grd_ingest
   localparam int ENABLE_GUARD = 16;
   localparam int DISABLE_GUARD = 32;
 
+  // An array-off sample reaches T this many cycles after the head takes it:
+  // three head stages, the notches, requantization, the write index and the
+  // time base's two. The array head loads its count from T when the enable
+  // guard ends, so the guard must outlast every array-off sample in flight.
+  localparam int OFF_TIME_LAT = 3 + NOTCHES * NOTCH_LAT + 1 + 1 + 2;
+
   // Ports padded to the four slots, absent ports read as idle
   fe_entry_t   [ TDM_SLOTS-1:0]                                   fifo_data;
   logic        [ TDM_SLOTS-1:0]                                   fifo_valid;
@@ -592,6 +598,11 @@ module grd_ingest
   );
 
   assign o_arr_active = arr_active;
+
+  // Parameter checks
+  if (ENABLE_GUARD <= OFF_TIME_LAT) begin : g_short_guard
+    $error("grd_ingest: ENABLE_GUARD must exceed the array-off latency to T (%0d)", OFF_TIME_LAT);
+  end
 
   // Pipeline checks
   // verilog_format: off

@@ -29,7 +29,6 @@ module grd_ingest_tail
   localparam int BIASED_W = Y_W + 1;
   localparam int QUANT_SHIFT = 11;
   localparam logic signed [BIASED_W-1:0] QUANT_BIAS = BIASED_W'(16384);
-  localparam int NOTCH_LAT = 3;
   localparam int SIDE_DEPTH = NOTCHES * NOTCH_LAT;
 
   // Notch settings per notch and port
