@@ -4,7 +4,9 @@
 // its own, with jumps that put the difference near the limit and across the
 // 32-bit boundary of the split compare. The port down is fed back a cycle
 // after the drift request, as the ingest does. Expected values come from a
-// 64-bit difference formed here.
+// 64-bit difference formed here. The high-water mark is checked against the
+// highest block of the write index seen here: the greater of the index's
+// block and the mark must equal it, and the mark never lies above it.
 module tb_sbuf_port;
   import grd_pkg::*;
 
@@ -27,6 +29,7 @@ module tb_sbuf_port;
   logic [ SMP_IDX_W-1:0] wr_index;
   logic                  up;
   logic                  drift;
+  logic [ BLK_IDX_W-1:0] mark_blk;
 
   grd_sbuf_port u_dut (
       .i_clk       (clk),
@@ -46,7 +49,8 @@ module tb_sbuf_port;
       .o_index     (index),
       .o_wr_index  (wr_index),
       .o_up        (up),
-      .o_drift     (drift)
+      .o_drift     (drift),
+      .o_mark_blk  (mark_blk)
   );
 
   assign time_next = time_now + 1'b1;
@@ -87,6 +91,31 @@ module tb_sbuf_port;
       if (drift) drifts++;
       if (checking && far_now()) far_cycles++;
       port_down <= drift;
+    end
+  end
+
+  // High-water mark
+  longint unsigned top_blk;
+  int              mark_errors;
+  int              behind_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      top_blk <= 0;
+    end else begin
+      longint unsigned w_blk_now;
+      longint unsigned top_now;
+      w_blk_now = longint'(wr_index) >> 8;
+      top_now = w_blk_now > top_blk ? w_blk_now : top_blk;
+      top_blk <= top_now;
+      if (w_blk_now < top_now) behind_cycles++;
+      if ((w_blk_now > mark_blk ? w_blk_now : longint'(mark_blk)) != top_now ||
+          mark_blk > top_now) begin
+        mark_errors++;
+        if (mark_errors < 10)
+          $display("ERROR: cycle %0t mark %0d, write block %0d, highest block %0d", $time,
+                   mark_blk, w_blk_now, top_now);
+      end
     end
   end
 
@@ -151,8 +180,14 @@ module tb_sbuf_port;
     end
 
     repeat (10) @(posedge clk);
-    $display("%0d drift requests, %0d far cycles", drifts, far_cycles);
-    errors = drift_errors + late_errors;
+    $display("%0d drift requests, %0d far cycles, %0d cycles below the mark", drifts,
+             far_cycles, behind_cycles);
+    errors = drift_errors + late_errors + mark_errors;
+    if (behind_cycles < 1000) begin
+      errors++;
+      $display("ERROR: only %0d cycles with the write index below its highest block",
+               behind_cycles);
+    end
     if (drifts < 50) begin
       errors++;
       $display("ERROR: only %0d drift requests", drifts);
