@@ -79,14 +79,20 @@ module tb_sbuf_port;
       bit checking;
       bit expected;
       checking = check_en && up && !port_down;
-      far_hist <= {far_hist[1:0], checking && far_now()};
+      far_hist   <= {far_hist[1:0], checking && far_now()};
       check_hist <= {check_hist[1:0], checking};
       expected = far_hist[1] && check_hist[0] && checking;
       if (drift !== expected) begin
         drift_errors++;
         if (drift_errors < 10)
-          $display("ERROR: cycle %0t drift %0b, expected %0b (W %0d, T %0d)", $time, drift,
-                   expected, wr_index, time_now);
+          $display(
+              "ERROR: cycle %0t drift %0b, expected %0b (W %0d, T %0d)",
+              $time,
+              drift,
+              expected,
+              wr_index,
+              time_now
+          );
       end
       if (drift) drifts++;
       if (checking && far_now()) far_cycles++;
@@ -106,15 +112,20 @@ module tb_sbuf_port;
       longint unsigned w_blk_now;
       longint unsigned top_now;
       w_blk_now = longint'(wr_index) >> 8;
-      top_now = w_blk_now > top_blk ? w_blk_now : top_blk;
+      top_now   = w_blk_now > top_blk ? w_blk_now : top_blk;
       top_blk <= top_now;
       if (w_blk_now < top_now) behind_cycles++;
       if ((w_blk_now > mark_blk ? w_blk_now : longint'(mark_blk)) != top_now ||
           mark_blk > top_now) begin
         mark_errors++;
         if (mark_errors < 10)
-          $display("ERROR: cycle %0t mark %0d, write block %0d, highest block %0d", $time,
-                   mark_blk, w_blk_now, top_now);
+          $display(
+              "ERROR: cycle %0t mark %0d, write block %0d, highest block %0d",
+              $time,
+              mark_blk,
+              w_blk_now,
+              top_now
+          );
       end
     end
   end
@@ -164,7 +175,9 @@ module tb_sbuf_port;
       // The time base runs a little faster or slower than the port, and now
       // and then jumps next to the limit or across a 32-bit boundary
       repeat (gap - 2) @(posedge clk);
-      case ($urandom_range(0, 99))
+      case ($urandom_range(
+          0, 99
+      ))
         0: time_now <= wr_index - SMP_IDX_W'(LIMIT + $urandom_range(0, 2));
         1: time_now <= wr_index + SMP_IDX_W'(LIMIT - 1 + $urandom_range(0, 2));
         2: begin
@@ -180,8 +193,8 @@ module tb_sbuf_port;
     end
 
     repeat (10) @(posedge clk);
-    $display("%0d drift requests, %0d far cycles, %0d cycles below the mark", drifts,
-             far_cycles, behind_cycles);
+    $display("%0d drift requests, %0d far cycles, %0d cycles below the mark", drifts, far_cycles,
+             behind_cycles);
     errors = drift_errors + late_errors + mark_errors;
     if (behind_cycles < 1000) begin
       errors++;

@@ -15,22 +15,22 @@ module tb_sbuf_stale;
   logic clk = 1'b0;
   always #1 clk = ~clk;
 
-  logic                                     rst_n;
-  logic         [    ENG_W-1:0]             slot;
-  logic                                     wr_valid;
-  logic                                     wr_realign;
-  smp_t                                     wr_smp;
-  logic         [SMP_IDX_W-1:0]             time_now;
-  logic         [SMP_IDX_W-1:0]             time_next;
-  logic         [          0:0]             port_down;
+  logic                                        rst_n;
+  logic         [    ENG_W-1:0]                slot;
+  logic                                        wr_valid;
+  logic                                        wr_realign;
+  smp_t                                        wr_smp;
+  logic         [SMP_IDX_W-1:0]                time_now;
+  logic         [SMP_IDX_W-1:0]                time_next;
+  logic         [          0:0]                port_down;
   logic         [          0:0][SMP_IDX_W-1:0] wr_index;
-  logic         [          0:0]             port_up;
-  logic         [          0:0]             drift;
-  logic                                     mark_valid;
-  logic         [   PORT_W-1:0]             mark_port;
-  logic         [SMP_IDX_W-1:0]             mark_index;
-  sbuf_rd_req_t [  ENGINES-1:0]             req;
-  sbuf_rd_rsp_t [  ENGINES-1:0]             rsp;
+  logic         [          0:0]                port_up;
+  logic         [          0:0]                drift;
+  logic                                        mark_valid;
+  logic         [   PORT_W-1:0]                mark_port;
+  logic         [SMP_IDX_W-1:0]                mark_index;
+  sbuf_rd_req_t [  ENGINES-1:0]                req;
+  sbuf_rd_rsp_t [  ENGINES-1:0]                rsp;
 
   grd_sbuf #(
       .NUM_PORTS  (1),
@@ -90,9 +90,9 @@ module tb_sbuf_stale;
   end
 
   // Reads: the flag is decided on the index in the cycle of the request
-  longint unsigned exp_block[2];
-  bit              exp_stale[2];
-  bit              exp_valid[2];
+  longint unsigned exp_block   [2];
+  bit              exp_stale   [2];
+  bit              exp_valid   [2];
   int              reads;
   int              stale_reads;
   int              mark_only;
@@ -118,8 +118,15 @@ module tb_sbuf_stale;
         if (rsp[0].stale !== exp_stale[1]) begin
           errors++;
           if (errors < 10)
-            $display("ERROR: cycle %0t read of block %0d stale %0b, expected %0b (W %0d, top %0d)",
-                     $time, exp_block[1], rsp[0].stale, exp_stale[1], w_model, top_model);
+            $display(
+                "ERROR: cycle %0t read of block %0d stale %0b, expected %0b (W %0d, top %0d)",
+                $time,
+                exp_block[1],
+                rsp[0].stale,
+                exp_stale[1],
+                w_model,
+                top_model
+            );
         end
       end
     end
@@ -145,12 +152,12 @@ module tb_sbuf_stale;
       req[0].valid <= 1'b0;
       if (slot == ENG_W'(TDM_SLOTS - 1) && $urandom_range(0, 3) != 0) begin
         high_blk = w_model >> 8;
-        low_blk = (top_model >> 8) - 6;
+        low_blk  = (top_model >> 8) - 6;
         if (low_blk > high_blk) low_blk = high_blk - 2;
         blk = low_blk + $urandom_range(0, int'(high_blk - low_blk));
         req[0].valid <= 1'b1;
-        req[0].port <= '0;
-        req[0].word <= WORD_IDX_W'((blk << 4) + $urandom_range(0, 15));
+        req[0].port  <= '0;
+        req[0].word  <= WORD_IDX_W'((blk << 4) + $urandom_range(0, 15));
       end
     end
   end
@@ -175,14 +182,16 @@ module tb_sbuf_stale;
       wr_realign <= !port_up[0];
       wr_smp <= smp_t'($urandom);
       @(posedge clk);
-      wr_valid <= 1'b0;
+      wr_valid   <= 1'b0;
       wr_realign <= 1'b0;
       repeat (gap - 2) @(posedge clk);
 
       // The time base runs at about the port's rate. Now and then the port
       // goes down and the time base is set where it will come up: mostly
       // one to three blocks back, sometimes ahead.
-      case ($urandom_range(0, 1999))
+      case ($urandom_range(
+          0, 1999
+      ))
         0, 1, 2: begin
           time_now  <= w_model - 64'($urandom_range(200, 900));
           port_down <= 1'b1;
