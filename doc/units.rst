@@ -58,7 +58,8 @@ notch and requantization tail ``grd_ingest_tail``.
      - ``W[p]``
    * - ``o_port_up``, ``o_port_down``
      - ``[P]``
-     - Port state, and a one-cycle pulse when a port goes down
+     - Port state, and a one-cycle pulse when a port goes down (also for a
+       drift, flagged in ``o_port_status``)
    * - ``o_tic``, ``o_tic_index``
      - 1, 64
      - One-cycle tic pulse and the tic's index
@@ -71,9 +72,10 @@ notch and requantization tail ``grd_ingest_tail``.
    * - ``i_sbuf_req``, ``o_sbuf_rsp``
      - ``sbuf_rd_req_t [E]``, ``sbuf_rd_rsp_t [E]``
      - Buffer read. A request in the engine's slot returns its word
-       ``SBUF_RD_LAT`` (2) cycles later. ``stale`` is set when
-       ``W[port] >= 256 (block + 4)`` in the request cycle. Sample ``k`` of the
-       word is at bits ``[9k + 8 : 9k]``.
+       ``SBUF_RD_LAT`` (2) cycles later. ``stale`` is set when the highest
+       ``W[port]`` reached by the request cycle is at least
+       ``256 (block + 4)``. Sample ``k`` of the word is at bits
+       ``[9k + 8 : 9k]``.
    * - ``i_arr_reg_req``, ``o_arr_reg_rsp``
      - ``reg_req_t``, ``reg_rsp_t``
      - The 0x4000 window, passed to ``grd_array``
@@ -180,7 +182,9 @@ multiples), ``grd_pass_setup_phase`` (NCO state at the first sample) and
      - Read slot from the front end
    * - ``i_pass_valid``, ``o_pass_ready``, ``i_pass``
      - ``pass_in_t``
-     - Next pass; taken when valid and ready are both high
+     - Next pass; taken when valid and ready are both high. A pass with
+       ``unwritten`` set (a START below its port's come-up index) counts as
+       stale from its start.
    * - ``o_done_valid``, ``o_done``
      - ``pass_out_t``
      - One-cycle pulse at the end of each pass with the context to write back;
