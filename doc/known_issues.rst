@@ -21,16 +21,22 @@ reason. A test that is known to fail is listed here and in
        in the block of an open tic (after a write of ``TIC_NEXT``) is
        skipped, because a channel takes one snapshot per pass.
    * - Bump-jumping false-lock misses
-     - ``make false-lock`` corrects 197 of 200 double-estimator and 196
+     - ``make false-lock`` corrects 197 of 200 double-estimator and 193
        of 200 bump-jumping trials, which meets the 95% target in both
-       modes. The four bump-jumping misses start about 0.7 chip early on
-       the 0.6-chip path, where every monitor tap sees mostly noise. The
-       side counters then climb on noise and the re-jumps go in random
-       directions, and three of these trials stop after ``RJ_LIMIT`` with
-       a reacquisition request. The side taps at one chip in bump-jumping
-       were chosen on the measured seed 1 against 0.8 chip. Seeds 2 to 6
-       were run once as a check (97.5% to 98.5% in the double estimator,
-       98.0% to 99.5% in bump-jumping).
+       modes. Six of the seven bump-jumping misses are trials under the
+       second path of -0.5 at 0.75 chip started 0.74 to 0.84 chip late,
+       which settle about 0.69 chip off and are re-jumped only after 180
+       to 330 updates. The seventh starts 0.71 chip late on the 0.6-chip
+       path, where every monitor tap sees mostly noise, and stops after
+       ``RJ_LIMIT`` re-jumps with a reacquisition request.
+   * - Ambiguity-valid flag under anti-phase multipath
+     - Under a second path of -0.5 at 0.75 chip a bump-jumping channel
+       started 0.55 to 0.85 chip late can settle about 0.69 chip off. The
+       second path adds to the direct path's negative side lobe there, so
+       the prompt beats every monitor tap, the dumps win and ``AV`` is set
+       on a wrong sub-chip. ``false_lock`` fails on it: 283 dumps of six
+       bump-jumping trials on seed 1 have the flag set 0.68 to 0.71 chip
+       off.
    * - Ambiguity-valid flag
      - The flag is watched in ``TRACK_DE`` and ``TRACK_BJ`` only while
        ``FL_THR`` is not 0, so software that turns the side-tap monitor

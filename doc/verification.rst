@@ -1088,10 +1088,11 @@ The figures are those of the requirements and are not changed by results.
        off, corrected within 200 updates in at least 95% of 200 seeded trials,
        misses printed
      - ``make false-lock``
-     - met in both modes: double estimator 197 of 200 (98.5%),
-       bump-jumping 196 of 200 (98.0%); no dump of either mode with the
-       ambiguity-valid flag set on a combined range half a sub-chip or more
-       off
+     - recovery met in both modes: double estimator 197 of 200 (98.5%),
+       bump-jumping 193 of 200 (96.5%). The flag check is missed: 283 dumps
+       of six bump-jumping trials under the second path of -0.5 at 0.75
+       chip have the ambiguity-valid flag set 0.68 to 0.71 chip off (see
+       the known issues)
    * - Throughput
      - Large build, all 96 channels at full rate for 10 ms, no sample-buffer
        overrun
@@ -1190,9 +1191,22 @@ without multipath.
 
 The false-lock figure runs 200 seeded BOCs(1,1) trials at 40 dB-Hz in each
 tracking mode that the block offers for BOC signals, the double estimator and
-bump-jumping. Each trial starts 0.5 to 1 chip off with a static second path of
-relative amplitude 0.5 at 0.45, 0.6 or 0.7 chip ("Advanced Receiver Design for
-Modernised GNSS Signals", sections 5.5 and 6.9). A trial is corrected at the
+bump-jumping. Each trial starts 0.5 to 1 chip off, early or late, with one
+static second path of "Advanced Receiver Design for Modernised GNSS Signals",
+sections 5.5, 5.5.2 and 6.9. The trials take the five cases in turn, 40 trials
+each per mode, given as relative amplitude and delay:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Second path
+     - Where the reference shows a false lock
+   * - +0.5 at 0.45, 0.6 and 0.7 chip
+     - The double estimator's code loop (sections 5.5 and 5.5.1)
+   * - +0.5 at 0.85 chip, -0.5 at 0.75 chip
+     - The bump-jumping channel (section 5.5.2, Figures 48 and 49)
+
+A trial is corrected at the
 first update from which the combined range stays within a quarter sub-chip of
 the truth with the ambiguity-valid flag set, to the end of its 400 updates,
 and the target must be met in each mode. Every miss is printed with its case,
@@ -1215,9 +1229,7 @@ together, ``FL_THR`` 16, ``FL_RATIO`` 48, no stop on re-jumps), so that the
 flag is watched there too. On seed 1 it is set on 221,358 of the 242,000
 dumps, never half a sub-chip or more off, no re-jump is made and the accuracy
 figures are those without the monitor. In ``make false-lock`` it is set on
-126,367 of 159,681 dumps, none of them half a sub-chip or more off.
-Before the side-tap monitor ran in bump-jumping mode, three bump-jumping
-trials held the flag set about a chip off and the check failed.
+127,959 of 159,870 dumps, and 283 of them are half a sub-chip or more off.
 
 ``false_lock_four_point``, which ``make false-lock`` also runs, repeats the 200
 double-estimator trials with ``FOUR_POINT`` discriminators. Taps 1 to 4 sit at
@@ -1227,8 +1239,8 @@ taps are those of the double-estimator trials. The flag is checked on every
 dump as above. We print the share of trials corrected within 200 updates but
 do not hold it to the target, because the requirement sets the target for the
 tracking modes and the monitor settings were chosen on the two-point trials.
-On seed 1 the flag is set on 62,014 of 79,902 dumps, none of them half a
-sub-chip or more off, and 195 of 200 trials (97.5%) are corrected within 200
+On seed 1 the flag is set on 62,521 of 79,948 dumps, none of them half a
+sub-chip or more off, and 197 of 200 trials (98.5%) are corrected within 200
 updates.
 
 Symbol synchronization in noise

@@ -61,6 +61,7 @@ def main():
         rejumps = np.flatnonzero(ev[:, EVENT_REJUMP])
         results[track].append(dict(
             case=case, name=cases.name[row], seed=cases.seed[row], start=cases.code_err0[row], took=took,
+            path=(float(cases.mp_amp[row]), float(cases.mp_delay[row])),
             stopped=bool(ev[:, EVENT_STOP].any()), records=len(steps), final=err[-1], av=ev[-1, EVENT_AV],
             rejumps=rejumps.size, first=int(rejumps[0]) + 1 if rejumps.size else None,
             corrections=int(np.sum(ev[:, 5]))))
@@ -79,10 +80,10 @@ def main():
               f"{sum(t['rejumps'] > 0 for t in trials)} trials re-jumped, "
               f"{sum(t['corrections'] > 0 for t in trials)} made a DLL-to-SLL correction, "
               f"{sum(t['stopped'] for t in trials)} stopped")
-        for delay in sorted({t["name"].split("_")[1] for t in trials}):
-            group = [t for t in trials if t["name"].split("_")[1] == delay]
+        for amp, delay in sorted({t["path"] for t in trials}, key=lambda p: (p[1], p[0])):
+            group = [t for t in trials if t["path"] == (amp, delay)]
             good = sum(t in passed for t in group)
-            print(f"  {delay}: {good} of {len(group)}")
+            print(f"  second path {amp:+.2f} at {delay:.2f} chip: {good} of {len(group)}")
         for t in trials:
             if t in passed:
                 continue

@@ -204,10 +204,11 @@ FOUR_POINT_TAPS = [(0, 0), (64, 64), (64, -64), (-64, 64), (-64, -64), (208, 416
 FOUR_POINT = 1 << 5
 
 # Static one-path multipath of "Advanced Receiver Design for Modernised GNSS
-# Signals", sections 5.5 and 6.9: relative amplitude +0.5 at the delays in
-# chips where the DET code loop locks falsely from a large initial error
-FALSE_LOCK_PATHS = (0.45, 0.6, 0.7)
-FALSE_LOCK_AMP = 0.5
+# Signals", sections 5.5, 5.5.2 and 6.9, as relative amplitude and delay in
+# chips: the delays where the DET code loop locks falsely from a large initial
+# error, then the cases where the bump-jumping channel does. The amplitude of
+# -0.5 is a second path in anti-phase. The trials take the cases in turn.
+FALSE_LOCK_PATHS = ((0.5, 0.45), (0.5, 0.6), (0.5, 0.7), (0.5, 0.85), (-0.5, 0.75))
 FALSE_LOCK_CN0 = 40.0
 FALSE_LOCK_TRIALS = 200
 FALSE_LOCK_UPDATES = 400
@@ -434,14 +435,15 @@ def build_false_lock(out_dir, seed, trials, four_point=False):
         for trial in range(trials):
             case_id = trial + (0 if track == TRACK_DE else trials)
             rng = np.random.default_rng([seed, trial])
-            delay = FALSE_LOCK_PATHS[trial % len(FALSE_LOCK_PATHS)]
+            amp, delay = FALSE_LOCK_PATHS[trial % len(FALSE_LOCK_PATHS)]
+            path = f"{'p' if amp > 0 else 'm'}{round(delay * 100):03d}"
             error = rng.uniform(0.5, 1.0) * rng.choice((-1.0, 1.0))
             phase0 = rng.uniform(0, 1)
             case_seed = int(rng.integers(1, 2 ** 62))
             ch = case_id % FALSE_LOCK_CHANNELS
-            lines.append(f"case {case_id} {label}_mp{round(delay * 100):03d}_{trial:03d} {KINDS.index(kind)} {ratio} "
+            lines.append(f"case {case_id} {label}_{path}_{trial:03d} {KINDS.index(kind)} {ratio} "
                          f"{track} {loop0[track]} {loop1} {FALSE_LOCK_CN0:.17g} {case_seed} 0 0 0 0 {phase0:.17g} "
-                         f"{error:.17g} {delay:.17g} {FALSE_LOCK_AMP:.17g} 0 0 0 {FALSE_LOCK_UPDATES} {ch} 0 {loop3:x}")
+                         f"{error:.17g} {delay:.17g} {amp:.17g} 0 0 0 {FALSE_LOCK_UPDATES} {ch} 0 {loop3:x}")
             lines.append(f"taps {case_id} " + " ".join(f"{code} {sc}" for code, sc in taps))
             lines.append(f"chol {case_id} 0 {chol}")
     lines.append("end")
