@@ -36,7 +36,8 @@ reason. A test that is known to fail is listed here and in
        the prompt beats every monitor tap, the dumps win and ``AV`` is set
        on a wrong sub-chip. ``false_lock`` fails on it: 283 dumps of six
        bump-jumping trials on seed 1 have the flag set 0.68 to 0.71 chip
-       off.
+       off. ``top_track_bj_antiphase`` and ``top_track_bj_antiphase_code``
+       fail on it in both builds, with the flag set 0.66 to 0.76 chip off.
    * - Ambiguity-valid flag
      - The flag is watched in ``TRACK_DE`` and ``TRACK_BJ`` only while
        ``FL_THR`` is not 0, so software that turns the side-tap monitor

@@ -242,7 +242,20 @@ throughput, ``grd_gnss_large``.
        about a chip late, in the false-lock region of the delayed path. The
        monitor must detect the false lock and re-jump, the ambiguity must be
        confirmed again on the right peak, and the flag is checked on every
-       record of the device and the model as above. ``top_track_switch`` and
+       record of the device and the model as above.
+       ``top_track_bj_antiphase`` runs the case of one static second path of
+       -0.5 at 0.75 chip ("Advanced Receiver Design for Modernised GNSS
+       Signals", section 5.5.2, Figure 49) on one port: BOCs(1,1) with a
+       256-chip code at 0.23 chip a sample, a direct path of 2 levels and
+       noise of 1.5 levels rms per component. Six bump-jumping channels
+       start 0.55 to 0.85 chip late with the true rates, with the monitor
+       settings of the false-lock trials (``FL_RATIO`` 48, ``FL_SKEW`` 48,
+       ``FL_THR`` 16, ``CONFIRM`` 5, ``RJ_LIMIT`` 8, ``BJ_THR`` 11). Some of
+       them settle about 0.7 chip off, and the flag is checked on every
+       record of the device and the model against the generator's direct
+       path. ``top_track_bj_antiphase_code`` repeats it with taps 1 to 4
+       offset in code only, ``FL_RATIO`` 16, ``FL_THR`` 4, ``CONFIRM`` 2 and
+       ``BJ_THR`` 3. Both run in both builds. ``top_track_switch`` and
        ``top_track_switch_blended`` switch a channel from bump-jumping to the
        double estimator and back by commits in mid-track, in scalar and in
        blended control (RATE commands every 4,000 samples), with a

@@ -364,6 +364,106 @@ module tb_top_track;
     check_lock(0, 20, 0.05, 0.06, "bump-jumping after the code step");
   endtask
 
+  localparam int ANTI_CHANNELS = 6;
+  localparam real ANTI_RHO = 0.23;
+  localparam int ANTI_SAMPLES = 250_000;
+  localparam int ANTI_SKEW = 48;
+
+  // BOCs(1,1) under a second path of half the amplitude in anti-phase 0.75 chip late, the case
+  // {-0.5, 0.75 chips} of "Advanced Receiver Design for Modernised GNSS Signals", section 5.5.2
+  // (Figure 49). Six bump-jumping channels start 0.55 to 0.85 chip late with the true rates, and
+  // some settle near 0.7 chip off, where the second path fills the direct path's negative side
+  // lobe and the prompt can beat every monitor tap. The monitor compares the prompt's two sides
+  // with FL_SKEW 48. With code_only the settings are tighter and taps 1 to 4 move in code alone.
+  // On no record of the device or the model may the ambiguity flag be set with the combined
+  // range half a sub-chip or more off.
+  task automatic case_bj_antiphase(bit code_only);
+    loop_design_t d;
+    longint unsigned base;
+    real samples;
+    int confirm;
+    int longest_off;
+    string what;
+
+    what = code_only ? "anti-phase second path, taps 1 to 4 in code only" : "anti-phase second path";
+    add_loop_sat(0, '{
+                 port: 0,
+                 slot: 0,
+                 len: SAT_LEN,
+                 boc_ratio: 2,
+                 boc_cos: 0,
+                 rho: ANTI_RHO,
+                 doppler: 250.0,
+                 doppler_dot: 0.0,
+                 data_epochs: 0
+                 }, 2.0);
+    gen.noise_sigma[0] = 1.5;
+    lgen[0].mp_amp = 0.5;
+    lgen[0].mp_delay_chips = 0.75;
+    lgen[0].mp_phase = 3.14159265358979;
+    samples = real'(SAT_LEN) / ANTI_RHO;
+    d = boc_design(samples, sample_rate());
+    d.code_slope = 6.0;
+    d.bj_thr = code_only ? 3 : 11;
+    confirm = code_only ? 2 : 5;
+    lock_profile(0, d, samples, lock0_word(3, 2, 60, 90, confirm),
+                 lock1_word(30, 25, code_only ? 4 : 16, 8));
+    for (int ch = 0; ch < ANTI_CHANNELS; ch++) begin
+      grd_tb_cfg_t c;
+      c = bj_cfg(ch, 0, CTRL_SCALAR, loop_word0(0, 1, 0, 0, 0, 0, 0, 0));
+      c.code_ofs[7] = 768;
+      if (code_only) for (int j = 1; j <= 4; j++) c.sc_ofs[j] = 0;
+      c.loop[2] = loop2_word(cn0_offset(samples), 0, 0, 0);
+      c.loop[3] = {8'h0, 8'(ANTI_SKEW), 8'h0, code_only ? 8'd16 : 8'd48};
+      setup_loop_channel_cfg(ch, 0, c);
+    end
+
+    anchor_loop_ports();
+    base = (anchor_w[0] + 2000) & ~64'd3;
+    for (int ch = 0; ch < ANTI_CHANNELS; ch++) begin
+      real start_off;
+      start_off = -0.55 - 0.3 * real'(test_rng.range(0, 1000)) / 1000.0;
+      note($sformatf("channel %0d starts %0.3f chip off", ch, start_off));
+      send(loop_start(ch, base, 0.0, start_off, 0.0), $sformatf("START channel %0d", ch));
+      cmds.running[ch] = 1;
+    end
+    consume_loop();
+    run_for(ANTI_SAMPLES);
+    check_all_records();
+
+    // Per channel: the longest run of records half a sub-chip or more off, and the flag
+    longest_off = 0;
+    for (int ch = 0; ch < ANTI_CHANNELS; ch++) begin
+      int run;
+      int longest;
+      int rejumps;
+      int n;
+      run = 0;
+      longest = 0;
+      rejumps = 0;
+      n = got[ch].size();
+      for (int k = 0; k < n; k++) begin
+        run = (real_abs(range_error(ch, got[ch][k])) >= 0.5) ? run + 1 : 0;
+        if (run > longest) longest = run;
+        if (got[ch][k].loop.lock_beat[67]) rejumps++;
+      end
+      if (longest > longest_off) longest_off = longest;
+      void'(check_flag(ch, $sformatf("%s, channel %0d", what, ch)));
+      note($sformatf(
+           "channel %0d: %0d records, at most %0d in a row half a sub-chip or more off, %0d re-jumps, last record %0.3f sub-chip off with the flag %0d",
+           ch,
+           n,
+           longest,
+           rejumps,
+           (n > 0) ? range_error(ch, got[ch][n-1]) : 0.0,
+           (n > 0) ? got[ch][n-1].loop_word0[13] : 1'b0
+           ));
+      check(n >= 150, $sformatf("channel %0d: only %0d records", ch, n));
+    end
+    check(longest_off >= 4 * confirm, $sformatf(
+          "testbench: no channel held a wrong sub-chip for %0d records in a row", 4 * confirm));
+  endtask
+
   // Bump-jumping to the double estimator and back in mid-track, with a subcarrier command rate
   // of zero throughout. On entry to the double estimator the subcarrier must start at BOC_RATIO
   // times the code phase and rate, so that the combined range runs on without a jump and no
@@ -554,6 +654,8 @@ module tb_top_track;
     case (case_name)
       "bj_false_lock": case_bj_false_lock();
       "bj_code_step": case_bj_code_step();
+      "bj_antiphase": case_bj_antiphase(0);
+      "bj_antiphase_code": case_bj_antiphase(1);
       "switch": case_switch(0);
       "switch_blended": case_switch(1);
       default: fail($sformatf("unknown case %s", case_name));

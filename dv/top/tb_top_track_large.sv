@@ -1,0 +1,3 @@
+// The BOC tracking tests on the large build
+`define GRD_TOP_LARGE
+`include "tb_top_track.sv"
