@@ -1560,8 +1560,8 @@ fields carry over.
      - Dumps since code lock was last set
    * - ``FLC_E``, ``FLC_L``
      - 8 each
-     - False-lock counters of the early and late side taps in ``TRACK_DE``
-       and ``TRACK_BJ``
+     - False-lock counters of the early and late sides of the monitor in
+       ``TRACK_DE`` and ``TRACK_BJ``
    * - ``RJ``
      - 4
      - Re-jumps since the ambiguity was last confirmed
@@ -1626,9 +1626,9 @@ version, as for the loop engine.
      - Code-lock thresholds, dB-Hz
    * - ``FL_THR``
      - ``LOCK1`` [23:16]
-     - False-lock threshold of ``FLC_E`` and ``FLC_L`` (0 turns the side-tap
-       monitor off, and with it the ambiguity flag in ``TRACK_DE`` and
-       ``TRACK_BJ``)
+     - False-lock threshold of ``FLC_E`` and ``FLC_L`` (0 turns the
+       false-lock monitor off, and with it the ambiguity flag in ``TRACK_DE``
+       and ``TRACK_BJ``)
    * - ``RJ_LIMIT``
      - ``LOCK1`` [27:24]
      - Failed re-jumps before a stop (0 never stops on re-jumps)
@@ -1648,7 +1648,11 @@ version, as for the loop engine.
      - Loss of lock after ``16 LOSS_LIMIT`` dumps without code lock (0 never)
    * - ``FL_RATIO``
      - ``CFG_LOOP3`` [7:0]
-     - Side-tap ratio of the monitor, units of 1/64
+     - Ratio of a monitor tap to the prompt, in phase, units of 1/64
+   * - ``FL_SKEW``
+     - ``CFG_LOOP3`` [23:16]
+     - Difference of the monitor's side sums against the prompt, in phase,
+       units of 1/64 (0 turns the comparison of the sides off)
    * - ``SYM_COUNT``
      - ``CFG_LOOP3`` [15:8]
      - Overlay periods without a misfit that confirm symbol sync (0 turns the
@@ -1706,28 +1710,42 @@ Steps per dump
    Signals", sections 5.5 and 6.9, that is about 0.8 chip in ``TRACK_DE``
    (``CODE_OFS`` of 208 and -208, ``SC_OFS`` of 416 and -416) and about one
    chip in ``TRACK_BJ`` (``CODE_OFS`` of 256 and -256, ``SC_OFS`` of 512 and
-   -512), where the bump-jumping false locks lie 0.8 to 1.2 chip off. The
-   joint placement matters. The correction of step 10 keeps the subcarrier
-   within about half a sub-chip of ``R`` times the code, so a wrong lock lies
-   along that direction, and a side tap that kept the prompt's subcarrier
-   phase sees almost nothing when the channel sits in quadrature to the true
-   peak, which is where a start 0.6 to 0.9 chip off leaves it. In
-   ``TRACK_BJ`` the monitor covers what the jump counters of step 12 miss.
-   Multipath flattens the discriminator near a wrong peak, neither the very
-   early nor the very late tap beats the prompt there, and the counters never
-   reach ``BJ_THR`` (section 5.5.2 of the same document).
+   -512). The joint placement matters. The correction of step 10 keeps the
+   subcarrier within about half a sub-chip of ``R`` times the code, so a
+   wrong lock lies along that direction, and a side tap that kept the
+   prompt's subcarrier phase sees almost nothing when the channel sits in
+   quadrature to the true peak.
 
-   Side tap ``j`` hits when ``64 M_j > FL_RATIO M_0``. Each side has its own
-   counter, ``FLC_E`` for tap 5 and ``FLC_L`` for tap 6, incremented on a hit
-   of its tap (up to 255) and decremented otherwise (down to 0). With
-   ``m = max(FLC_E, FLC_L)``, the side taps detect a false lock when
-   ``FL_THR`` is not 0, ``m >= FL_THR``, the dump has no ``COMMIT``, step 10
-   made no correction and step 12 made no jump. They make the channel
-   suspect when ``FL_THR`` is not 0 and ``m >= (FL_THR + 1) >> 1``. Their
-   re-jump goes to the side with more accumulated hits, ``s = 5`` when
-   ``FLC_E >= FLC_L`` and ``s = 6`` otherwise, so one noisy dump near the
-   threshold cannot turn the jump away from the side that has been seeing
-   the peak.
+   The monitor compares the two sides of the prompt. Its early side is tap 5
+   and its late side tap 6 in ``TRACK_DE``. In ``TRACK_BJ`` the very early
+   and very late taps join them, so the early side is taps 3 and 5 and the
+   late side taps 4 and 6. Each monitor tap ``j`` is measured in phase with
+   the prompt, on the prescaled taps of step 3:
+   ``y_j = |t_j,I p_I + t_j,Q p_Q|`` against ``P2 = p_I^2 + p_Q^2``. The side
+   sums ``S_E`` and ``S_L`` add ``y_j`` over the taps of the early and of the
+   late side. Every product and sum is exact (``y_j`` below 2^32, ``P2``
+   below 2^31).
+
+   The early side hits when ``64 y_j > FL_RATIO P2`` for one of its taps, or
+   when ``FL_SKEW`` is not 0 and ``64 (S_E - S_L) > FL_SKEW P2``. The late
+   side hits in the same way with its own taps and
+   ``64 (S_L - S_E) > FL_SKEW P2``. The first test finds a false lock whose
+   true peak lies close to one monitor tap. The second finds one whose true
+   peak lies between the taps of one side, where a ray can make the prompt
+   larger than each of them. A tap whose sign is opposite to the prompt's
+   counts by its size, because the side lobes of a BOC correlation and the
+   main peak seen from a side lobe have the opposite sign.
+
+   Each side has its own counter, ``FLC_E`` for the early side and ``FLC_L``
+   for the late side, incremented on a hit of its side (up to 255) and
+   decremented otherwise (down to 0). With ``m = max(FLC_E, FLC_L)``, the
+   monitor detects a false lock when ``FL_THR`` is not 0, ``m >= FL_THR``,
+   the dump has no ``COMMIT``, step 10 made no correction and step 12 made no
+   jump. It makes the channel suspect when ``FL_THR`` is not 0 and
+   ``m >= (FL_THR + 1) >> 1``. Its re-jump goes to the side with more
+   accumulated hits, ``s = 5`` when ``FLC_E >= FLC_L`` and ``s = 6``
+   otherwise, so one noisy dump near the threshold cannot turn the jump away
+   from the side that has been seeing the peak.
 
    The modes combine the evidence as follows.
 
@@ -1739,29 +1757,28 @@ Steps per dump
         - Channel suspect
         - The dump wins
       * - ``TRACK_DE``
-        - by the side taps
-        - by the side taps
-        - neither side tap hits, and ``|delta_14| < 2^12`` (step 9)
+        - by the monitor
+        - by the monitor
+        - neither side hits, and ``|delta_14| < 2^12`` (step 9)
       * - ``TRACK_BJ``
-        - step 12 makes a jump, or by the side taps
+        - step 12 makes a jump, or by the monitor
         - step 12 makes a jump, or ``BJ_THR`` is not 0 and either jump
           counter after step 12 is at least ``(BJ_THR + 1) >> 1``, or by the
-          side taps
-        - neither side tap hits, and ``BJ_THR`` is 0 or neither
-          ``M_3 > M_0`` nor ``M_4 > M_0``
+          monitor
+        - neither side hits
       * - ``TRACK_CONV``
         - never
         - never
         - always
 
-   In ``TRACK_CONV`` ``FLC_E`` and ``FLC_L`` are 0. The side taps yield to a
+   In ``TRACK_CONV`` ``FLC_E`` and ``FLC_L`` are 0. The monitor yields to a
    jump of step 12, so a dump detects a false lock at most once.
 
 6. Re-jump and stop. When a false lock is detected and ``RJ_LIMIT`` is not 0
    and ``RJ >= RJ_LIMIT``, the re-jumps have failed and the update carries a
    stop request. Otherwise a detected false lock is a re-jump,
    ``RJ = min(RJ + 1, 15)`` and ``FLC_E`` and ``FLC_L`` become 0. A re-jump
-   on a jump of step 12 is that jump. A re-jump that the side taps detected
+   on a jump of step 12 is that jump. A re-jump that the monitor detected
    is forced: the code step is ``c = CODE_OFS_s 2^40`` clamped to
    ``+-2^49``. In ``TRACK_DE`` the subcarrier step is ``R c``
    (``R = BOC_RATIO``, 64 bits), so the sub-chip count moves with the code
@@ -1777,7 +1794,7 @@ Steps per dump
    while ``FL_THR`` is not 0, and in ``TRACK_CONV`` while ``R`` is 0.
    Wherever it is not watched, ``AV`` and ``AC`` are 0 after every dump.
    Bump-jumping alone therefore never confirms the ambiguity, because in a
-   multipath false lock about a chip off the prompt beats both of its taps.
+   multipath false lock the prompt can beat both of its taps.
 
    The flag is cleared (``AV = 0``, ``AC = 0``) by a dump with ``FIRST`` or
    ``HOST_STEP``, by a hand-over to a new tracking mode, by a jump of step 12,
@@ -1791,19 +1808,39 @@ Steps per dump
    until the next clear. A dump that sets ``AV`` clears ``RJ``, because the
    last re-jump has then been confirmed.
 
-   The flag therefore needs the prompt to beat every monitor tap on
-   ``4 CONFIRM`` more dumps than it loses, and not only a period without
-   suspicion. A wrong lock cannot give that evidence. At a lock off by half a
-   sub-chip or more along the joint direction, one of the monitor taps lies
-   nearer the true peak than the prompt, so on most dumps a side tap hits or
-   a very early or very late tap beats the prompt, and the channel loses
-   more dumps than it wins. A channel that has lost the signal, where every
-   tap is noise, also loses more dumps than it wins and never confirms.
+   The flag therefore needs the two sides of the prompt to look alike on
+   ``4 CONFIRM`` more dumps than not. That is what a lock on the main peak
+   of a BOC correlation looks like: the correlation is even, so taps at
+   equal offsets on either side see equal side lobes, and every one of them
+   is well below the peak. At a lock off by half a sub-chip or more, the
+   main peak lies on one side, between or near that side's taps, and raises
+   one tap or the side's sum above the other side's. A ray makes the two
+   sides of a true lock unlike too, and ``FL_SKEW`` must lie between the
+   two. Without noise this holds for BOCs(1,1) in ``TRACK_BJ`` with taps 1
+   to 6 moved in code and subcarrier together, one eighth, one half and one
+   chip out, ``FL_RATIO`` of 52 and ``FL_SKEW`` of 48, under
+   one static second path of relative amplitude +0.5 or -0.5 at any delay
+   from 0.1 to 1.0 chip. Every stable point of the code loop 0.25 chip or
+   more off then hits on one side, and the point near the true delay hits on
+   neither. The side sums differ by at most 0.68 ``P2`` at a true lock and
+   by at least 0.80 ``P2`` at a false one.
+
+   With noise a dump decides by chance, and the flag rests on the drift of
+   ``AC``. A dump at a wrong lock that wins with a probability ``w`` below
+   one half sets ``AV`` with a probability of about
+   ``(w / (1 - w))^(4 CONFIRM)`` each time ``AC`` starts again from 0, so a
+   larger ``CONFIRM`` buys safety with confirmation time. A true lock must
+   win on more than half of its dumps to confirm at all, which a weak signal
+   under a strong ray may not do. The rule gives no guarantee where a ray is
+   stronger than half the direct path, where several rays add, or where the
+   composite peak itself moves half a sub-chip or more from the direct path.
+   A channel that has lost the signal, where every tap is noise, makes both
+   sides hit often and never confirms.
 
    In ``TRACK_DE`` the taps alone let one wrong state through. After a start
    about a sub-chip off in code and subcarrier together, the SLL can hold a
-   wrong sub-chip while the DLL is still pulling the code in, and the prompt
-   then beats the side taps. As the DLL moves, the two estimates drift
+   wrong sub-chip while the DLL is still pulling the code in, and the sides
+   can then look alike. As the DLL moves, the two estimates drift
    apart, so a dump wins only while they agree within a quarter sub-chip
    (``|delta_14| < 2^12``). At a settled lock the correction of step 10
    keeps ``delta`` near 0, and the test rarely fails there.
@@ -2067,7 +2104,7 @@ an overlay slip. Beat 15 holds:
    * - [70:64]
      - Flags: [0] stop request, [1] loss of lock, [2] false lock detected,
        [3] re-jump, [4] ambiguity cleared by this dump, [5] the dump wins
-       (step 5), [6] forced re-jump (detected by the side taps)
+       (step 5), [6] forced re-jump (detected by the monitor)
    * - [79:72]
      - ``FLC_L``
    * - [95:80]
@@ -3489,7 +3526,7 @@ All fields are RW with reset value 0.
      - ``CFG_LOOP2``, ``CFG_LOOP3``
      - ``CFG_LOOP2``: [11:0] ``CN0_OFS``, [16:12] ``BIT_LEN``,
        [22:17] ``BIT_COUNT``, [31:24] ``LOSS_LIMIT``. ``CFG_LOOP3``:
-       [7:0] ``FL_RATIO``, [15:8] ``SYM_COUNT``, the rest stored and
+       [7:0] ``FL_RATIO``, [15:8] ``SYM_COUNT``, [23:16] ``FL_SKEW``, the rest stored and
        ignored (see Lock supervisor)
 
 Array (0x4000)
