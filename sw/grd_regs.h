@@ -435,6 +435,8 @@
 #define GRD_CFG_LOOP3_FL_RATIO_MASK 0x000000FFu
 #define GRD_CFG_LOOP3_SYM_COUNT_SHIFT 8
 #define GRD_CFG_LOOP3_SYM_COUNT_MASK 0x0000FF00u
+#define GRD_CFG_LOOP3_FL_SKEW_SHIFT 16
+#define GRD_CFG_LOOP3_FL_SKEW_MASK 0x00FF0000u
 
 /* Array: control, status, snapshot and covariance */
 #define GRD_ARRAY_CTRL 0x4000u

@@ -389,14 +389,8 @@ module grd_loop
       .o_bj_late       (bj_late)
   );
 
-  // Lock supervisor. It reads the magnitudes of its monitor taps three cycles
-  // after its start, from the slot of the dump then at that stage.
-  localparam int ST_LOCK_MAG = ST_LATE + 3;
-
-  lock_out_t              lock;
-  logic      [SLOT_W-1:0] lock_mag_tag;
-
-  assign lock_mag_tag = tag[ST_LOCK_MAG];
+  // Lock supervisor
+  lock_out_t lock;
 
   grd_loop_lock u_lock (
       .i_clk           (i_clk),
@@ -414,15 +408,14 @@ module grd_loop
       .i_ovl_offset    (slot_dump_r[late_tag].ovl_offset),
       .i_prompt        (slot_dump_r[late_tag].taps[0]),
       .i_noise         (slot_dump_r[late_tag].taps[7]),
+      .i_very_early    (slot_dump_r[late_tag].taps[3]),
+      .i_very_late     (slot_dump_r[late_tag].taps[4]),
+      .i_side_early    (slot_dump_r[late_tag].taps[5]),
+      .i_side_late     (slot_dump_r[late_tag].taps[6]),
       .i_angle         (slot_angle_r[late_tag]),
       .i_prescale      (slot_prescale_r[late_tag]),
       .i_ofs_side_early(slot_dump_r[late_tag].tap_code_ofs[5]),
       .i_ofs_side_late (slot_dump_r[late_tag].tap_code_ofs[6]),
-      .i_mag_prompt    (slot_mag_r[lock_mag_tag][0]),
-      .i_mag_very_early(slot_mag_r[lock_mag_tag][3]),
-      .i_mag_very_late (slot_mag_r[lock_mag_tag][4]),
-      .i_mag_side_early(slot_mag_r[lock_mag_tag][5]),
-      .i_mag_side_late (slot_mag_r[lock_mag_tag][6]),
       .i_decide        (stage[ST_LATE+CARRIER_LAT]),
       .i_fll           (fll),
       .i_jump          (jump),
@@ -558,9 +551,6 @@ module grd_loop
       carrier_valid == stage[ST_LATE+CARRIER_LAT] && de_valid == stage[ST_LATE+DE_LAT]
         && code_valid == done)
     else $error("%m: filter results out of step with the schedule");
-  a_lock_magnitudes: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage[ST_LATE] |-> ##3 lock_mag_tag == $past(late_tag, 3))
-    else $error("%m: lock supervisor read the magnitudes of another dump");
   a_done_dump: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       done |-> done_dump_r == slot_dump_r[done_tag])
     else $error("%m: dump read ahead differs from its slot at ST_DONE");

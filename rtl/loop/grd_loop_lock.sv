@@ -29,17 +29,14 @@ module grd_loop_lock
     input logic        [ OVL_IDX_W-1:0]            i_ovl_offset,
     input logic        [           1:0][ACC_W-1:0] i_prompt,
     input logic        [           1:0][ACC_W-1:0] i_noise,
+    input logic        [           1:0][ACC_W-1:0] i_very_early,
+    input logic        [           1:0][ACC_W-1:0] i_very_late,
+    input logic        [           1:0][ACC_W-1:0] i_side_early,
+    input logic        [           1:0][ACC_W-1:0] i_side_late,
     input logic        [   ANGLE_W-1:0]            i_angle,
     input logic        [      NS_W-1:0]            i_prescale,
     input logic        [ TAP_OFS_W-1:0]            i_ofs_side_early,
     input logic        [ TAP_OFS_W-1:0]            i_ofs_side_late,
-
-    // Magnitudes, three cycles after i_start
-    input logic [CORDIC_W-1:0] i_mag_prompt,
-    input logic [CORDIC_W-1:0] i_mag_very_early,
-    input logic [CORDIC_W-1:0] i_mag_very_late,
-    input logic [CORDIC_W-1:0] i_mag_side_early,
-    input logic [CORDIC_W-1:0] i_mag_side_late,
 
     // Filter results
     input logic               i_decide,
@@ -100,6 +97,7 @@ module grd_loop_lock
   loop_profile_t                 profile_r;
   loop_word2_t                   word2_r;
   logic          [          7:0] fl_ratio_r;
+  logic          [          7:0] fl_skew_r;
   track_mode_e                   track_r;
   logic                          clear_r;
   logic          [    BOC_W-1:0] boc_r;
@@ -119,6 +117,7 @@ module grd_loop_lock
       profile_r   <= i_ctx.profile;
       word2_r     <= i_word2;
       fl_ratio_r  <= i_word3[7:0];
+      fl_skew_r   <= i_word3[23:16];
       track_r     <= i_ctx.track;
       clear_r     <= i_ctx.lock_clear;
       boc_r       <= i_ctx.boc_ratio;
@@ -329,12 +328,21 @@ module grd_loop_lock
     end
   end
 
-  // Side-tap counters of the double-estimator monitor, the side with more
-  // hits and its forced step
-  logic        [     CORDIC_W-1:0] side_early_mag_r;
-  logic        [     CORDIC_W-1:0] side_late_mag_r;
-  logic        [     CORDIC_W-1:0] prompt_mag_r;
-  logic                            bj_lose_r;
+  // False-lock monitor: taps 3 to 6 in phase with the prompt
+  localparam int MON = 4;
+  localparam int DOT_W = 2 * TAP_W + 1;
+  localparam int MON_LEVEL_W = DOT_W + 7;
+
+  logic signed [        TAP_W-1:0] mon_tap_r     [MON] [2];
+  logic        [          MON-1:0] mon_used_r;
+  logic signed [      2*TAP_W-1:0] mon_prod_r    [MON] [2];
+  logic signed [        DOT_W-1:0] mon_dot_r     [MON];
+  logic        [        DOT_W-1:0] mon_level_r   [MON];
+  logic        [  MON_LEVEL_W-1:0] ratio_level_r;
+  logic        [  MON_LEVEL_W-1:0] skew_level_r;
+  logic        [          DOT_W:0] sum_early_r;
+  logic        [          DOT_W:0] sum_late_r;
+  logic        [          MON-1:0] tap_hit_r;
   logic                            hit_early_r;
   logic                            hit_late_r;
   logic        [      COUNT_W-1:0] flc_early_r;
@@ -350,24 +358,68 @@ module grd_loop_lock
     return count == '0 ? count : count - 1'b1;
   endfunction
 
+  // Monitor taps in the order very early, very late, side early, side late.
+  // Only the side taps are watched in TRACK_DE.
   always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      for (int c = 0; c < 2; c++) begin
+        mon_tap_r[0][c] <= prescale(i_very_early[c], i_prescale);
+        mon_tap_r[1][c] <= prescale(i_very_late[c], i_prescale);
+        mon_tap_r[2][c] <= prescale(i_side_early[c], i_prescale);
+        mon_tap_r[3][c] <= prescale(i_side_late[c], i_prescale);
+      end
+      mon_used_r <= i_ctx.track == TRACK_BJ ? 4'b1111 : 4'b1100;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step_r[0]) begin
+      for (int j = 0; j < MON; j++) begin
+        mon_prod_r[j][0] <= mon_tap_r[j][0] * tap_r[0];
+        mon_prod_r[j][1] <= mon_tap_r[j][1] * tap_r[1];
+      end
+    end
+    if (step_r[1]) begin
+      for (int j = 0; j < MON; j++) begin
+        mon_dot_r[j] <= DOT_W'(mon_prod_r[j][0]) + DOT_W'(mon_prod_r[j][1]);
+      end
+    end
+
     if (step_r[2]) begin
-      side_early_mag_r <= i_mag_side_early;
-      side_late_mag_r  <= i_mag_side_late;
-      prompt_mag_r     <= i_mag_prompt;
-      bj_lose_r        <= i_mag_very_early > i_mag_prompt || i_mag_very_late > i_mag_prompt;
+      for (int j = 0; j < MON; j++) begin
+        if (!mon_used_r[j]) begin
+          mon_level_r[j] <= '0;
+        end else if (mon_dot_r[j] < 0) begin
+          mon_level_r[j] <= -mon_dot_r[j];
+        end else begin
+          mon_level_r[j] <= mon_dot_r[j];
+        end
+      end
+      ratio_level_r <= MON_LEVEL_W'(sum_p_r) * MON_LEVEL_W'(fl_ratio_r);
+      skew_level_r  <= MON_LEVEL_W'(sum_p_r) * MON_LEVEL_W'(fl_skew_r);
     end
     if (step_r[3]) begin
-      logic [35:0] level;
-      level = 36'(prompt_mag_r) * 36'(fl_ratio_r);
-      hit_early_r <= {2'b00, side_early_mag_r, 6'd0} > level;
-      hit_late_r  <= {2'b00, side_late_mag_r, 6'd0} > level;
+      for (int j = 0; j < MON; j++) begin
+        tap_hit_r[j] <= {1'b0, mon_level_r[j], 6'd0} > ratio_level_r;
+      end
+      sum_early_r <= {1'b0, mon_level_r[0]} + {1'b0, mon_level_r[2]};
+      sum_late_r  <= {1'b0, mon_level_r[1]} + {1'b0, mon_level_r[3]};
     end
     if (step_r[4]) begin
+      logic [DOT_W:0] skew;
+      logic           early_more;
+      logic           skew_hit;
+      early_more = sum_early_r > sum_late_r;
+      skew = early_more ? sum_early_r - sum_late_r : sum_late_r - sum_early_r;
+      skew_hit = fl_skew_r != '0 && {skew, 6'd0} > skew_level_r;
+      hit_early_r <= tap_hit_r[0] || tap_hit_r[2] || (skew_hit && early_more);
+      hit_late_r  <= tap_hit_r[1] || tap_hit_r[3] || (skew_hit && !early_more);
+    end
+    if (step_r[5]) begin
       flc_early_r <= count_hit(state_r.flc_e, hit_early_r);
       flc_late_r  <= count_hit(state_r.flc_l, hit_late_r);
     end
-    if (step_r[5]) begin
+    if (step_r[6]) begin
       logic signed [TAP_OFS_W-1:0] ofs;
       ofs = flc_late_r > flc_early_r ? ofs_late_r : ofs_early_r;
       flc_max_r <= flc_late_r > flc_early_r ? flc_late_r : flc_early_r;
@@ -379,7 +431,7 @@ module grd_loop_lock
         jump_ofs_r <= ofs;
       end
     end
-    if (step_r[6]) begin
+    if (step_r[7]) begin
       jump_sc_r <= $signed({1'b0, boc_r}) * jump_ofs_r;
     end
   end
@@ -399,7 +451,6 @@ module grd_loop_lock
   logic                              pl_candidate_d;
   logic                              hit_early_d;
   logic                              hit_late_d;
-  logic                              bj_lose_d;
   logic          [      COUNT_W-1:0] flc_early_d;
   logic          [      COUNT_W-1:0] flc_late_d;
   logic          [      COUNT_W-1:0] flc_max_d;
@@ -421,7 +472,6 @@ module grd_loop_lock
       pl_candidate_d <= pl_candidate_r;
       hit_early_d    <= hit_early_r;
       hit_late_d     <= hit_late_r;
-      bj_lose_d      <= bj_lose_r;
       flc_early_d    <= flc_early_r;
       flc_late_d     <= flc_late_r;
       flc_max_d      <= flc_max_r;
@@ -522,7 +572,7 @@ module grd_loop_lock
         next.flc_l = flc_late_d;
         detect     = i_jump || side_detect;
         suspect    = i_jump || side_suspect || (profile_d.bj_thr != '0 && 9'(bj_max) >= half_bj);
-        win        = side_win && (profile_d.bj_thr == '0 || !bj_lose_d);
+        win        = side_win;
       end
 
       // Re-jump or stop
@@ -643,7 +693,7 @@ module grd_loop_lock
     i_ctx.wide,
     i_ctx.ofs_very_early,
     i_ctx.ofs_very_late,
-    i_word3[31:16],
+    i_word3[31:24],
     i_angle[31],
     i_angle[14:0],
     step_r[STEPS-1],
@@ -689,6 +739,16 @@ module grd_loop_lock
   a_diff_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_decide |-> $stable(i_diff))
     else $error("%m: code and subcarrier difference changed in the cycle before the decision");
+
+  a_bj_win_both_sides: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_decide) && out_r.beat[BEAT_WIN] && track_d != TRACK_CONV |->
+        !hit_early_d && !hit_late_d)
+    else $error("%m: dump won with a hit on one side of the monitor");
+
+  a_skew_off: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_r[5] && fl_skew_r == '0 |-> hit_early_r == (tap_hit_r[0] || tap_hit_r[2])
+        && hit_late_r == (tap_hit_r[1] || tap_hit_r[3]))
+    else $error("%m: side comparison made with FL_SKEW of 0");
 
   a_side_counters_in_boc_modes: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $past(i_decide) && track_d == TRACK_CONV |-> out_r.state.flc_e == '0 && out_r.state.flc_l == '0)
