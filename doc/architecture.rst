@@ -468,22 +468,28 @@ as the ratio of prompt power to the power of a noise correlator on tap 7
 ("SoC-Based Real-Time Vector Tracking GPS Receiver", section 4.5), keeps
 phase- and code-lock indicators with hysteresis, finds the data bit edge from
 a histogram of prompt sign changes and the overlay alignment by trial, and
-watches the channel for a false lock on side taps 5 and 6, which sit early and
-late in code and subcarrier together, where the true peak lies when the
-channel holds a false lock (about 0.8 chip in double-estimator mode and one
-chip in bump-jumping mode). Each side tap has its own hit counter, and a
-detected false lock forces a re-jump towards the side with more hits. The
-side taps run in bump-jumping mode as well, beside its counters, because near
-a multipath false lock neither the very-early nor the very-late tap beats the
-prompt and the counters never jump ("Advanced Receiver Design for Modernised
-GNSS Signals", section 5.5.2).
+watches the channel for a false lock. Side taps 5 and 6 sit early and late
+in code and subcarrier together, where the true peak lies when the channel
+holds a false lock (about 0.8 chip in double-estimator mode and one chip in
+bump-jumping mode), and in bump-jumping mode the very-early and very-late taps
+join them. The monitor measures each of these taps in phase with the prompt
+and compares the two sides: a side hits when one of its taps comes near the
+prompt, or when its taps together exceed the other side's by a programmed
+share of the prompt. A lock on the main peak of a BOC correlation sees equal
+side lobes on both sides, while at a false lock the main peak lies on one
+side. The comparison of the sides catches the multipath false locks in which
+a ray makes the prompt larger than every tap around it, where the
+bump-jumping counters never jump ("Advanced Receiver Design for Modernised
+GNSS Signals", section 5.5.2). Each side has its own hit counter, and a
+detected false lock forces a re-jump towards the side with more hits.
 Repeated failed re-jumps or a loss of lock end the channel with reason
 ``LOCK`` and raise a reacquisition request. The ambiguity-valid flag needs
-positive evidence: the prompt must beat every monitor tap of its mode,
-including the side taps, on a programmed number of dumps more than it loses,
-with no jump, correction or suspicion in between, because a range one
-subcarrier cycle wrong must never be taken for a good one. Without the side
-taps the flag is never set in double-estimator and bump-jumping modes. The
+positive evidence: neither side may hit on a programmed number of dumps more
+than not, with no jump, correction or suspicion in between, because a range
+one subcarrier cycle wrong must never be taken for a good one. The
+specification states the multipath under which this evidence separates true
+from false locks. Without the side taps the flag is never set in
+double-estimator and bump-jumping modes. The
 symbol search slips the overlay only on sign changes inside two different
 symbols, so one wrong sign at the right alignment does not throw it off.
 
