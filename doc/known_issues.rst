@@ -20,20 +20,18 @@ reason. A test that is known to fail is listed here and in
        can then run through ``K`` with no record for that tic. A tic fired
        in the block of an open tic (after a write of ``TIC_NEXT``) is
        skipped, because a channel takes one snapshot per pass.
-   * - Bump-jumping false-lock misses
-     - ``make false-lock`` corrects 197 of 200 double-estimator and 196
-       of 200 bump-jumping trials, which meets the 95% target in both
-       modes. The four bump-jumping misses start about 0.7 chip early on
-       the 0.6-chip path, where every monitor tap sees mostly noise. The
-       side counters then climb on noise and the re-jumps go in random
-       directions, and three of these trials stop after ``RJ_LIMIT`` with
-       a reacquisition request. The side taps at one chip in bump-jumping
-       were chosen on the measured seed 1 against 0.8 chip. Seeds 2 to 6
-       were run once as a check (97.5% to 98.5% in the double estimator,
-       98.0% to 99.5% in bump-jumping).
+   * - False-lock recovery with the comparison of the sides
+     - ``make false-lock`` has not been run on the monitor that compares the
+       two sides of the prompt (``FL_SKEW``), so the recovery share of both
+       modes and the flag check on the trials are not measured for it. The
+       separation of true and false locks in the specification (Lock
+       supervisor, step 7) was found without noise for the bump-jumping
+       layout only. The double-estimator layout, with side taps 0.8 chip out
+       and taps 3 and 4 outside the monitor, has no such sweep, and its
+       recovery rests on the trials alone.
    * - Ambiguity-valid flag
      - The flag is watched in ``TRACK_DE`` and ``TRACK_BJ`` only while
-       ``FL_THR`` is not 0, so software that turns the side-tap monitor
+       ``FL_THR`` is not 0, so software that turns the false-lock monitor
        off gets no flag there. In ``TRACK_CONV`` with ``BOC_RATIO`` 0 the
        flag says only that there is no subcarrier ambiguity.
    * - Dump records with slow write responses
