@@ -20,6 +20,27 @@ reason. A test that is known to fail is listed here and in
        can then run through ``K`` with no record for that tic. A tic fired
        in the block of an open tic (after a write of ``TIC_NEXT``) is
        skipped, because a channel takes one snapshot per pass.
+
+Each row is an unmet check, a limit or a weakness of release 1.0, with its
+reason. A test that is known to fail is listed here and in
+``dv/known_failing.list``, and it stays in the suite without failing CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - Tic membership at the boundary
+     - Membership follows the time base in the cycle in which channel
+       control takes each stop. A testbench that does not know that cycle
+       cannot predict a stop taken within a few samples of ``K``. When every
+       port goes down before the time base passes ``K``, the tic closes
+       without snapshots, and a channel started on a port that comes back
+       can then run through ``K`` with no record for that tic. A tic fired
+       in the block of an open tic (after a write of ``TIC_NEXT``) is
+       skipped, because a channel takes one snapshot per pass.
+<<<<<<< HEAD
    * - Bump-jumping false-lock misses
      - ``make false-lock`` corrects 197 of 200 double-estimator and 193
        of 200 bump-jumping trials, which meets the 95% target in both
@@ -38,9 +59,19 @@ reason. A test that is known to fail is listed here and in
        bump-jumping trials on seed 1 have the flag set 0.68 to 0.71 chip
        off. ``top_track_bj_antiphase`` and ``top_track_bj_antiphase_code``
        fail on it in both builds, with the flag set 0.66 to 0.76 chip off.
+=======
+   * - False-lock recovery with the comparison of the sides
+     - ``make false-lock`` has not been run on the monitor that compares the
+       two sides of the prompt (``FL_SKEW``), so the recovery share of both
+       modes and the flag check on the trials are not measured for it. The
+       separation of true and false locks in the specification (Lock
+       supervisor, step 7) was found without noise for the bump-jumping
+       layout only. The double-estimator layout, with side taps 0.8 chip out
+       and taps 3 and 4 outside the monitor, has no such sweep, and its
+       recovery rests on the trials alone.
    * - Ambiguity-valid flag
      - The flag is watched in ``TRACK_DE`` and ``TRACK_BJ`` only while
-       ``FL_THR`` is not 0, so software that turns the side-tap monitor
+       ``FL_THR`` is not 0, so software that turns the false-lock monitor
        off gets no flag there. In ``TRACK_CONV`` with ``BOC_RATIO`` 0 the
        flag says only that there is no subcarrier ambiguity.
    * - Dump records with slow write responses
