@@ -68,7 +68,7 @@ def lg(x):
     return 256 * e + LOG2T[f]
 
 
-def lock(p, d, st, t, mags, ns, e_p, correction, jump, bj_thr, handed_over, delta_14):
+def lock(p, d, st, t, ns, e_p, correction, jump, bj_thr, handed_over, delta_14):
     """Lock supervisor of one dump; returns loop word 0, beat 15, the stop request and a forced step."""
     lock0, lock1 = p[14], p[15]
     k = min(lock0 & 15, 10)
@@ -78,7 +78,7 @@ def lock(p, d, st, t, mags, ns, e_p, correction, jump, bj_thr, handed_over, delt
     loop2, loop3 = d["loop2"], d["loop3"]
     cn0_ofs = signed(loop2, 12)
     bit_len, bit_count, loss_limit = (loop2 >> 12) & 31, (loop2 >> 17) & 63, (loop2 >> 24) & 255
-    fl_ratio = loop3 & 255
+    fl_ratio, fl_skew = loop3 & 255, (loop3 >> 16) & 255
     track, ratio = d["track"], d["boc"]
     if d["first"] or not hasattr(st, "sp"):
         st.sp = st.sn = st.pf = 0
@@ -121,13 +121,17 @@ def lock(p, d, st, t, mags, ns, e_p, correction, jump, bj_thr, handed_over, delt
     st.lc = 0 if st.cl else min(st.lc + 1, 4095)
     loss = loss_limit != 0 and st.lc >= 16 * loss_limit
 
-    # false-lock monitor: side taps in both BOC tracking modes, jump counters beside them in BJ
+    # false-lock monitor: both sides of the prompt in phase, taps 3 and 4 joining 5 and 6 in BJ
     detected = suspect = side_detect = False
     side = 5
     won = True
     if track in (1, 2):
-        hit_e = 64 * mags[5] > fl_ratio * mags[0]
-        hit_l = 64 * mags[6] > fl_ratio * mags[0]
+        p2 = t[0][0] ** 2 + t[0][1] ** 2
+        y = [abs(t[j][0] * t[0][0] + t[j][1] * t[0][1]) for j in range(8)]
+        early, late = ((5,), (6,)) if track == 1 else ((3, 5), (4, 6))
+        skew = 64 * (sum(y[j] for j in early) - sum(y[j] for j in late))
+        hit_e = any(64 * y[j] > fl_ratio * p2 for j in early) or (fl_skew != 0 and skew > fl_skew * p2)
+        hit_l = any(64 * y[j] > fl_ratio * p2 for j in late) or (fl_skew != 0 and -skew > fl_skew * p2)
         st.flc_e = min(st.flc_e + 1, 255) if hit_e else max(st.flc_e - 1, 0)
         st.flc_l = min(st.flc_l + 1, 255) if hit_l else max(st.flc_l - 1, 0)
         m = max(st.flc_e, st.flc_l)
@@ -142,7 +146,6 @@ def lock(p, d, st, t, mags, ns, e_p, correction, jump, bj_thr, handed_over, delt
             half = (bj_thr + 1) >> 1
             detected = bool(jump) or side_detect
             suspect = bool(jump) or side_suspect or (bj_thr != 0 and (st.early >= half or st.late >= half))
-            won = won and (bj_thr == 0 or not (mags[3] > mags[0] or mags[4] > mags[0]))
     else:
         st.flc_e = st.flc_l = 0
 
@@ -351,7 +354,7 @@ def process(prof, states, d):
     vector = ctrl == 1
     if vector:
         st.w1 = st.w2 = st.u = st.v = 0
-    word0, beat, stop, forced = lock(p, d, st, t, mags, ns, e_p, correction, jump, bj_thr, handed_over,
+    word0, beat, stop, forced = lock(p, d, st, t, ns, e_p, correction, jump, bj_thr, handed_over,
                                      delta_14)
     if forced is not None:
         code_step, sc_step = forced

@@ -1235,6 +1235,63 @@ module tb_loop_lock;
     end
   endtask
 
+  // Hits of one side of the bump-jumping monitor until its forced re-jump, which must step the
+  // code by that side's tap alone. The dumps never win meanwhile.
+  task automatic skew_side(int unsigned c, int side, string what);
+    int forced_before;
+    forced_before = count("forced_bj");
+    for (int n = 0; n < 10 && count("forced_bj") == forced_before; n++) begin
+      step(c);
+      check(!last_res.win, $sformatf("testbench: %s: dump %0d won", what, n));
+      check(!last_res.word0[13] || n < 2, $sformatf("testbench: %s: ambiguity valid at dump %0d", what, n));
+    end
+    check(count("forced_bj") == forced_before + 1 && exp_upd.step_en &&
+          exp_upd.code_step == 64'(longint'(chans[c].tap_ofs[side]) <<< 40) && exp_upd.sc_step == 0,
+          $sformatf("testbench: %s: no forced re-jump to tap %0d", what, side));
+    check_status(c);
+  endtask
+
+  // The comparison of the two sides in bump-jumping (FL_RATIO 52, FL_SKEW 48). Alike sides
+  // confirm. A peak between the early taps, each under FL_RATIO but with the early sum ahead by
+  // 1.1 prompts, hits the early side, and so does one tap of opposite sign above FL_RATIO. The
+  // late side mirrors it, and without FL_SKEW the same taps win.
+  task automatic case_skew();
+    int c;
+    c = 26;
+    use_profile(6, lock0_word(3, 2, 60, 90, 2), lock1_word(0, 0, 5, 0), 32'd4);
+    setup(c, TRACK_BJ, 6, loop2_word(300, 20, 0, 0), {8'h0, 8'd48, 8'h0, 8'd52}, 2);
+    chans[c].tap_ofs = '{0, 32, -32, 128, -128, 256, -256, -768};
+    chans[c].level = '{1.0, 0.9, 0.9, -0.5, -0.5, 0.2, 0.2, 0.0};
+    step(c, 20);
+    check(last_res.word0[13], "testbench: ambiguity not valid with alike sides");
+
+    chans[c].level = '{1.0, 0.9, 0.9, -0.7, -0.1, 0.6, 0.1, 0.0};
+    skew_side(c, 5, "early sum ahead");
+    chans[c].level = '{1.0, 0.9, 0.9, -0.5, -0.5, 0.2, 0.2, 0.0};
+    step(c, 20);
+    check(last_res.word0[13], "testbench: ambiguity not valid again with alike sides");
+
+    chans[c].level = '{1.0, 0.9, 0.9, -0.9, -0.5, 0.2, 0.2, 0.0};
+    skew_side(c, 5, "very early tap of opposite sign above FL_RATIO");
+    chans[c].level = '{1.0, 0.9, 0.9, -0.5, -0.5, 0.2, 0.2, 0.0};
+    step(c, 20);
+
+    chans[c].level = '{1.0, 0.9, 0.9, -0.1, -0.7, 0.1, 0.6, 0.0};
+    skew_side(c, 6, "late sum ahead");
+    chans[c].level = '{1.0, 0.9, 0.9, -0.5, -0.5, 0.2, 0.2, 0.0};
+    step(c, 20);
+    check(last_res.word0[13], "testbench: ambiguity not valid after the late re-jump");
+
+    c = 27;
+    setup(c, TRACK_BJ, 6, loop2_word(300, 20, 0, 0), 32'd52, 2);
+    chans[c].tap_ofs = '{0, 32, -32, 128, -128, 256, -256, -768};
+    chans[c].level = '{1.0, 0.9, 0.9, -0.7, -0.1, 0.6, 0.1, 0.0};
+    step(c, 20);
+    check(last_res.win && last_res.word0[13] && count("forced_bj") == 3,
+          "testbench: without FL_SKEW taps under FL_RATIO do not win");
+    check_status(c);
+  endtask
+
   // Bump-jumping: its jumps are re-jumps and end in a stop after RJ_LIMIT. The side taps then
   // see a peak that neither bump-jumping tap beats the prompt on: each forced re-jump steps the
   // code by the side tap's offset alone and clears the jump counters, the ambiguity is confirmed
@@ -1542,6 +1599,11 @@ module tb_loop_lock;
         require("rejump_late");
         require("stop_rejumps", 2);
         require("suspect");
+      end
+      "skew": begin
+        case_skew();
+        require("forced_bj", 3);
+        require("av_set_bj", 4);
       end
       "bump": begin
         case_bump();

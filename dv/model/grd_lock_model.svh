@@ -194,6 +194,7 @@ class grd_lock_model;
     int unsigned bit_count;
     int unsigned loss_limit;
     int unsigned fl_ratio;
+    int unsigned fl_skew;
     int unsigned ns;
     longint p_i;
     longint p_q;
@@ -208,6 +209,10 @@ class grd_lock_model;
     longint cn0;
     int unsigned m;
     longint e_p;
+    longint p2;
+    longint in_phase[TAPS];
+    longint sum_early;
+    longint sum_late;
     bit hit_early;
     bit hit_late;
     int unsigned flc_max;
@@ -278,6 +283,7 @@ class grd_lock_model;
     loss_limit = cfg2[31:24];
     fl_ratio = cfg3[7:0];
     sym_count = cfg3[15:8];
+    fl_skew = cfg3[23:16];
     ovl_len = d.ovl_len;
 
     // C/N0 averages
@@ -319,8 +325,8 @@ class grd_lock_model;
     s.lc = s.cl ? 0 : ((s.lc + 1 > 4095) ? 4095 : s.lc + 1);
     loss = loss_limit != 0 && s.lc >= 16 * loss_limit;
 
-    // False-lock monitor: the side taps in both BOC tracking modes, with the jump counters of
-    // step 12 beside them in bump-jumping mode
+    // False-lock monitor: taps 5 and 6 on the two sides of the prompt, with taps 3 and 4 beside
+    // them in bump-jumping mode, each in phase with the prompt
     detected = 0;
     suspect = 0;
     win = 1;
@@ -328,8 +334,27 @@ class grd_lock_model;
     side_detected = 0;
     side_suspect = 0;
     if (d.track == TRACK_DE || d.track == TRACK_BJ) begin
-      hit_early = 64 * longint'(lo.mag[5]) > longint'(fl_ratio) * longint'(lo.mag[0]);
-      hit_late = 64 * longint'(lo.mag[6]) > longint'(fl_ratio) * longint'(lo.mag[0]);
+      p2 = p_i * p_i + p_q * p_q;
+      for (int j = 3; j <= 6; j++) begin
+        longint t_i;
+        longint t_q;
+        t_i = sat16(longint'($signed(d.taps[j][0])) >>> ns);
+        t_q = sat16(longint'($signed(d.taps[j][1])) >>> ns);
+        in_phase[j] = t_i * p_i + t_q * p_q;
+        if (in_phase[j] < 0) in_phase[j] = -in_phase[j];
+      end
+      sum_early = in_phase[5];
+      sum_late = in_phase[6];
+      hit_early = 64 * in_phase[5] > longint'(fl_ratio) * p2;
+      hit_late = 64 * in_phase[6] > longint'(fl_ratio) * p2;
+      if (d.track == TRACK_BJ) begin
+        sum_early += in_phase[3];
+        sum_late += in_phase[4];
+        if (64 * in_phase[3] > longint'(fl_ratio) * p2) hit_early = 1;
+        if (64 * in_phase[4] > longint'(fl_ratio) * p2) hit_late = 1;
+      end
+      if (fl_skew != 0 && 64 * (sum_early - sum_late) > longint'(fl_skew) * p2) hit_early = 1;
+      if (fl_skew != 0 && 64 * (sum_late - sum_early) > longint'(fl_skew) * p2) hit_late = 1;
       s.flc_e = hit_early ? ((s.flc_e < 255) ? s.flc_e + 1 : 255) : ((s.flc_e > 0) ? s.flc_e - 1 : 0);
       s.flc_l = hit_late ? ((s.flc_l < 255) ? s.flc_l + 1 : 255) : ((s.flc_l > 0) ? s.flc_l - 1 : 0);
       flc_max = (s.flc_e > s.flc_l) ? s.flc_e : s.flc_l;
@@ -352,12 +377,11 @@ class grd_lock_model;
         detected = lo.jump || side_detected;
         suspect = lo.jump || side_suspect || (bj_thr != 0 && (lo.bj_early >= ((bj_thr + 1) >> 1) ||
                                                             lo.bj_late >= ((bj_thr + 1) >> 1)));
-        if (bj_thr != 0 && (lo.mag[3] > lo.mag[0] || lo.mag[4] > lo.mag[0])) win = 0;
       end
       default: ;
     endcase
 
-    // Re-jump and stop. A jump of step 12 is its own re-jump; the side taps force one.
+    // Re-jump and stop. A jump of step 12 is its own re-jump; the monitor forces one.
     stop_rejumps = 0;
     rejump = 0;
     if (detected) begin
@@ -391,7 +415,7 @@ class grd_lock_model;
     end
     if (stop_rejumps || loss) upd.stop = 1;
 
-    // Ambiguity, watched on side-tap evidence in the BOC tracking modes and on BPSK
+    // Ambiguity, watched on the monitor's evidence in the BOC tracking modes and on BPSK
     watched = ((d.track == TRACK_DE || d.track == TRACK_BJ) && fl_thr != 0) ||
         (d.track == TRACK_CONV && boc_ratio == 0);
     cleared = first || handover || host_step || lo.jump || lo.correction || rejump || suspect;
