@@ -20,55 +20,24 @@ reason. A test that is known to fail is listed here and in
        can then run through ``K`` with no record for that tic. A tic fired
        in the block of an open tic (after a write of ``TIC_NEXT``) is
        skipped, because a channel takes one snapshot per pass.
-
-Each row is an unmet check, a limit or a weakness of release 1.0, with its
-reason. A test that is known to fail is listed here and in
-``dv/known_failing.list``, and it stays in the suite without failing CI.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Item
-     - Reason
-   * - Tic membership at the boundary
-     - Membership follows the time base in the cycle in which channel
-       control takes each stop. A testbench that does not know that cycle
-       cannot predict a stop taken within a few samples of ``K``. When every
-       port goes down before the time base passes ``K``, the tic closes
-       without snapshots, and a channel started on a port that comes back
-       can then run through ``K`` with no record for that tic. A tic fired
-       in the block of an open tic (after a write of ``TIC_NEXT``) is
-       skipped, because a channel takes one snapshot per pass.
-<<<<<<< HEAD
-   * - Bump-jumping false-lock misses
-     - ``make false-lock`` corrects 197 of 200 double-estimator and 193
-       of 200 bump-jumping trials, which meets the 95% target in both
-       modes. Six of the seven bump-jumping misses are trials under the
-       second path of -0.5 at 0.75 chip started 0.74 to 0.84 chip late,
-       which settle about 0.69 chip off and are re-jumped only after 180
-       to 330 updates. The seventh starts 0.71 chip late on the 0.6-chip
-       path, where every monitor tap sees mostly noise, and stops after
-       ``RJ_LIMIT`` re-jumps with a reacquisition request.
-   * - Ambiguity-valid flag under anti-phase multipath
-     - Under a second path of -0.5 at 0.75 chip a bump-jumping channel
-       started 0.55 to 0.85 chip late can settle about 0.69 chip off. The
-       second path adds to the direct path's negative side lobe there, so
-       the prompt beats every monitor tap, the dumps win and ``AV`` is set
-       on a wrong sub-chip. ``false_lock`` fails on it: 283 dumps of six
-       bump-jumping trials on seed 1 have the flag set 0.68 to 0.71 chip
-       off. ``top_track_bj_antiphase`` and ``top_track_bj_antiphase_code``
-       fail on it in both builds, with the flag set 0.66 to 0.76 chip off.
-=======
-   * - False-lock recovery with the comparison of the sides
-     - ``make false-lock`` has not been run on the monitor that compares the
-       two sides of the prompt (``FL_SKEW``), so the recovery share of both
-       modes and the flag check on the trials are not measured for it. The
-       separation of true and false locks in the specification (Lock
-       supervisor, step 7) was found without noise for the bump-jumping
-       layout only. The double-estimator layout, with side taps 0.8 chip out
-       and taps 3 and 4 outside the monitor, has no such sweep, and its
-       recovery rests on the trials alone.
+   * - False-lock recovery target
+     - ``make false-lock`` corrects 173 of 200 double-estimator trials
+       (86.5%) and 187 of 200 bump-jumping trials (93.5%) within 200
+       updates on seed 1, which misses the 95% target in both modes, so
+       ``false_lock`` fails. No dump of either mode has the flag set half a
+       sub-chip or more off. In the double estimator 24 of the 40 trials
+       under -0.5 at 0.75 chip miss. There only taps 5 and 6 form the sides,
+       and the second path makes the sides of a true lock unlike enough that
+       ``FL_SKEW`` 24 often keeps it from confirming within 200 updates. A
+       larger ``FL_SKEW`` or none recovers about 95% of the trials on seeds
+       2 to 7, but lets the flag stand on some seeds on a lock about 1.1
+       chip off under +0.5 at 0.6 chip (and once 0.62 chip off under -0.5
+       at 0.75 chip), and a smaller ``FL_RATIO`` costs more true locks than
+       it saves. The separation of true and false locks in the
+       specification (Lock supervisor, step 7) was found without noise for
+       the bump-jumping layout only. Most bump-jumping misses lie under
+       +0.5 at 0.6 and 0.7 chip, where every monitor tap sees mostly noise
+       from a start about 0.7 chip off and the re-jumps come late.
    * - Ambiguity-valid flag
      - The flag is watched in ``TRACK_DE`` and ``TRACK_BJ`` only while
        ``FL_THR`` is not 0, so software that turns the false-lock monitor

@@ -104,7 +104,11 @@ throughput, ``grd_gnss_large``.
        stimulus. ``lock_bump`` runs the side taps in bump-jumping mode: each
        forced re-jump steps the code by the side tap's offset alone and
        clears the jump counters, failed re-jumps stop the channel, and
-       without side taps the flag is never set. ``lock_symsync`` runs the
+       without side taps the flag is never set. ``lock_skew`` runs the
+       comparison of the two sides in bump-jumping: alike sides confirm, a
+       side whose sum leads by more than ``FL_SKEW`` with every tap under
+       ``FL_RATIO``, or with one tap of opposite sign above it, forces a
+       re-jump to that side, and without ``FL_SKEW`` the same taps win. ``lock_symsync`` runs the
        overlay search on generated pilot codes of 20 to 40 chips and a
        10-chip code with data, with sign errors, lost phase lock, ``FIRST``
        and stale versions in mid-search, and checks every slip and the symbol
@@ -248,14 +252,16 @@ throughput, ``grd_gnss_large``.
        Signals", section 5.5.2, Figure 49) on one port: BOCs(1,1) with a
        256-chip code at 0.23 chip a sample, a direct path of 2 levels and
        noise of 1.5 levels rms per component. Six bump-jumping channels
-       start 0.55 to 0.85 chip late with the true rates, with the monitor
-       settings of the false-lock trials (``FL_RATIO`` 48, ``FL_SKEW`` 48,
-       ``FL_THR`` 16, ``CONFIRM`` 5, ``RJ_LIMIT`` 8, ``BJ_THR`` 11). Some of
-       them settle about 0.7 chip off, and the flag is checked on every
-       record of the device and the model against the generator's direct
-       path. ``top_track_bj_antiphase_code`` repeats it with taps 1 to 4
+       start 0.55 to 0.85 chip late with the true rates, with the taps of
+       the bump-jumping trials, ``FL_RATIO`` 48, ``FL_SKEW`` 48, ``FL_THR``
+       16, ``CONFIRM`` 5, ``RJ_LIMIT`` 8 and ``BJ_THR`` 11. Some of them
+       reach a lock about 0.7 chip off, where the second path fills the
+       direct path's side lobe and the prompt is the largest tap. The flag
+       is checked on every record of the device and the model against the
+       generator's direct path. ``top_track_bj_antiphase_code`` repeats it with taps 1 to 4
        offset in code only, ``FL_RATIO`` 16, ``FL_THR`` 4, ``CONFIRM`` 2 and
-       ``BJ_THR`` 3. Both run in both builds. ``top_track_switch`` and
+       ``BJ_THR`` 3, where the monitor hits on nearly every dump and the
+       channels stop after ``RJ_LIMIT`` re-jumps. Both run in both builds. ``top_track_switch`` and
        ``top_track_switch_blended`` switch a channel from bump-jumping to the
        double estimator and back by commits in mid-track, in scalar and in
        blended control (RATE commands every 4,000 samples), with a
@@ -1101,11 +1107,10 @@ The figures are those of the requirements and are not changed by results.
        off, corrected within 200 updates in at least 95% of 200 seeded trials,
        misses printed
      - ``make false-lock``
-     - recovery met in both modes: double estimator 197 of 200 (98.5%),
-       bump-jumping 193 of 200 (96.5%). The flag check is missed: 283 dumps
-       of six bump-jumping trials under the second path of -0.5 at 0.75
-       chip have the ambiguity-valid flag set 0.68 to 0.71 chip off (see
-       the known issues)
+     - missed in both modes: double estimator 173 of 200 (86.5%),
+       bump-jumping 187 of 200 (93.5%) (see the known issues); no dump of
+       either mode with the ambiguity-valid flag set on a combined range
+       half a sub-chip or more off
    * - Throughput
      - Large build, all 96 channels at full rate for 10 ms, no sample-buffer
        overrun
@@ -1228,21 +1233,49 @@ would for this signal: in the double estimator side taps 5 and 6 at 208 and
 -208 in code and 416 and -416 in subcarrier and an SLL bandwidth of 6 Hz, in
 bump-jumping the very early and very late taps one sub-chip out, side taps at
 256 and -256 in code and 512 and -512 in subcarrier and ``BJ_THR`` 11, and in
-both ``FL_RATIO`` 48 and ``FL_THR`` 16 (``dv/loop/plant/plant_gen.py``). These
+both ``FL_THR`` 16, ``CONFIRM`` 5 and ``RJ_LIMIT`` 8
+(``dv/loop/plant/plant_gen.py``). The monitor's thresholds differ by mode.
+Bump-jumping uses the specification's ``FL_RATIO`` 52 and ``FL_SKEW`` 48 for
+its layout, and the double estimator ``FL_RATIO`` 48 and ``FL_SKEW`` 24. These
 settings were chosen on trial seeds 2 to 7, and the figure is measured on
-seed 1.
+seed 1. It is printed per second path:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Second path
+     - Double estimator
+     - Bump-jumping
+   * - +0.5 at 0.45 chip
+     - 40 of 40
+     - 40 of 40
+   * - +0.5 at 0.6 chip
+     - 37 of 40
+     - 33 of 40
+   * - +0.5 at 0.7 chip
+     - 40 of 40
+     - 35 of 40
+   * - +0.5 at 0.85 chip
+     - 40 of 40
+     - 40 of 40
+   * - -0.5 at 0.75 chip
+     - 16 of 40
+     - 39 of 40
+
+A run of ``make false-lock`` takes about 16 s of wall-clock time with two
+jobs.
 
 Both plant runs also check the ambiguity-valid flag on every dump: a dump
 with the flag set and the combined range half a sub-chip or more from the
 plant's true delay (half a chip for BPSK) fails ``make false-lock`` or
 ``make loop-accuracy``, and each such dump is printed with its case and seed.
-The loop-accuracy cases of the double estimator run the side-tap monitor as
-the false-lock trials do (side taps half a chip out in code and subcarrier
-together, ``FL_THR`` 16, ``FL_RATIO`` 48, no stop on re-jumps), so that the
-flag is watched there too. On seed 1 it is set on 221,358 of the 242,000
-dumps, never half a sub-chip or more off, no re-jump is made and the accuracy
-figures are those without the monitor. In ``make false-lock`` it is set on
-127,959 of 159,870 dumps, and 283 of them are half a sub-chip or more off.
+The loop-accuracy cases of the double estimator run the monitor so that the
+flag is watched there too (side taps half a chip out in code and subcarrier
+together, ``FL_THR`` 16, ``FL_RATIO`` 48, no comparison of the sides and no
+stop on re-jumps). On seed 1 it is set on 241,732 of the 242,000 dumps, never
+half a sub-chip or more off, no re-jump is made and the accuracy figures are
+those without the monitor. In ``make false-lock`` it is set on 116,658 of
+158,736 dumps, none of them half a sub-chip or more off.
 
 ``false_lock_four_point``, which ``make false-lock`` also runs, repeats the 200
 double-estimator trials with ``FOUR_POINT`` discriminators. Taps 1 to 4 sit at
@@ -1252,9 +1285,9 @@ taps are those of the double-estimator trials. The flag is checked on every
 dump as above. We print the share of trials corrected within 200 updates but
 do not hold it to the target, because the requirement sets the target for the
 tracking modes and the monitor settings were chosen on the two-point trials.
-On seed 1 the flag is set on 62,521 of 79,948 dumps, none of them half a
-sub-chip or more off, and 197 of 200 trials (98.5%) are corrected within 200
-updates.
+On seed 1 the flag is set on 55,258 of 80,000 dumps, none of them half a
+sub-chip or more off, and 168 of 200 trials (84.0%) are corrected within 200
+updates, 14 of the 40 under -0.5 at 0.75 chip.
 
 Symbol synchronization in noise
 -------------------------------

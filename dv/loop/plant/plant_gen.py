@@ -228,6 +228,11 @@ FL_CONFIRM = 5
 FL_RJ_LIMIT = 8
 FL_ALPHA = 1311
 BJ_THR = 11
+# FL_RATIO and FL_SKEW of the trials in each mode. Bump-jumping takes the
+# specification's values for its layout. In the double estimator, where only
+# taps 5 and 6 form the sides, FL_SKEW 24 was the setting tried on seeds 2 to 7
+# that kept the flag off every wrong lock.
+FL_MONITOR = {TRACK_DE: (FL_RATIO, 24), TRACK_BJ: (52, 48)}
 PROFILE_FIELDS = ("KP1", "KP2", "KP3", "KF0", "KF1", "KF2", "KD1", "KD2", "KS1", "KS2")
 
 
@@ -426,8 +431,9 @@ def build_false_lock(out_dir, seed, trials, four_point=False):
                       f"{', four-point' if four_point else ''}): slopes {code_slope:.4f} "
                       f"per chip, {sc_slope:.4f} per sub-chip")
     loop1 = (AID_SHIFT << 16) | AID_CODE
-    loop3 = FL_RATIO
     for track in tracks:
+        ratio_word, skew = FL_MONITOR[track]
+        loop3 = (skew << 16) | ratio_word
         taps = tap_table[track]
         factor = noise_factor(tap_covariance(kind, [(code / 256, sc / 256) for code, sc in taps]))
         chol = " ".join(f"{factor[i, j]:.17g}" for i in range(8) for j in range(i + 1))
