@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""False-lock recovery of the loop engine and lock supervisor on the correlation-level plant."""
+"""False-lock recovery of the loop engine and lock supervisor on the correlation-level plant.
+
+The verdict goes to FOLDER/verdict.txt as one word: "met", "recovery" when the recovery share
+alone misses its target, or "failed". Every verdict but "met" exits 1.
+"""
 
 import os
 import sys
@@ -96,10 +100,12 @@ def main():
     flagged = check_flag(cases, errors, events, "false-lock trials")
 
     failures = []
+    share_misses = 0
     for track, label in modes:
         if len(results[track]) != TARGET_TRIALS:
             failures.append(f"{len(results[track])} {label} trials, the target needs {TARGET_TRIALS}")
         elif shares[track] < TARGET_SHARE and not four_point:
+            share_misses += 1
             failures.append(f"{label}: {100 * shares[track]:.1f}% of the trials corrected within "
                             f"{TARGET_UPDATES} updates, the target is {100 * TARGET_SHARE:.0f}%")
     if flagged:
@@ -107,6 +113,9 @@ def main():
                         f"or more off")
     for failure in failures:
         print(f"CHECK FAILED: {failure}")
+    verdict = "met" if not failures else "recovery" if share_misses == len(failures) else "failed"
+    with open(os.path.join(folder, "verdict.txt"), "w") as out:
+        out.write(verdict + "\n")
     if failures:
         return 1
     print("false-lock recovery: " + ", ".join(

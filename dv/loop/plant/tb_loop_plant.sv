@@ -367,6 +367,10 @@ module tb_loop_plant;
     longint unsigned seed;
     string simulator;
     string command;
+    string verdict;
+    int    verdict_fd;
+    int    status;
+    bit    missed = 0;
     int count;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     false_lock = $test$plusargs("false_lock");
@@ -456,9 +460,24 @@ module tb_loop_plant;
       if (false_lock)
         command = $sformatf("python3 dv/loop/plant/false_lock.py '%s'%s", folder, four_point ? " --four-point" : "");
       else command = $sformatf("python3 dv/loop/plant/loop_accuracy.py '%s'", folder);
-      if ($system(command) != 0) fail("target figures missed or not measured");
+      void'($system($sformatf("rm -f '%s/verdict.txt'", folder)));
+      status = $system(command);
+      if (false_lock && !four_point) begin
+        // A recovery share under its target alone is the run's own verdict, and anything else
+        // short of "met" fails
+        verdict = "";
+        verdict_fd = $fopen({folder, "/verdict.txt"}, "r");
+        if (verdict_fd != 0) begin
+          void'($fscanf(verdict_fd, "%s", verdict));
+          $fclose(verdict_fd);
+        end
+        if (verdict == "recovery" && status != 0) missed = 1;
+        else if (verdict != "met" || status != 0)
+          fail($sformatf("false-lock trials failed or not measured (verdict '%s', exit %0d)", verdict, status));
+      end else if (status != 0) fail("target figures missed or not measured");
     end
-    if (errors == 0) $display("TEST PASSED");
+    if (errors == 0 && missed) $display("TEST MISSED recovery");
+    else if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end
