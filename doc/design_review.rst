@@ -463,6 +463,56 @@ in the specification.
        it from the idle state.
      - ``acq_boc_rule`` (a cache hit now comes before the refused entry, and
        the test fails on the old design), ``top_acq_reacq_rejump``
+   * - DR-42
+     - Port 1's sample clock runs 6% fast against port 0's. Its write index
+       moves ahead of ``T``, passes wait for ``T``'s block, and once the lead
+       is about 720 samples every START on port 1 overruns at its first pass,
+       until the port is reset. A port 6% slow holds every pass over a tic's
+       block until port 0's buffer wraps, and port 0's channels overrun. A
+       burst of fast edges leaves its port ahead by the surplus for good.
+     - high
+     - Every sample clock must come from one frequency reference, and a port
+       whose index departs from ``T`` by more than one block is taken down
+       with ``DRIFT`` and comes up re-aligned.
+     - ``top_port_drift_fast``, ``top_meas_drift_slow``,
+       ``top_port_drift_burst`` and their large-build runs (each fails on
+       the old design)
+   * - DR-43
+     - A START waits across a down and up of its port, which comes up with
+       its index past the START's target but inside the target's four
+       blocks. The pass reads the buffer places of indexes the port never
+       wrote, the samples of 1,024 indexes earlier, with no overrun.
+     - high
+     - Each port keeps the index at which it came up, and a START whose
+       target lies below it overruns. A START is decided only once its port
+       has been up for three cycles, which also closes a window in which a
+       port down met the decision of a START pass and was not taken as a
+       stop.
+     - ``top_port_drift_gap``, ``top_port_drift_gap_large`` (fail on the
+       old design)
+   * - DR-44
+     - A port ahead of ``T`` is re-aligned back by the drift check while a
+       pass on it has stalled in mid-block. The pass's remaining reads are
+       checked against the lower new write index, so a word that the old
+       index had already overwritten is read with no overrun.
+     - medium
+     - A read is stale against the highest block the port's write index has
+       reached, which holds across a backward re-alignment.
+     - ``sbuf_stale`` (unit, fails on the design before the fix)
+   * - DR-45
+     - A bump-jumping BOCs(1,1) channel under a second path of -0.5 at 0.75
+       chip, started 0.55 to 0.85 chip late, settles about 0.69 chip off.
+       The prompt is the largest tap there and the very early tap, nearer
+       the true peak, is smaller and of opposite sign, so the dumps win and
+       the ambiguity-valid flag is set on a wrong sub-chip.
+     - high
+     - The monitor measures its taps in phase with the prompt, takes the
+       very early and very late taps into its sides in bump-jumping, and
+       compares the two sides' sums (``FL_SKEW``). The false-lock trials
+       run the reference's bump-jumping multipath cases.
+     - ``top_track_bj_antiphase``, ``top_track_bj_antiphase_code`` and
+       their large-build runs, ``lock_skew``, ``false_lock`` (flag checked on
+       every dump)
 
 Spatial nulling
 ---------------
@@ -650,3 +700,14 @@ a test at the top in both builds unless it says otherwise.
      - The count and its copy for the time base are loaded with ``T`` on
        either way out of enabling.
      - ``top_array_enable_abort`` (small build only, fails on the old design)
+   * - SN-14
+     - ``EN`` cleared 6 to 9 cycles after an array enable's write leaves
+       enabling at the next frame end, before the last samples of array-off
+       mode are written. The count is loaded with ``T``, a late sample moves
+       ``T`` on by one, and ``T`` then takes the count and steps back.
+     - medium
+     - Enabling ends only after its 16-cycle guard on both ways out, and an
+       elaboration check keeps the guard above the array-off latency to
+       ``T``.
+     - ``top_array_enable_clear``, ``top_array_enable_clear_large`` (fail on
+       the old design), the array head's proof of the first count
