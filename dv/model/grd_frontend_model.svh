@@ -196,6 +196,11 @@ class grd_port_model;
   int unsigned down_count;
   bit          overflow;
   bit          discontinuity;
+  bit          drift;
+
+  // Write index at each up and each down, oldest first
+  longint unsigned up_index[$];
+  longint unsigned down_index[$];
 
   // Histogram
   int unsigned hist_count[HIST_BINS];
@@ -227,6 +232,9 @@ class grd_port_model;
     down_count = 0;
     overflow = 0;
     discontinuity = 0;
+    drift = 0;
+    up_index.delete();
+    down_index.delete();
     foreach (hist_count[k]) begin
       hist_count[k] = 0;
       hist_bank[k] = 0;
@@ -276,19 +284,61 @@ class grd_port_model;
   endfunction
 
   // Port going down and coming up at time-base value t
-  function void go_down();
+  function void go_down(bit drifted = 0);
     foreach (notch[k]) notch[k].clear();
     if (up) begin
       up = 0;
       discontinuity = 1;
       down_count++;
+      down_index.push_back(w);
+      if (drifted) drift = 1;
     end
   endfunction
 
+  // A port that comes up behind its old write index writes those indexes again, so the
+  // samples it held there are forgotten. A come-up of a port that is up only starts a new period.
   function void come_up(longint unsigned t);
     foreach (notch[k]) notch[k].clear();
+    if (up) down_index.push_back(w);
     up = 1;
     w = t;
+    up_index.push_back(t);
+    while (written.size() != 0 && written[$].index >= t) void'(written.pop_back());
+  endfunction
+
+  // The design places a port that comes up to within one sample of T. Once its write index has
+  // been read, the samples of the current period move by the difference.
+  function void shift_period(longint delta);
+    grd_buf_write_t moved[$];
+    longint unsigned first;
+    if (delta == 0 || up_index.size() == 0) return;
+    first = up_index[$];
+    while (written.size() != 0 && written[$].index >= first) moved.push_front(written.pop_back());
+    while (written.size() != 0 && longint'(written[$].index) >= longint'(first) + delta) void'(written.pop_back());
+    foreach (moved[k]) begin
+      moved[k].index = 64'(longint'(moved[k].index) + delta);
+      written.push_back(moved[k]);
+    end
+    up_index[$] = 64'(longint'(first) + delta);
+    w = 64'(longint'(w) + delta);
+  endfunction
+
+  // Index at which the port came up for the first period in which its write index reached index
+  function bit up_when_reached(longint unsigned index, output longint unsigned up_at);
+    up_at = 0;
+    foreach (up_index[k]) begin
+      longint unsigned reached;
+      reached = (k < down_index.size()) ? down_index[k] : w;
+      if (reached >= index) begin
+        up_at = up_index[k];
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function bit [31:0] status_word();
+    return {28'h0, drift, discontinuity, overflow, up};
   endfunction
 
   function void push_written(longint unsigned index, smp_t sample);
@@ -474,20 +524,31 @@ endclass
 
 // Port state as the host sees it, with failover of the reference
 class grd_frontend_model;
+  // With array mode off, a port other than the active reference whose write index is more than
+  // DRIFT_LIMIT samples from T goes down with DRIFT
+  localparam longint DRIFT_LIMIT = 256;
+
   grd_port_model     ports[];
   grd_timebase_model timebase;
   int unsigned       num_ports;
+  bit                array_on;
+  // T of the last reference, held while no port is up
+  longint unsigned   t_held;
 
   function new(int unsigned num_ports);
     this.num_ports = num_ports;
     ports = new[num_ports];
     foreach (ports[p]) ports[p] = new(p);
     timebase = new();
+    array_on = 0;
+    t_held = 0;
   endfunction
 
   function void reset();
     foreach (ports[p]) ports[p].reset();
     timebase.reset();
+    array_on = 0;
+    t_held = 0;
   endfunction
 
   // Reference in use: the chosen port if up, else the lowest port that is up
@@ -499,5 +560,40 @@ class grd_frontend_model;
 
   function bit live();
     return active_ref() >= 0;
+  endfunction
+
+  // Write index of the active reference
+  function longint unsigned time_now();
+    int r;
+    r = active_ref();
+    if (r >= 0) t_held = ports[r].w;
+    return t_held;
+  endfunction
+
+  // Ports taken down by the drift rule, as a mask
+  function bit [7:0] drift_check();
+    bit [7:0] downs;
+    longint unsigned t;
+    int r;
+    downs = '0;
+    if (array_on) return downs;
+    r = active_ref();
+    if (r < 0) return downs;
+    t = time_now();
+    foreach (ports[p])
+      if (p != r && ports[p].up && (ports[p].w > t + DRIFT_LIMIT || t > ports[p].w + DRIFT_LIMIT)) begin
+        ports[p].go_down(1);
+        downs[p] = 1;
+      end
+    return downs;
+  endfunction
+
+  // One sample edge of port p in time order: a down port comes up re-aligned with it, a run of
+  // drops goes in as erased samples ahead of it, then the drift rule is applied
+  function bit [7:0] deliver(int p, bit [3:0] code_i, bit [3:0] code_q, int unsigned drop_run = 0);
+    if (!ports[p].up) ports[p].come_up(time_now());
+    ports[p].drops(drop_run);
+    void'(ports[p].ingest(code_i, code_q));
+    return drift_check();
   endfunction
 endclass

@@ -30,7 +30,9 @@ class grd_chan_runner;
   loop_upd_t       upds[$];
   bit              upd_pending;
   loop_upd_t       upd_next;
-  // Blocks and dumps whose timing the run cannot pin down (after a STOP)
+  // Stops the model decided itself, with their reason and block
+  int unsigned     stop_reasons[$];
+  longint unsigned stop_blocks[$];
   // Progress of incremental runs
   bit              begun;
   longint unsigned next_block;
@@ -142,6 +144,26 @@ class grd_chan_runner;
       end
 
       port = ports[pin.cfg.port];
+
+      // A START that waited across a down and up of its port, with its target below the index
+      // at which the port came up, overruns like a pass over an overwritten block
+      if (pin.cmd_valid && pin.cmd.op == OP_START) begin
+        longint unsigned up_at;
+        if (port.up_when_reached(256 * (block + 1), up_at) && pin.cmd.target < up_at) begin
+          foreach (words[w]) words[w] = '0;
+          model.run_pass(pin, words, 1, pout, dumps);
+          ctx = pout.ctx;
+          cfg = pin.cfg;
+          $display("model: channel %0d START at %0d below the port's up index %0d overruns in block %0d", ch,
+                   pin.cmd.target, up_at, block);
+          stop_reasons.push_back(pout.stop);
+          stop_blocks.push_back(block);
+          running = 0;
+          upd_pending = 0;
+          continue;
+        end
+      end
+
       ok = 1;
       for (int w = 0; w < 16; w++) begin
         words[w] = '0;
@@ -182,6 +204,8 @@ class grd_chan_runner;
       end
       if (pout.stop != STOP_NONE) begin
         $display("model: channel %0d stopped with reason %0d in block %0d", ch, pout.stop, block);
+        stop_reasons.push_back(pout.stop);
+        stop_blocks.push_back(block);
         running = 0;
         upd_pending = 0;
       end

@@ -18,6 +18,9 @@ int unsigned       ring_records = 0;
 // Per channel: index before which every dump of an ended run must have been recorded
 longint unsigned   run_settle[NC][$];
 longint unsigned   fed_edge[NP];
+// Write index and time base at each down of a port that the ordered feed saw
+longint unsigned   down_w[NP][$];
+longint unsigned   down_t[NP][$];
 real               sat_rho[8];
 grd_sat            sats[8];
 
@@ -321,6 +324,89 @@ endtask
 task automatic feed_upto(int p, longint unsigned last);
   if (last > fed_edge[p]) feed_port(fe.ports[p], p, fed_edge[p], last);
   if (last > fed_edge[p]) fed_edge[p] = last;
+endtask
+
+// Port models fed with every port's edges in time order, so that the drift rule sees T as the
+// design does. Only edges before every running port's next edge are taken, because a later edge
+// of another port may still come between them. An edge in a sample reset takes its port down.
+function automatic void feed_in_order();
+  forever begin
+    int   next;
+    real  next_t;
+    real  bound;
+    bit   bounded;
+    bit [7:0] downs;
+    grd_edge_t entry;
+    bounded = 0;
+    bound = 0.0;
+    for (int p = 0; p < NP; p++)
+      if (smp_run[p] && (!bounded || smp_next_due[p] < bound)) begin
+        bound = smp_next_due[p];
+        bounded = 1;
+      end
+    next = -1;
+    next_t = 0.0;
+    for (int p = 0; p < NP; p++)
+      if (fed_edge[p] < smp_edges[p] && (!bounded || smp_log[p][fed_edge[p]].t < bound) &&
+          (next < 0 || smp_log[p][fed_edge[p]].t < next_t)) begin
+        next = p;
+        next_t = smp_log[p][fed_edge[p]].t;
+      end
+    if (next < 0) return;
+
+    entry = smp_log[next][fed_edge[next]];
+    fed_edge[next]++;
+    if (entry.in_reset) begin
+      if (fe.ports[next].up) begin
+        down_w[next].push_back(fe.ports[next].w);
+        down_t[next].push_back(fe.time_now());
+      end
+      fe.ports[next].go_down();
+      continue;
+    end
+    downs = fe.deliver(next, entry.i, entry.q);
+    for (int p = 0; p < NP; p++)
+      if (downs[p]) begin
+        down_w[p].push_back(fe.ports[p].w);
+        down_t[p].push_back(fe.time_now());
+        $display("model: port %0d down on drift at W %0d, T %0d", p, fe.ports[p].w, fe.time_now());
+      end
+  end
+endfunction
+
+// Channels on ports that went down: each run ends at the first down after its START target,
+// after the last block that both the port and the time base had completed. Records before that
+// block must be in the ring.
+task automatic run_models_in_order(output longint unsigned w_end[NP]);
+  feed_in_order();
+  for (int p = 0; p < NP; p++) w_end[p] = fe.ports[p].w;
+  for (int ch = 0; ch < NC; ch++) begin
+    int p;
+    longint unsigned starts[$];
+    if (runners[ch].cmds.size() == 0) continue;
+    p = cfgs[ch].port;
+    foreach (runners[ch].cmds[k]) if (runners[ch].cmds[k].cmd.op == OP_START) starts.push_back(runners[ch].cmds[k].cmd.target);
+    starts.push_back(64'hFFFF_FFFF_FFFF_FFFF);
+    for (int r = 0; r + 1 < starts.size(); r++) begin
+      bit ended;
+      ended = 0;
+      for (int d = 0; d < down_w[p].size(); d++) begin
+        longint unsigned reached;
+        reached = (down_t[p][d] < down_w[p][d]) ? down_t[p][d] : down_w[p][d];
+        if (!ended && reached > starts[r] && reached < starts[r+1]) begin
+          runners[ch].stop_valid = 1;
+          runners[ch].stop_block = (reached >> 8) - 1;
+          run_settle[ch].push_back(256 * runners[ch].stop_block);
+          runners[ch].run(fe.ports, runners[ch].stop_block);
+          runners[ch].running = 0;
+          runners[ch].upd_pending = 0;
+          ended = 1;
+        end
+      end
+      if (!ended && r + 2 < starts.size()) run_settle[ch].push_back(starts[r+1] & ~64'hFF);
+    end
+    runners[ch].run(fe.ports, (w_end[p] >> 8) - 1);
+  end
 endtask
 
 // Feed the port models with every sample written since the anchor and run the channels

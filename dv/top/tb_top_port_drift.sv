@@ -1,0 +1,229 @@
+// Ports whose write index leaves the time base, and a START that waits across a port gap;
+// +CASE=<name> picks the case and the large build defines GRD_TOP_LARGE first
+module tb_top_port_drift;
+  `include "grd_top_harness.svh"
+  `include "grd_e2e.svh"
+
+  localparam int DRIFTING = 1;
+  localparam real FAST_RATIO = 1.06;
+
+  string test_case;
+  bit    consuming = 1;
+
+  task automatic consume_rings();
+    fork
+      while (consuming) begin
+        repeat (3000) @(posedge clk);
+        if (consuming) ring_consume();
+      end
+    join_none
+  endtask
+
+  // One epoch per integration, so every run has dumps within a few thousand samples
+  task automatic short_integrations(int channels[$]);
+    foreach (channels[k]) begin
+      cfgs[channels[k]].int_epochs = 1;
+      write_shadow(channels[k], cfgs[channels[k]]);
+      cmds.shadow[channels[k]] = to_shadow(cfgs[channels[k]]);
+    end
+  endtask
+
+  task automatic start_on(int ch, longint unsigned target);
+    send(start_words(ch, target & ~64'd3, 0.0), $sformatf("START channel %0d at %0d", ch, target & ~64'd3));
+    cmds.running[ch] = 1;
+  endtask
+
+  // While held: the ordered feed has taken every edge, and the port registers and write indexes
+  // agree with the model. A port that drifted can be one sample off at its down and its up.
+  task automatic check_ports(string what);
+    longint unsigned w[NP];
+    bit [31:0] value;
+    feed_in_order();
+    for (int p = 0; p < NP; p++) begin
+      rd(port_reg(p, REG_PORT_STATUS), value);
+      check(value[3:0] == fe.ports[p].status_word(),
+            $sformatf("%s: port %0d PORT_STATUS 0x%h, the model has 0x%h", what, p, value, fe.ports[p].status_word()));
+      rd_expect(port_reg(p, REG_DOWN_COUNT), fe.ports[p].down_count, $sformatf("%s: port %0d DOWN_COUNT", what, p),
+                32'hFFFF);
+    end
+    read_write_indexes(32'h0, w);
+    for (int p = 0; p < NP; p++) begin
+      longint slip;
+      if (!fe.ports[p].up) continue;
+      slip = longint'(w[p] - fe.ports[p].w);
+      check(fe.ports[p].down_count == 0 ? slip == 0 : slip >= -2 && slip <= 2,
+            $sformatf("%s: port %0d W %0d, the model has %0d", what, p, w[p], fe.ports[p].w));
+      if (slip != 0 && slip >= -2 && slip <= 2) begin
+        note($sformatf("%s: port %0d came up %0d samples off the model's index %0d", what, p, slip,
+                       fe.ports[p].up_index[$]));
+        fe.ports[p].shift_period(slip);
+      end
+    end
+  endtask
+
+  task automatic check_channel(int ch, bit running, int unsigned reason, bit overrun, string what);
+    bit [31:0] value;
+    rd(ch_reg(ch, REG_CH_STATE), value);
+    if (running) check(value[0] == 1 && value[10] == 0, $sformatf("%s: channel %0d CH_STATE 0x%h, expected running", what,
+                                                              ch, value));
+    else
+      check(value[0] == 0 && value[3:1] == reason && value[10] == overrun,
+            $sformatf("%s: channel %0d CH_STATE 0x%h, expected stopped with reason %0d and OVERRUN %0d", what, ch,
+                      value, reason, overrun));
+  endtask
+
+  task automatic wait_down_count(int p, int unsigned count, int max_cycles);
+    bit [31:0] value;
+    longint unsigned limit;
+    limit = cycle + longint'(max_cycles);
+    do begin
+      repeat (40) @(posedge clk);
+      rd(port_reg(p, REG_DOWN_COUNT), value);
+      if (cycle > limit) begin
+        fail($sformatf("port %0d DOWN_COUNT still %0d, waiting for %0d", p, value, count));
+        return;
+      end
+    end while (value[15:0] < count);
+  endtask
+
+  task automatic finish_records(string what);
+    longint unsigned now;
+    longint unsigned w_end[NP];
+    read_tb_now(now);
+    repeat (3000) @(posedge clk);
+    consuming = 0;
+    ring_consume();
+    smp_pause();
+    run_models_in_order(w_end);
+    smp_resume();
+    for (int ch = 0; ch < NC; ch++) begin
+      compare_channel(ch, 256 * ((now >> 8) - 3));
+      check_invariants(ch);
+    end
+    note($sformatf("%s: %0d dump records checked", what, ring_records));
+  endtask
+
+  // Port 1 runs 6% fast with two channels on it and two on port 0, no tic. It goes down on
+  // drift each time it leads T by more than 256 samples, its channels stop with PORT, and it
+  // comes back re-aligned. A channel started after one such return runs until the next.
+  task automatic case_fast();
+    int on_drifting[$] = '{1, 5};
+    int on_ref[$] = '{0, 2};
+    longint unsigned base;
+    longint unsigned now;
+    bit [31:0] value;
+    int unsigned downs;
+
+    e2e_init(0);
+    short_integrations({on_drifting, on_ref});
+    anchor_ports();
+    base = anchor_w[0];
+    smp_period[DRIFTING] = smp_period[DRIFTING] / FAST_RATIO;
+    foreach (on_drifting[k]) start_on(on_drifting[k], base + 600 + 40 * k);
+    foreach (on_ref[k]) start_on(on_ref[k], base + 700 + 40 * k);
+    consume_rings();
+
+    // Long enough for a lead of three blocks without the drift rule
+    wait_index(base + 16_000);
+    smp_pause();
+    check_ports("after 16,000 samples");
+    downs = fe.ports[DRIFTING].down_count;
+    note($sformatf("port %0d went down %0d times, W %0d against T %0d", DRIFTING, downs, fe.ports[DRIFTING].w,
+                   fe.time_now()));
+    check(downs >= 3, $sformatf("testbench: the model has %0d drift downs of port %0d", downs, DRIFTING));
+    rd(REG_IRQ_STATUS, value);
+    check(value[IRQ_PORT_DOWN] == 1 && value[IRQ_OVERRUN] == 0,
+          $sformatf("IRQ_STATUS 0x%h, expected PORT_DOWN and no OVERRUN", value));
+    foreach (on_drifting[k]) check_channel(on_drifting[k], 0, STOP_PORT, 0, "after the first drift");
+    foreach (on_ref[k]) check_channel(on_ref[k], 1, 0, 0, "after the first drift");
+    for (int p = 0; p < NP; p++) wr(port_reg(p, REG_PORT_STATUS), 32'hE);
+    for (int p = 0; p < NP; p++) begin
+      fe.ports[p].discontinuity = 0;
+      fe.ports[p].drift = 0;
+      fe.ports[p].overflow = 0;
+    end
+    wr(REG_IRQ_STATUS, 32'hFFFF);
+    smp_resume();
+
+    // A restart just after the next return, then the down that ends it
+    wait_down_count(DRIFTING, downs + 1, 200_000);
+    wait_port_up(DRIFTING);
+    wait_samples(DRIFTING, 4);
+    smp_pause();
+    check_ports("just after a return");
+    read_tb_now(now);
+    start_on(on_drifting[0], now + 400);
+    smp_resume();
+    wait_down_count(DRIFTING, downs + 2, 200_000);
+    wait_samples(0, 300);
+    smp_pause();
+    check_ports("after the restarted run");
+    check_channel(on_drifting[0], 0, STOP_PORT, 0, "after the restarted run");
+    check_channel(on_drifting[1], 0, STOP_PORT, 0, "after the restarted run");
+    foreach (on_ref[k]) check_channel(on_ref[k], 1, 0, 0, "after the restarted run");
+    rd(REG_IRQ_STATUS, value);
+    check(value[IRQ_OVERRUN] == 0, $sformatf("IRQ_STATUS 0x%h with OVERRUN", value));
+    smp_resume();
+    finish_records("fast port");
+  endtask
+
+  // A START on port 1 about 600 samples ahead, then port 1's sample reset held until T is 900
+  // to 1,000 samples past the START. The port comes up past the target, inside the four blocks
+  // that still hold the target's old samples, so the START's pass overruns. A second START
+  // above the index at which the port came up runs normally.
+  task automatic case_gap();
+    int below = 1;
+    int above = 3;
+    int on_ref = 0;
+    longint unsigned issue;
+    longint unsigned target;
+    longint unsigned up_at;
+    bit [31:0] value;
+
+    e2e_init(0);
+    short_integrations('{below, above, on_ref});
+    anchor_ports();
+    start_on(on_ref, anchor_w[0] + 600);
+    consume_rings();
+    wait_samples(0, 2000);
+
+    read_tb_now(issue);
+    target = (issue + 600) & ~64'd3;
+    start_on(below, target);
+    start_on(above, issue + 1600);
+    smp_rst_req[DRIFTING] = 0;
+    wait_index(issue + 900 + 64'(test_rng.range(0, 100)));
+    smp_rst_req[DRIFTING] = 1;
+    wait_port_up(DRIFTING);
+    wait_samples(0, 3000);
+
+    smp_pause();
+    check_ports("after the gap");
+    up_at = fe.ports[DRIFTING].up_index[$];
+    note($sformatf("START at %0d issued at %0d, port %0d up at %0d", target, issue, DRIFTING, up_at));
+    check(target < up_at && up_at < 256 * ((target >> 8) + 4) && up_at <= ((issue + 1600) & ~64'd3),
+          $sformatf("testbench: port up at %0d for targets %0d and %0d", up_at, target, issue + 1600));
+    check_channel(below, 0, STOP_OVERRUN, 1, "START below the return");
+    check_channel(above, 1, 0, 0, "START above the return");
+    check_channel(on_ref, 1, 0, 0, "port 0");
+    rd(REG_IRQ_STATUS, value);
+    check(value[IRQ_OVERRUN] == 1 && value[IRQ_PORT_DOWN] == 1,
+          $sformatf("IRQ_STATUS 0x%h, expected OVERRUN and PORT_DOWN", value));
+    smp_resume();
+    finish_records("port gap");
+    check(runners[below].stop_reasons.size() == 1 && runners[below].stop_reasons[0] == STOP_OVERRUN,
+          "testbench: the model does not overrun the START below the return");
+  endtask
+
+  initial begin
+    watchdog_cycles = 900_000;
+    if (!$value$plusargs("CASE=%s", test_case)) test_case = "fast";
+    #1;
+    case (test_case)
+      "fast": case_fast();
+      "gap": case_gap();
+      default: fail({"unknown case ", test_case});
+    endcase
+    finish_test();
+  end
+endmodule
