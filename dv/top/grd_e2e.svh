@@ -374,6 +374,34 @@ function automatic void feed_in_order();
   end
 endfunction
 
+// While held: the ordered feed has taken every edge, and the port registers and write indexes
+// agree with the model. A port that drifted can be one sample off at its down and its up.
+task automatic check_port_model(bit [31:0] tb_ctrl, string what);
+  longint unsigned w[NP];
+  bit [31:0] value;
+  feed_in_order();
+  for (int p = 0; p < NP; p++) begin
+    rd(port_reg(p, REG_PORT_STATUS), value);
+    check(value[3:0] == fe.ports[p].status_word(),
+          $sformatf("%s: port %0d PORT_STATUS 0x%h, the model has 0x%h", what, p, value, fe.ports[p].status_word()));
+    rd_expect(port_reg(p, REG_DOWN_COUNT), fe.ports[p].down_count, $sformatf("%s: port %0d DOWN_COUNT", what, p),
+              32'hFFFF);
+  end
+  read_write_indexes(tb_ctrl, w);
+  for (int p = 0; p < NP; p++) begin
+    longint slip;
+    if (!fe.ports[p].up) continue;
+    slip = longint'(w[p] - fe.ports[p].w);
+    check(fe.ports[p].down_count == 0 ? slip == 0 : slip >= -2 && slip <= 2,
+          $sformatf("%s: port %0d W %0d, the model has %0d", what, p, w[p], fe.ports[p].w));
+    if (slip != 0 && slip >= -2 && slip <= 2) begin
+      note($sformatf("%s: port %0d came up %0d samples off the model's index %0d", what, p, slip,
+                     fe.ports[p].up_index[$]));
+      fe.ports[p].shift_period(slip);
+    end
+  end
+endtask
+
 // Channels on ports that went down: each run ends at the first down after its START target,
 // after the last block that both the port and the time base had completed. Records before that
 // block must be in the ring.
@@ -394,13 +422,17 @@ task automatic run_models_in_order(output longint unsigned w_end[NP]);
         longint unsigned reached;
         reached = (down_t[p][d] < down_w[p][d]) ? down_t[p][d] : down_w[p][d];
         if (!ended && reached > starts[r] && reached < starts[r+1]) begin
+          longint unsigned last;
+          last = (reached >> 8) - 1;
+          run_settle[ch].push_back(256 * last);
+          ended = 1;
+          // A runner already run past the down stopped where the port's samples ended
+          if (runners[ch].begun && runners[ch].next_block > last) continue;
           runners[ch].stop_valid = 1;
-          runners[ch].stop_block = (reached >> 8) - 1;
-          run_settle[ch].push_back(256 * runners[ch].stop_block);
-          runners[ch].run(fe.ports, runners[ch].stop_block);
+          runners[ch].stop_block = last;
+          runners[ch].run(fe.ports, last);
           runners[ch].running = 0;
           runners[ch].upd_pending = 0;
-          ended = 1;
         end
       end
       if (!ended && r + 2 < starts.size()) run_settle[ch].push_back(starts[r+1] & ~64'hFF);

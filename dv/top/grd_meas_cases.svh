@@ -1733,6 +1733,68 @@ class grd_meas_cases extends grd_meas_checks;
     check(switches == 1, $sformatf("testbench: %0d commit dumps of channel 17 in the model", switches));
   endtask
 
+  // Port 1 runs 6% slow with two channels on port 0 and one on port 1, and the first tic comes
+  // 24,000 samples after the start. Port 1 goes down on drift each time it falls more than 256
+  // samples behind T, so the tic never waits long for it and port 0's channels never overrun.
+  // The channel on port 1 stops with PORT at the first down and starts again after the return
+  // before the tic, so the tic has members on both ports.
+  task case_drift_slow();
+    localparam real SLOW_RATIO = 1.06;
+    int on_ref[2] = '{0, 2};
+    int on_slow = 1;
+    longint unsigned base;
+    longint unsigned k1;
+    longint unsigned now;
+    bit [31:0] value;
+
+    ordered_feed = 1;
+    foreach (on_ref[k]) cfgs[on_ref[k]].int_epochs = 1;
+    cfgs[on_slow].int_epochs = 1;
+    for (int ch = 0; ch <= 2; ch++) begin
+      write_shadow(ch, cfgs[ch]);
+      cmds.shadow[ch] = to_shadow(cfgs[ch]);
+    end
+    begin_run(base);
+    smp_period[1] = smp_period[1] * SLOW_RATIO;
+    foreach (on_ref[k]) send_cmd(start_words(on_ref[k], base + 800 + 40 * k, 0.0), $sformatf("START channel %0d",
+                                                                                         on_ref[k]));
+    send_cmd(start_words(on_slow, base + 880, 0.0), $sformatf("START channel %0d on the slow port", on_slow));
+    for (int ch = 0; ch <= 2; ch++) cmds.running[ch] = 1;
+    meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
+    wr(REG_TB_CTRL, 32'h10);
+    k1 = (base + 24_000) & ~64'd3;
+    tic_at(k1);
+    plan.push_back(make_plan(k1, 1));
+
+    // Four drift downs lie before the restart and none between it and the tic
+    wait_index(base + 23_100);
+    tb_top_meas.smp_pause();
+    tb_top_meas.check_port_model(32'h10, "before the tic");
+    note($sformatf("port 1 went down %0d times, up at %0d, W %0d against T %0d", fe.ports[1].down_count,
+                   fe.ports[1].up_index[$], fe.ports[1].w, fe.time_now()));
+    check(fe.ports[1].down_count >= 4, $sformatf("testbench: the model has %0d drift downs of port 1",
+                                                  fe.ports[1].down_count));
+    read_tb_now(now);
+    send_cmd(start_words(on_slow, (now + 400) & ~64'd3, 0.0), $sformatf("START channel %0d again", on_slow));
+    rd(ch_reg(on_slow, REG_CH_STATE), value);
+    check(value[3:1] == STOP_PORT && value[10] == 0, $sformatf("channel %0d CH_STATE 0x%h before the tic, expected stopped with PORT",
+                                                              on_slow, value));
+    tb_top_meas.smp_resume();
+
+    wait_tic_count(1);
+    wait_index(k1 + 2000);
+    foreach (on_ref[k]) begin
+      rd(ch_reg(on_ref[k], REG_CH_STATE), value);
+      check(value[0] == 1 && value[10] == 0, $sformatf("channel %0d CH_STATE 0x%h after the tic", on_ref[k], value));
+    end
+    rd(REG_IRQ_STATUS, value);
+    check(value[IRQ_OVERRUN] == 0 && value[IRQ_PORT_DOWN] == 1,
+          $sformatf("IRQ_STATUS 0x%h, expected PORT_DOWN and no OVERRUN", value));
+    check_all();
+    check(meas.tics.size() == 1 && meas.tics[0].members.exists(on_slow) && meas.tics[0].members.exists(on_ref[0]),
+          "testbench: the tic has no member on one of the ports");
+  endtask
+
   task hold_reference(int cycles, real period);
     smp_run[0] = 0;
     smp_period[1] = period;
@@ -1768,6 +1830,7 @@ class grd_meas_cases extends grd_meas_checks;
       "all_down_failover": case_all_down_failover();
       "ring_thresh": case_ring_thresh();
       "frozen_write": case_frozen_write();
+      "drift_slow": case_drift_slow();
       default: fail($sformatf("unknown case %s", name));
     endcase
   endtask

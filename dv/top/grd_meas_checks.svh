@@ -342,7 +342,8 @@ class grd_meas_checks;
     ring_consume();
     meas_ring_consume();
 
-    for (int p = 0; p < NP; p++) feed_upto(p, smp_edges[p]);
+    if (ordered_feed) feed_in_order();
+    else for (int p = 0; p < NP; p++) feed_upto(p, smp_edges[p]);
     foreach (plan[i]) begin
       grd_meas_tic t;
       t = meas.fired(plan[i].index, plan[i].measured);
@@ -363,7 +364,8 @@ class grd_meas_checks;
                                                             t.members[ch].reason));
     end
 
-    run_models(w_end);
+    if (ordered_feed) run_models_in_order(w_end);
+    else run_models(w_end);
     for (int ch = 0; ch < NC; ch++)
       if (dump_drops_allowed) compare_present(ch);
       else compare_channel(ch, 256 * ((now >> 8) - 3));

@@ -46,6 +46,8 @@ module tb_top_meas;
   // The channel's STOP in its runner stands for its port going down
   bit              port_stopped[NC];
   bit              consuming = 1;
+  // Port models fed in time order with the drift rule
+  bit              ordered_feed = 0;
   bit              consumer_running = 0;
   string           test_case;
   // Ring 1 error: AW number of the failing burst (-1 for none) and the cycle ENABLE was set again

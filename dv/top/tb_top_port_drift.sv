@@ -33,34 +33,6 @@ module tb_top_port_drift;
     cmds.running[ch] = 1;
   endtask
 
-  // While held: the ordered feed has taken every edge, and the port registers and write indexes
-  // agree with the model. A port that drifted can be one sample off at its down and its up.
-  task automatic check_ports(string what);
-    longint unsigned w[NP];
-    bit [31:0] value;
-    feed_in_order();
-    for (int p = 0; p < NP; p++) begin
-      rd(port_reg(p, REG_PORT_STATUS), value);
-      check(value[3:0] == fe.ports[p].status_word(),
-            $sformatf("%s: port %0d PORT_STATUS 0x%h, the model has 0x%h", what, p, value, fe.ports[p].status_word()));
-      rd_expect(port_reg(p, REG_DOWN_COUNT), fe.ports[p].down_count, $sformatf("%s: port %0d DOWN_COUNT", what, p),
-                32'hFFFF);
-    end
-    read_write_indexes(32'h0, w);
-    for (int p = 0; p < NP; p++) begin
-      longint slip;
-      if (!fe.ports[p].up) continue;
-      slip = longint'(w[p] - fe.ports[p].w);
-      check(fe.ports[p].down_count == 0 ? slip == 0 : slip >= -2 && slip <= 2,
-            $sformatf("%s: port %0d W %0d, the model has %0d", what, p, w[p], fe.ports[p].w));
-      if (slip != 0 && slip >= -2 && slip <= 2) begin
-        note($sformatf("%s: port %0d came up %0d samples off the model's index %0d", what, p, slip,
-                       fe.ports[p].up_index[$]));
-        fe.ports[p].shift_period(slip);
-      end
-    end
-  endtask
-
   task automatic check_channel(int ch, bit running, int unsigned reason, bit overrun, string what);
     bit [31:0] value;
     rd(ch_reg(ch, REG_CH_STATE), value);
@@ -126,7 +98,7 @@ module tb_top_port_drift;
     // Long enough for a lead of three blocks without the drift rule
     wait_index(base + 16_000);
     smp_pause();
-    check_ports("after 16,000 samples");
+    check_port_model(32'h0, "after 16,000 samples");
     downs = fe.ports[DRIFTING].down_count;
     note($sformatf("port %0d went down %0d times, W %0d against T %0d", DRIFTING, downs, fe.ports[DRIFTING].w,
                    fe.time_now()));
@@ -150,14 +122,14 @@ module tb_top_port_drift;
     wait_port_up(DRIFTING);
     wait_samples(DRIFTING, 4);
     smp_pause();
-    check_ports("just after a return");
+    check_port_model(32'h0, "just after a return");
     read_tb_now(now);
     start_on(on_drifting[0], now + 400);
     smp_resume();
     wait_down_count(DRIFTING, downs + 2, 200_000);
     wait_samples(0, 300);
     smp_pause();
-    check_ports("after the restarted run");
+    check_port_model(32'h0, "after the restarted run");
     check_channel(on_drifting[0], 0, STOP_PORT, 0, "after the restarted run");
     check_channel(on_drifting[1], 0, STOP_PORT, 0, "after the restarted run");
     foreach (on_ref[k]) check_channel(on_ref[k], 1, 0, 0, "after the restarted run");
@@ -198,7 +170,7 @@ module tb_top_port_drift;
     wait_samples(0, 3000);
 
     smp_pause();
-    check_ports("after the gap");
+    check_port_model(32'h0, "after the gap");
     up_at = fe.ports[DRIFTING].up_index[$];
     note($sformatf("START at %0d issued at %0d, port %0d up at %0d", target, issue, DRIFTING, up_at));
     check(target < up_at && up_at < 256 * ((target >> 8) + 4) && up_at <= ((issue + 1600) & ~64'd3),
