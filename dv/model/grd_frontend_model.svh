@@ -295,15 +295,22 @@ class grd_port_model;
     end
   endfunction
 
-  // A port that comes up behind its old write index writes those indexes again, so the
-  // samples it held there are forgotten. A come-up of a port that is up only starts a new period.
+  // The buffer word holding the come-up index is started with erased samples below it. A port
+  // that comes up behind its old write index writes those indexes again, so the samples it held
+  // there are forgotten. A come-up of a port that is up only starts a new period.
   function void come_up(longint unsigned t);
+    smp_t erased;
+    longint unsigned word_start;
     foreach (notch[k]) notch[k].clear();
     if (up) down_index.push_back(w);
     up = 1;
     w = t;
     up_index.push_back(t);
-    while (written.size() != 0 && written[$].index >= t) void'(written.pop_back());
+    word_start = t & ~64'(WORD_SAMPLES - 1);
+    while (written.size() != 0 && written[$].index >= word_start) void'(written.pop_back());
+    erased = '0;
+    erased.erased = 1'b1;
+    for (longint unsigned index = word_start; index < t; index++) push_written(index, erased);
   endfunction
 
   // The design places a port that comes up to within one sample of T. Once its write index has
@@ -588,12 +595,25 @@ class grd_frontend_model;
     return downs;
   endfunction
 
-  // One sample edge of port p in time order: a down port comes up re-aligned with it, a run of
-  // drops goes in as erased samples ahead of it, then the drift rule is applied
+  // One sample delivered by port p's FIFO, in time order, with the run of drops it carries. The
+  // drops go in as erased samples ahead of it while the port stays up. A down port comes up
+  // re-aligned with the sample, and the drops that were not yet written are only counted. The
+  // drift rule is applied after every write.
   function bit [7:0] deliver(int p, bit [3:0] code_i, bit [3:0] code_q, int unsigned drop_run = 0);
+    bit [7:0] downs;
+    smp_t erased;
+    downs = '0;
+    erased = '0;
+    erased.erased = 1'b1;
+    ports[p].drop_count += drop_run;
+    if (drop_run != 0) ports[p].overflow = 1;
+    for (int unsigned k = 0; k < drop_run && ports[p].up; k++) begin
+      ports[p].push_written(ports[p].w, erased);
+      ports[p].w++;
+      downs |= drift_check();
+    end
     if (!ports[p].up) ports[p].come_up(time_now());
-    ports[p].drops(drop_run);
     void'(ports[p].ingest(code_i, code_q));
-    return drift_check();
+    return downs | drift_check();
   endfunction
 endclass

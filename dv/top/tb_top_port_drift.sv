@@ -187,6 +187,113 @@ module tb_top_port_drift;
           "testbench: the model does not overrun the START below the return");
   endtask
 
+  // Port 1 runs at 178 to 244 MHz for 800 to 970 edges, then at its rate again. Its FIFO
+  // overflows and the drops go in as erased samples, which take it more than a block ahead of T,
+  // so the drift check takes it down and it comes back re-aligned. A channel started on it
+  // afterwards runs without overrun.
+  task automatic case_burst();
+    int on_burst = 1;
+    int on_ref = 0;
+    real rate;
+    int edges;
+    real nominal;
+    longint unsigned e0;
+    longint unsigned e1;
+    longint unsigned e2;
+    longint unsigned w[NP];
+    longint unsigned w_after[NP];
+    longint unsigned target;
+    bit [31:0] seq0;
+    bit [31:0] seq1;
+    bit [31:0] drop0;
+    bit [31:0] drop1;
+    bit [31:0] down1;
+    bit [31:0] value;
+
+    e2e_init(0);
+    short_integrations('{on_burst, on_ref});
+    for (int p = 0; p < NP; p++) wr(port_reg(p, REG_HIST_WINDOW), 1);
+    anchor_ports();
+    start_on(on_ref, anchor_w[0] + 600);
+    consume_rings();
+    wait_samples(0, 500);
+
+    smp_pause();
+    feed_in_order();
+    e0 = smp_edges[DRIFTING];
+    rd(port_reg(DRIFTING, REG_HIST_SEQ), seq0);
+    rd(port_reg(DRIFTING, REG_DROP_COUNT), drop0);
+    rd_expect(port_reg(DRIFTING, REG_DOWN_COUNT), 0, "port 1 DOWN_COUNT before the burst", 32'hFFFF);
+    smp_resume();
+
+    // The burst
+    rate = 1.0e6 * real'(test_rng.range(178, 244));
+    edges = int'(test_rng.range(800, 970));
+    nominal = smp_period[DRIFTING];
+    wait_samples(DRIFTING, 50);
+    smp_period[DRIFTING] = 1.0e9 / rate;
+    wait_samples(DRIFTING, edges);
+    smp_period[DRIFTING] = nominal;
+    wait_samples(0, 1500);
+
+    smp_pause();
+    e1 = smp_edges[DRIFTING];
+    rd(port_reg(DRIFTING, REG_HIST_SEQ), seq1);
+    rd(port_reg(DRIFTING, REG_DROP_COUNT), drop1);
+    rd(port_reg(DRIFTING, REG_DOWN_COUNT), down1);
+    note($sformatf("%0d edges at %0.1f MHz: %0d real samples and %0d drops over %0d edges, %0d downs", edges,
+                   rate * 1.0e-6, seq1 - seq0, drop1 - drop0, e1 - e0, down1[15:0]));
+    check(64'(seq1 - seq0) + 64'(drop1 - drop0) == e1 - e0,
+          $sformatf("port 1: %0d real samples and %0d drops over %0d edges", seq1 - seq0, drop1 - drop0, e1 - e0));
+    check(drop1 - drop0 > 100, $sformatf("testbench: only %0d drops in the burst", drop1 - drop0));
+    check(down1[15:0] >= 1, "port 1 not taken down by the burst");
+    rd_expect(port_reg(DRIFTING, REG_PORT_STATUS), 32'hF, "port 1 PORT_STATUS after the burst", 32'hF);
+    for (int p = 0; p < NP; p++)
+      if (p != DRIFTING) begin
+        rd_expect(port_reg(p, REG_PORT_STATUS), 32'h1, $sformatf("port %0d PORT_STATUS after the burst", p), 32'hF);
+        rd_expect(port_reg(p, REG_DOWN_COUNT), 0, $sformatf("port %0d DOWN_COUNT after the burst", p), 32'hFFFF);
+        rd_expect(port_reg(p, REG_DROP_COUNT), 0, $sformatf("port %0d DROP_COUNT after the burst", p));
+      end
+    rd(REG_IRQ_STATUS, value);
+    check(value[IRQ_FIFO_OVERFLOW] && value[IRQ_PORT_DOWN] && !value[IRQ_OVERRUN],
+          $sformatf("IRQ_STATUS 0x%h after the burst, expected FIFO_OVERFLOW and PORT_DOWN", value));
+    read_write_indexes(32'h0, w);
+    note($sformatf("after the burst: W %0d on port 1 against T %0d", w[DRIFTING], w[0]));
+    check(w[DRIFTING] <= w[0] + 256 && w[0] <= w[DRIFTING] + 256,
+          $sformatf("port 1 at %0d is more than a block from T %0d", w[DRIFTING], w[0]));
+
+    // The model follows port 1 from here, and the other ports through the burst
+    fed_edge[DRIFTING] = smp_edges[DRIFTING];
+    fe.ports[DRIFTING].up = 0;
+    feed_in_order();
+    fe.ports[DRIFTING].come_up(w[DRIFTING]);
+    for (int p = 0; p < NP; p++)
+      if (p != DRIFTING)
+        check(w[p] == fe.ports[p].w, $sformatf("port %0d W %0d after the burst, the model has %0d", p, w[p],
+                                               fe.ports[p].w));
+    for (int p = 0; p < NP; p++) wr(port_reg(p, REG_PORT_STATUS), 32'hE);
+    wr(REG_IRQ_STATUS, 32'hFFFF);
+    target = ((w[DRIFTING] > w[0]) ? w[DRIFTING] : w[0]) + 600;
+    start_on(on_burst, target);
+    smp_resume();
+
+    // A run of several dumps at the last re-alignment
+    wait_samples(0, 5000);
+    smp_pause();
+    e2 = smp_edges[DRIFTING];
+    check_channel(on_burst, 1, 0, 0, "after the burst");
+    check_channel(on_ref, 1, 0, 0, "after the burst");
+    rd_expect(port_reg(DRIFTING, REG_PORT_STATUS), 32'h1, "port 1 PORT_STATUS after the run", 32'hF);
+    rd_expect(port_reg(DRIFTING, REG_DOWN_COUNT), down1, "port 1 DOWN_COUNT after the run", 32'hFFFF);
+    rd(REG_IRQ_STATUS, value);
+    check(!value[IRQ_OVERRUN] && !value[IRQ_PORT_DOWN], $sformatf("IRQ_STATUS 0x%h after the run", value));
+    read_write_indexes(32'h0, w_after);
+    check(w_after[DRIFTING] - w[DRIFTING] == e2 - e1,
+          $sformatf("port 1 W advanced %0d over %0d edges after the burst", w_after[DRIFTING] - w[DRIFTING], e2 - e1));
+    smp_resume();
+    finish_records("burst");
+  endtask
+
   initial begin
     watchdog_cycles = 900_000;
     if (!$value$plusargs("CASE=%s", test_case)) test_case = "fast";
@@ -194,6 +301,7 @@ module tb_top_port_drift;
     case (test_case)
       "fast": case_fast();
       "gap": case_gap();
+      "burst": case_burst();
       default: fail({"unknown case ", test_case});
     endcase
     finish_test();
