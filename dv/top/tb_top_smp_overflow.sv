@@ -1,4 +1,5 @@
-// FIFO overflow from a fast front-end clock: erased samples keep every index exact
+// FIFO overflow from a fast front-end clock on the reference port: erased samples keep its index
+// exact, and the other ports, which fall more than a block behind T, come back re-aligned
 module tb_top_smp_overflow;
   `include "grd_top_harness.svh"
 
@@ -16,6 +17,7 @@ module tb_top_smp_overflow;
     bit [31:0] seq1[NP];
     bit [31:0] drop0[NP];
     bit [31:0] drop1[NP];
+    bit [31:0] down0[NP];
     bit [31:0] value;
     bit [63:0] mark;
     longint unsigned mark_expected;
@@ -40,6 +42,7 @@ module tb_top_smp_overflow;
       for (int p = 0; p < NP; p++) begin
         e0[p] = smp_edges[p];
         read_port(p, seq0[p], drop0[p]);
+        rd(port_reg(p, REG_DOWN_COUNT), down0[p]);
       end
       check(irq == 1'b0, "o_irq high before any overflow");
       smp_resume();
@@ -61,22 +64,31 @@ module tb_top_smp_overflow;
         read_port(p, seq1[p], drop1[p]);
       end
 
+      // The burst moves T about 600 samples ahead of the other ports, so the drift check takes
+      // each of them down at least once and it comes back within a block of T
       for (int p = 0; p < NP; p++) begin
         edges = e1[p] - e0[p];
         real_samples = 64'(seq1[p] - seq0[p]);
         dropped = 64'(drop1[p] - drop0[p]);
-        check(w1[p] - w0[p] == edges,
-              $sformatf("port %0d: W advanced %0d over %0d sample periods (%0d drops)", p,
-                        w1[p] - w0[p], edges, dropped));
+        if (p == fast)
+          check(w1[p] - w0[p] == edges,
+                $sformatf("port %0d: W advanced %0d over %0d sample periods (%0d drops)", p,
+                          w1[p] - w0[p], edges, dropped));
+        else
+          check(w1[p] <= w1[fast] + 256 && w1[fast] <= w1[p] + 256,
+                $sformatf("port %0d: W %0d more than a block from T %0d after the burst", p, w1[p], w1[fast]));
         check(real_samples + dropped == edges,
               $sformatf("port %0d: %0d real samples and %0d drops over %0d edges", p, real_samples,
                         dropped, edges));
         if (p == fast) check(dropped > 100, $sformatf("port %0d: only %0d drops at 250 MHz", p, dropped));
         else check(dropped == 0, $sformatf("port %0d dropped %0d at the nominal rate", p, dropped));
+        rd(port_reg(p, REG_DOWN_COUNT), value);
+        check((p == fast) ? value[15:0] == down0[p][15:0] : value[15:0] != down0[p][15:0],
+              $sformatf("port %0d: DOWN_COUNT %0d to %0d over the burst on port %0d", p, down0[p][15:0],
+                        value[15:0], fast));
         rd(port_reg(p, REG_PORT_STATUS), value);
-        check(value[0] == 1, $sformatf("port %0d down after overflow", p));
-        check(value[1] == (p == fast),
-              $sformatf("port %0d OVERFLOW %0d", p, value[1]));
+        check(value[3:0] == ((p == fast) ? 4'h3 : 4'hD),
+              $sformatf("port %0d PORT_STATUS 0x%h after the burst on port %0d", p, value, fast));
       end
 
       // The marked sample's index counts every sample period of the burst
@@ -93,11 +105,21 @@ module tb_top_smp_overflow;
       check(value[IRQ_FIFO_OVERFLOW], "IRQ_FIFO_OVERFLOW not set");
       check(irq == 1'b1, "o_irq low with FIFO_OVERFLOW enabled and set");
 
+      rd(REG_IRQ_STATUS, value);
+      check(value[IRQ_PORT_DOWN], "IRQ_PORT_DOWN not set by the drift downs");
+
       // W1C of the sticky bits
-      wr(REG_IRQ_STATUS, 32'(1) << IRQ_FIFO_OVERFLOW);
+      wr(REG_IRQ_STATUS, (32'(1) << IRQ_FIFO_OVERFLOW) | (32'(1) << IRQ_PORT_DOWN));
       wr(port_reg(fast, REG_PORT_STATUS), 32'h2);
       rd(port_reg(fast, REG_PORT_STATUS), value);
       check(value[1] == 0, "OVERFLOW not cleared by W1C");
+      for (int p = 0; p < NP; p++)
+        if (p != fast) begin
+          wr(port_reg(p, REG_PORT_STATUS), 32'h8);
+          rd(port_reg(p, REG_PORT_STATUS), value);
+          check(value[3:0] == 4'h5, $sformatf("port %0d DRIFT not cleared by W1C (0x%h)", p, value));
+          wr(port_reg(p, REG_PORT_STATUS), 32'h4);
+        end
       rd(REG_IRQ_STATUS, value);
       check(value[IRQ_FIFO_OVERFLOW] == 0, "IRQ_FIFO_OVERFLOW not cleared by W1C");
       repeat (3) @(posedge clk);
