@@ -1,14 +1,15 @@
-// A sample clock far above the ingest rate on one port, with array mode off and on, and an array
-// enable that is cancelled before the enabling state ends
+// A sample clock far above the ingest rate on one port until its drop run saturates, with array
+// mode off and on, and an array enable that is cancelled before the enabling state ends
 //
 // Each drop run is written while the head fills in the run ahead of it, so every run of the
 // sixteen FIFO entries is the one before it times the ratio of the clock to the rate at which
-// the head takes the port's samples. With array mode on (0.6 ns against one round per sample of
-// the other port) the first run saturates after about 1.2 ms, where a ratio near 50 saturates
-// the third round of runs instead of a fourth. A reset of the port's sample domain then discards
-// the erased samples still owed, which would take over 10 ms to write. With array mode off the
-// erased samples take the port more than a block ahead of T within microseconds, and the drift
-// check takes it down and back long before any run could saturate.
+// the head takes the port's samples. The first run saturates after about 2 ms with array mode off
+// (1 GHz against one sample per 10 ns) and after about 1.2 ms with array mode on (0.6 ns against
+// one round per sample of the other port), where a ratio near 50 saturates the third round of
+// runs instead of a fourth. A reset of the port's sample domain then discards the erased samples
+// still owed, which would take over 10 ms to write. With array mode off the victim is the
+// reference, because the drift check would take any other port down long before a run could
+// saturate.
 module tb_top_array_fast;
   `include "grd_top_harness.svh"
   `include "grd_e2e.svh"
@@ -20,11 +21,6 @@ module tb_top_array_fast;
   localparam real FAST_PERIOD_ARRAY = 0.6;
   localparam int RUN_SATURATED = 65535;
   localparam int SATURATE_CYCLES = 1_600_000;
-  // Every drift down needs a lead of more than 256 samples, which at 1 GHz comes from erased
-  // samples written for drops, one per 10 ns
-  localparam int DRIFT_DOWNS = 4;
-  localparam int DRIFT_CYCLES = 20_000;
-  localparam int DRIFT_DROPS = DRIFT_DOWNS * 256;
 
   string case_name;
   real nominal_period;
@@ -115,8 +111,9 @@ module tb_top_array_fast;
     end
   endtask
 
-  // Array mode off: the drift check takes the victim down and back up re-aligned each time its
-  // erased samples put it more than a block ahead of T, and the other port is untouched
+  // Array mode off, the victim the reference: the saturated run takes the victim down and straight
+  // back up. The erased samples move T far ahead of the other port, which the drift check takes
+  // down and brings back re-aligned again and again, and which drops nothing.
   task automatic fast_off_case();
     longint unsigned w0[NP];
     longint unsigned w1[NP];
@@ -130,28 +127,26 @@ module tb_top_array_fast;
     bit [31:0] restarts;
 
     smp_pause();
-    read_write_indexes(32'h0, w0);
+    read_write_indexes(32'(VICTIM), w0);
     for (int p = 0; p < NP; p++) e0[p] = smp_edges[p];
     read_counts(down0, drop0);
     clear_flags();
     smp_resume();
 
-    // Several drift downs, each followed by a come-up with the next sample
+    // Each saturated run is a down, and the port is up again at once. The runs of one round
+    // saturate together, so several restarts follow each other.
     fast_on(FAST_PERIOD_OFF);
     wait_change(port_reg(VICTIM, REG_DOWN_COUNT), down0[VICTIM], SATURATE_CYCLES, "array off", restarts);
-    while (restarts[15:0] < down0[VICTIM][15:0] + DRIFT_DOWNS)
-      wait_change(port_reg(VICTIM, REG_DOWN_COUNT), restarts, DRIFT_CYCLES, "array off", restarts);
+    repeat (200) @(posedge clk);
     rd(port_reg(VICTIM, REG_PORT_STATUS), value);
-    check(value[3:1] == 3'b111,
-          $sformatf("array off: victim PORT_STATUS 0x%h during the burst, expected overflow, discontinuity and drift",
-                    value));
+    check(value[0] && !value[3], $sformatf("array off: victim PORT_STATUS 0x%h after the restart", value));
     fast_off();
     reset_ports(NP'(1) << VICTIM, 80);
     wait_port_up(VICTIM);
     wait_samples(OTHER, 300);
 
     smp_pause();
-    read_write_indexes(32'h0, w1);
+    read_write_indexes(32'(VICTIM), w1);
     for (int p = 0; p < NP; p++) e1[p] = smp_edges[p];
     read_counts(down1, drop1);
     note($sformatf("array off: victim DOWN_COUNT %0d to %0d, DROP_COUNT %0d to %0d", down0[VICTIM],
@@ -159,19 +154,18 @@ module tb_top_array_fast;
     check(down1[VICTIM] > restarts,
           $sformatf("array off: victim DOWN_COUNT %0d after %0d at the restarts and a reset", down1[VICTIM],
                     restarts));
-    check(drop1[VICTIM] - drop0[VICTIM] >= DRIFT_DROPS,
+    check(drop1[VICTIM] - drop0[VICTIM] >= RUN_SATURATED,
           $sformatf("array off: victim counted %0d drops", drop1[VICTIM] - drop0[VICTIM]));
     rd(port_reg(VICTIM, REG_PORT_STATUS), value);
-    check(value[3:0] == 4'hF,
-          $sformatf("array off: victim PORT_STATUS 0x%h, expected up, overflow, discontinuity and drift", value));
-    check(down1[OTHER] == down0[OTHER] && drop1[OTHER] == drop0[OTHER],
+    check(value[3:0] == 4'h7,
+          $sformatf("array off: victim PORT_STATUS 0x%h, expected up, overflow and discontinuity", value));
+    note($sformatf("array off: port %0d DOWN_COUNT %0d to %0d", OTHER, down0[OTHER], down1[OTHER]));
+    check(down1[OTHER] > down0[OTHER] && drop1[OTHER] == drop0[OTHER],
           $sformatf("array off: port %0d DOWN_COUNT %0d to %0d, DROP_COUNT %0d to %0d", OTHER, down0[OTHER],
                     down1[OTHER], drop0[OTHER], drop1[OTHER]));
-    check(w1[OTHER] - w0[OTHER] == e1[OTHER] - e0[OTHER],
-          $sformatf("array off: port %0d W advanced %0d over %0d edges", OTHER, w1[OTHER] - w0[OTHER],
-                    e1[OTHER] - e0[OTHER]));
     rd(port_reg(OTHER, REG_PORT_STATUS), value);
-    check(value[3:0] == 4'h1, $sformatf("array off: port %0d PORT_STATUS 0x%h", OTHER, value));
+    check(value[3:0] == 4'hD, $sformatf("array off: port %0d PORT_STATUS 0x%h, expected up, discontinuity and drift",
+                                        OTHER, value));
     check_aligned(OTHER, w1[OTHER], VICTIM, w1[VICTIM], "array off, after the reset");
     smp_resume();
     check_irq(IRQ_PORT_DOWN, 1, "array off");
