@@ -152,8 +152,10 @@ throughput, ``grd_gnss_large``.
        both clamps and histograms, against the front-end model, and through a
        channel's dumps.
    * - ``top_smp_overflow``
-     - FIFO overflow from a 250 MHz sample clock, the index kept exact by
-       erased samples, drop counters and the time mark after a burst.
+     - FIFO overflow from a 250 MHz sample clock on the reference port, its
+       index kept exact by erased samples, drop counters and the time mark
+       after a burst. The other ports fall more than a block behind ``T``
+       and must go down with ``DRIFT`` and come back within a block of it.
    * - ``top_timebase``
      - Tic at its period limits, PPS timing, width and re-arming, time mark
        to the sample on either reference port.
@@ -161,6 +163,22 @@ throughput, ``grd_gnss_large``.
      - Each port's reset alone in mid-traffic (port 0 included), a stopped
        sample clock, the core reset, failover, re-alignment, and an access in
        the first cycle after each reset (see Resets below).
+   * - ``top_port_drift_fast``, ``top_port_drift_burst``,
+       ``top_port_drift_gap`` and their ``_large`` runs
+     - The drift check and the come-up index, against port models fed with
+       every port's edges in time order. ``fast`` runs port 1 6% fast with
+       two channels on it and two on port 0. Port 1 must go down with
+       ``DRIFT`` each time it leads ``T`` by more than 256 samples, its
+       channels must stop with ``PORT`` and never overrun, and a channel
+       started after one return runs until the next down. ``burst`` runs
+       port 1 at 178 to 244 MHz for 800 to 970 edges. Real samples and drops
+       must add up to the edges, the port must come back within a block of
+       ``T`` with ``DRIFT``, and a channel started afterwards must run
+       without overrun. ``gap`` holds port 1's sample reset from just after
+       a START about 600 samples ahead until ``T`` is 900 to 1,000 samples
+       past it, so the port comes up above the target. That START must
+       overrun with no dump, and a second START above the come-up index
+       must run with every dump as the model's.
    * - ``top_cmd_check``
      - Every reject reason on the register path, SLVERR, counters, the
        two-entry queue, and the access after a rejection.
@@ -332,7 +350,12 @@ throughput, ``grd_gnss_large``.
        advance. In ``top_meas_frozen_write`` a shadow write between the tic
        and the switch sample is answered SLVERR, counted in
        ``FROZEN_WRITES``, sets ``IRQ_FROZEN_WRITE`` and leaves the shadow
-       unchanged, and the same write is taken after the switch.
+       unchanged, and the same write is taken after the switch. In
+       ``top_meas_drift_slow`` (both builds) port 1 runs 6% slow and the tic
+       comes 24,000 samples after the start. Port 1 must go down on drift
+       about every 4,500 samples, port 0's channels must never overrun, and
+       the tic has snapshots on both ports, port 1's from a channel started
+       again after the last return.
    * - ``top_array_ident`` (both builds)
      - Array mode with identity weights and unit gain writes the same buffer
        samples as array mode off. Channels on every port run first with the
@@ -448,9 +471,10 @@ throughput, ``grd_gnss_large``.
        up aligned with the others.
    * - ``top_array_fast_off``, ``top_array_fast_array``
      - One port's sample clock far above the ingest rate until its drop run
-       saturates. Array mode off: the port restarts. Array mode on: the
-       restart mark is a pairing error, and the array comes back after every
-       element is reset together.
+       saturates. Array mode off, with that port as the reference: the port
+       restarts, and the other port goes down on drift and comes back.
+       Array mode on: the restart mark is a pairing error, and the array
+       comes back after every element is reset together.
    * - ``top_array_more_enable_tic`` (both builds)
      - A tic and a PPS edge fall due a few samples after an array enable,
        and again after a disable. The tic interrupt, ``TIC_COUNT`` and both
@@ -1038,7 +1062,9 @@ its upper limit and drive adaptive beams at ``STEP`` 0 until their weights
 clamp, with every beam and register checked against the model.
 ``top_array_fast_*`` run one port's sample clock far above the ingest rate
 until its drop run saturates, with array mode off (the port restarts) and
-on (the restart mark is a pairing error).
+on (the restart mark is a pairing error). With array mode off that port
+must be the reference, because the drift check takes any other port down
+first.
 
 Two branches stay unhit. In ``grd_ingest`` and ``grd_array_pair`` a port
 that has a new entry at its FIFO's head (a restart mark, or any entry after
