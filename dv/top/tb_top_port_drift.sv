@@ -142,49 +142,61 @@ module tb_top_port_drift;
   // A START on port 1 about 600 samples ahead, then port 1's sample reset held until T is 900
   // to 1,000 samples past the START. The port comes up past the target, inside the four blocks
   // that still hold the target's old samples, so the START's pass overruns. A second START
-  // above the index at which the port came up runs normally.
-  task automatic case_gap();
-    int below = 1;
-    int above = 3;
-    int on_ref = 0;
-    longint unsigned issue;
-    longint unsigned target;
+  // above the index at which the port came up runs normally. A second gap then brings the port
+  // up 40 to 100 samples past a target in the same block.
+  task automatic gap_round(int below, int above, longint unsigned target, longint unsigned target_above,
+                           longint unsigned release_at, string what);
     longint unsigned up_at;
     bit [31:0] value;
-
-    e2e_init(0);
-    short_integrations('{below, above, on_ref});
-    anchor_ports();
-    start_on(on_ref, anchor_w[0] + 600);
-    consume_rings();
-    wait_samples(0, 2000);
-
-    read_tb_now(issue);
-    target = (issue + 600) & ~64'd3;
+    target &= ~64'd3;
+    target_above &= ~64'd3;
     start_on(below, target);
-    start_on(above, issue + 1600);
+    start_on(above, target_above);
     smp_rst_req[DRIFTING] = 0;
-    wait_index(issue + 900 + 64'(test_rng.range(0, 100)));
+    wait_index(release_at);
     smp_rst_req[DRIFTING] = 1;
     wait_port_up(DRIFTING);
     wait_samples(0, 3000);
 
     smp_pause();
-    check_port_model(32'h0, "after the gap");
+    check_port_model(32'h0, what);
     up_at = fe.ports[DRIFTING].up_index[$];
-    note($sformatf("START at %0d issued at %0d, port %0d up at %0d", target, issue, DRIFTING, up_at));
-    check(target < up_at && up_at < 256 * ((target >> 8) + 4) && up_at <= ((issue + 1600) & ~64'd3),
-          $sformatf("testbench: port up at %0d for targets %0d and %0d", up_at, target, issue + 1600));
-    check_channel(below, 0, STOP_OVERRUN, 1, "START below the return");
-    check_channel(above, 1, 0, 0, "START above the return");
-    check_channel(on_ref, 1, 0, 0, "port 0");
+    note($sformatf("%s: START at %0d, port %0d up at %0d, START at %0d", what, target, DRIFTING, up_at,
+                   target_above));
+    check(target < up_at && up_at < 256 * ((target >> 8) + 4) && up_at <= target_above,
+          $sformatf("testbench: %s: port up at %0d for targets %0d and %0d", what, up_at, target, target_above));
+    check_channel(below, 0, STOP_OVERRUN, 1, {what, ", START below the return"});
+    check_channel(above, 1, 0, 0, {what, ", START above the return"});
+    check_channel(0, 1, 0, 0, {what, ", port 0"});
     rd(REG_IRQ_STATUS, value);
     check(value[IRQ_OVERRUN] == 1 && value[IRQ_PORT_DOWN] == 1,
-          $sformatf("IRQ_STATUS 0x%h, expected OVERRUN and PORT_DOWN", value));
+          $sformatf("%s: IRQ_STATUS 0x%h, expected OVERRUN and PORT_DOWN", what, value));
+    wr(REG_IRQ_STATUS, 32'hFFFF);
     smp_resume();
-    finish_records("port gap");
-    check(runners[below].stop_reasons.size() == 1 && runners[below].stop_reasons[0] == STOP_OVERRUN,
-          "testbench: the model does not overrun the START below the return");
+  endtask
+
+  task automatic case_gap();
+    longint unsigned issue;
+    longint unsigned block_start;
+
+    e2e_init(0);
+    short_integrations('{0, 1, 3, 5, 7});
+    anchor_ports();
+    start_on(0, anchor_w[0] + 600);
+    consume_rings();
+    wait_samples(0, 2000);
+
+    read_tb_now(issue);
+    gap_round(1, 3, issue + 600, issue + 1600, issue + 900 + 64'(test_rng.range(0, 100)), "first gap");
+    read_tb_now(issue);
+    block_start = (issue + 600) & ~64'hFF;
+    gap_round(5, 7, block_start + 16, block_start + 512, block_start + 16 + 64'(test_rng.range(40, 100)),
+              "gap inside the target's block");
+    finish_records("port gaps");
+    foreach (runners[ch])
+      if (ch == 1 || ch == 5)
+        check(runners[ch].stop_reasons.size() == 1 && runners[ch].stop_reasons[0] == STOP_OVERRUN,
+              $sformatf("testbench: the model does not overrun channel %0d's START below the return", ch));
   endtask
 
   // Port 1 runs at 178 to 244 MHz for 800 to 970 edges, then at its rate again. Its FIFO
