@@ -79,6 +79,13 @@ class grd_chan_runner;
     return c;
   endfunction
 
+  // A STOP while the port is down flushes the commands queued from index on, which no pass took
+  function void flush_from(longint unsigned index);
+    grd_run_cmd_t kept[$];
+    foreach (cmds[k]) if (k < int'(cmd_next) || cmds[k].cmd.target < index) kept.push_back(cmds[k]);
+    cmds = kept;
+  endfunction
+
   // Completed record of dump k
   function dump_rec_t record(int k);
     if (k < loops.size()) return grd_loop_model::record(dumps[k], loops[k], words0[k]);
@@ -146,13 +153,14 @@ class grd_chan_runner;
       port = ports[pin.cfg.port];
 
       // A START that waited across a down and up of its port, with its target below the index
-      // at which the port came up, overruns like a pass over an overwritten block. The context
-      // stays as it was, because a test may have flushed that START while the port was down.
+      // at which the port came up, overruns like a pass over an overwritten block
       if (pin.cmd_valid && pin.cmd.op == OP_START) begin
         longint unsigned up_at;
         if (port.up_when_reached(256 * (block + 1), up_at) && pin.cmd.target < up_at) begin
           foreach (words[w]) words[w] = '0;
           model.run_pass(pin, words, 1, pout, dumps);
+          ctx = pout.ctx;
+          cfg = pin.cfg;
           $display("model: channel %0d START at %0d below the port's up index %0d overruns in block %0d", ch,
                    pin.cmd.target, up_at, block);
           stop_reasons.push_back(pout.stop);

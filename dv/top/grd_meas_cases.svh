@@ -164,6 +164,7 @@ class grd_meas_cases extends grd_meas_checks;
         cmds.running[ch] = 0;
       end
     send_cmd(make_cmd(OP_STOP, 21, 0, 0, 0, 0, 0, 0, 0), "STOP of channel 21 while its port is down");
+    runners[21].flush_from(k1 - 4);
     check_closed(k1, what);
 
     // The port comes back and its channels start again
@@ -1021,6 +1022,7 @@ class grd_meas_cases extends grd_meas_checks;
         cmds.running[ch] = 0;
       end
     send_cmd(make_cmd(OP_STOP, 21, 0, 0, 0, 0, 0, 0, 0), "STOP of channel 21 while its port is down");
+    runners[21].flush_from(k1 - 4);
     check_closed(k1, "port 1 down behind the held time base");
 
     // Port 1 comes back past every index it wrote before
@@ -1338,9 +1340,9 @@ class grd_meas_cases extends grd_meas_checks;
 
   // Both sample clocks stop with W = K, so the tic fires and the time base holds at it. Both
   // ports go down, their running channels stop without notes and a START queued on port 0 before
-  // the tic waits. The tic closes with no member. Port 0 comes back at K, so the queued START
-  // runs through K and a START accepted then lands in the tic's block, and neither gives a
-  // record.
+  // the tic waits. The tic closes with no member. Port 0 comes back at K, four samples above the
+  // queued START, whose pass therefore overruns, and a START accepted then lands in the tic's
+  // block. Neither gives a record.
   task case_all_down();
     longint unsigned base;
     longint unsigned now;
@@ -1391,7 +1393,14 @@ class grd_meas_cases extends grd_meas_checks;
     reanchor_port(1, clock_stop_edge[1]);
     check_write_index(0, "port 0 back at the held time base");
     note($sformatf("both ports down with the time base held at the tic %0d, port 0 back at it", k1));
+    begin
+      bit [31:0] value;
+      rd(ch_reg(20, REG_CH_STATE), value);
+      check(value[0] == 0 && value[3:1] == STOP_OVERRUN && value[10],
+            $sformatf("channel 20 CH_STATE 0x%h, expected its START below the come-up index overrun", value));
+    end
 
+    skip[20] = 0;
     after_return(skip);
     check(meas.tics[0].members.num() == 0,
           $sformatf("testbench: the model gives the tic %0d members, expected none", meas.tics[0].members.num()));
