@@ -1118,118 +1118,129 @@ class grd_meas_cases extends grd_meas_checks;
     end
   endtask
 
-  // Port 1 runs ahead of the time base until its passes over the tic's block read overwritten
-  // words, and one of its channels also stops on the code rate check before the tic in that pass.
-  // Passes wait for the time base to reach the end of their block, so port 0's clock is held
-  // while port 1 runs at 95 Msps: twice at the start to put port 1 about 480 samples ahead, which
-  // its passes survive, and once just before the end of the tic's block, which takes it past
-  // three blocks ahead. Every port 1 member gives an OVERRUN note, and the channel that also stopped on
-  // the code rate records CONFIG.
+  // Two channels on port 1 with their epochs together dump in the pass before the tic's block,
+  // and the loop engine's dump input is held from just before that pass until port 1 has written
+  // four blocks past the tic's, so both wait for their loop updates and their passes over the
+  // tic's block read overwritten words. One of them also stops there on the code rate check, at
+  // a RATE target before the tic. Both give OVERRUN notes, and that channel records CONFIG. A
+  // channel on each port without dumps runs on and gives a snapshot. The drift check keeps every
+  // port within a block of the time base, so only a pass that waits can overrun.
   task case_overrun_config();
-    localparam real FAST_PERIOD = 1.0e9 / 95.0e6;
+    int held[2] = '{1, 9};
+    int free[2] = '{13, 4};
     longint unsigned base;
     longint unsigned now;
     longint unsigned b1;
     longint unsigned k1;
     longint unsigned target;
-    longint unsigned base_port[NP];
-    longint unsigned ahead;
+    longint unsigned epoch_at;
+    real period;
+    real next;
     bit skip[NC];
     bit [31:0] value;
-    int stopped;
+    bit [47:0] term;
     grd_cmd_words_t words;
 
-    // Channels 9, 11 and 13 on port 1 close the DLL through profile 1
+    // Channels 1 and 9 track the same satellite and close the DLL through profile 1, and the
+    // other two never dump within the run
     begin
       bit [31:0] profile[LOOP_PROFILE_WORDS];
       foreach (profile[w]) profile[w] = 0;
       profile[6] = 32'h0000_0001;
       write_profile(1, profile);
     end
-    for (int ch = 9; ch <= 13; ch += 2) begin
-      cfgs[ch].ctrl = CTRL_SCALAR;
-      cfgs[ch].loop[0] = 1;
+    foreach (held[k]) begin
+      cfgs[held[k]].ctrl = CTRL_SCALAR;
+      cfgs[held[k]].loop[0] = 1;
+      cfgs[held[k]].int_epochs = 1;
+    end
+    foreach (free[k]) begin
+      cfgs[free[k]].ctrl = CTRL_VECTOR;
+      cfgs[free[k]].int_epochs = 20;
+    end
+    for (int ch = 0; ch < NC; ch++) begin
+      skip[ch] = 1;
       write_shadow(ch, cfgs[ch]);
       cmds.shadow[ch] = to_shadow(cfgs[ch]);
     end
+    foreach (held[k]) skip[held[k]] = 0;
+    foreach (free[k]) skip[free[k]] = 0;
 
     begin_run(base);
-    for (int k = 0; k < 2; k++) begin
-      wait_samples(0, 100);
-      hold_reference(1000, FAST_PERIOD);
-    end
-    wait_samples(0, 10);
-    anchor_from_model();
-    ahead = fe.ports[1].w - fe.ports[0].w;
-    check(ahead > 400 && ahead < 560, $sformatf("testbench: port 1 is %0d samples ahead after the first holds", ahead));
-    for (int p = 0; p < NP; p++) base_port[p] = (anchor_w[p] + 3) & ~64'd3;
-    for (int ch = 0; ch < NC; ch++) begin
-      send_cmd(start_words(ch, base_port[cfgs[ch].port] + 800 + 4 * (37 * ch % 97) + 64 * ch, 0.0),
-               $sformatf("START channel %0d", ch));
-      cmds.running[ch] = 1;
+    foreach (held[k]) skip[held[k]] = 1;
+    start_channels(base, 64, skip);
+    foreach (held[k]) begin
+      send_cmd(start_words(held[k], base + 1000, 0.0), $sformatf("START channel %0d", held[k]));
+      cmds.running[held[k]] = 1;
     end
     meas_ring_setup(MEAS_BASE, MEAS_LOG2, 1);
     wr(REG_TB_CTRL, 32'h10);
-    b1 = (base_port[1] + 9000) >> 8;
+
+    // The tic's block follows a common epoch well inside its block
+    wait_index(base + 6000);
+    for (int p = 0; p < NP; p++) feed_upto(p, smp_edges[p]);
+    runners[held[0]].run(fe.ports, (fe.ports[1].w >> 8) - 2);
+    check(runners[held[0]].dumps.size() != 0, "testbench: channel 1 has no dump to take the epoch period from");
+    if (runners[held[0]].dumps.size() == 0) return;
+    period = real'(cfgs[held[0]].len) * 281474976710656.0 / real'(runners[held[0]].dumps[$].code_rate);
+    next = real'(runners[held[0]].dumps[$].index);
+    read_tb_now(now);
+    do begin
+      next += period;
+      epoch_at = longint'(next);
+    end while (epoch_at < now + 2000 || epoch_at % 256 < 40 || epoch_at % 256 > 216);
+    b1 = (epoch_at >> 8) + 1;
     k1 = 256 * b1 + 200;
     target = 256 * b1 + 160;
+    tic_at(k1);
+    plan.push_back(make_plan(k1, 1));
+
+    wait_index(256 * b1 - 64);
+    tb_top_meas.hold_loop_input(1);
 
     // Once port 1 has completed block b1 - 1, the loop term of the pass over b1 is known
     wait (smp_edges[1] > edge_of(1, 256 * b1 + 8));
     for (int p = 0; p < NP; p++) feed_upto(p, smp_edges[p]);
-    stopped = -1;
-    for (int ch = 9; ch <= 13 && stopped < 0; ch += 2) begin
-      bit [47:0] term;
-      term = loop_code_term(ch, b1);
-      if (term == 0 || !runners[ch].running || runners[ch].cmd_next < runners[ch].cmds.size()) continue;
-      words = make_cmd(OP_RATE, ch, target, 0, term[47] ? 48'h0 : 48'h7FFF_FFFF_FFFF, 0, 0, 0, 0, 4'b0000);
-      send_cmd(words, $sformatf("RATE with a code rate in use past half a chip before the tic on channel %0d", ch));
-      stopped = ch;
-    end
-    check(stopped >= 0, "testbench: no channel on port 1 with a loop code term for the CONFIG stop");
-    note($sformatf("channel %0d stops on the code rate at %0d in block %0d", stopped, target, b1));
-    tic_at(k1);
-    plan.push_back(make_plan(k1, 1));
+    term = loop_code_term(held[1], b1);
+    runners[held[0]].run(fe.ports, b1 - 1);
+    foreach (held[k])
+      check(runners[held[k]].dumps.size() != 0 && runners[held[k]].dumps[$].index >> 8 == b1 - 1,
+            $sformatf("testbench: channel %0d has no dump in block %0d", held[k], b1 - 1));
+    check(term != 0, $sformatf("testbench: channel %0d has no loop code term for the CONFIG stop", held[1]));
+    words = make_cmd(OP_RATE, held[1], target, 0, term[47] ? 48'h0 : 48'h7FFF_FFFF_FFFF, 0, 0, 0, 0, 4'b0000);
+    send_cmd(words, $sformatf("RATE with a code rate in use past half a chip before the tic on channel %0d", held[1]));
+    note($sformatf("channels %0d and %0d dump at %0d, the tic at %0d, channel %0d stops on the code rate at %0d",
+                   held[0], held[1], epoch_at, k1, held[1], target));
     wait_tic_count(1);
 
-    // Port 0 held at four samples before the end of the tic's block
-    wait (smp_edges[0] > edge_of(0, 256 * (b1 + 1) - 5));
-    hold_reference(1900, FAST_PERIOD);
-    for (int p = 0; p < NP; p++) feed_upto(p, smp_edges[p]);
-    ahead = fe.ports[1].w - 256 * (b1 + 4);
-    check(fe.ports[1].w >= 256 * (b1 + 4) + 48,
-          $sformatf("testbench: port 1 at %0d after the second hold, short of overrunning block %0d", fe.ports[1].w,
-                    b1));
-    note($sformatf("port 1 at %0d when its passes over block %0d may start, %0d past the overrun", fe.ports[1].w, b1,
-                   ahead));
-    for (int ch = 0; ch < NC; ch++) begin
-      runners[ch].run(fe.ports, b1 - 1);
-      if (cfgs[ch].port == 1 && runners[ch].running) begin
-        overrun_valid[ch] = 1;
-        overrun_block[ch] = b1;
-        runners[ch].stop_valid = 1;
-        runners[ch].stop_block = b1 - 1;
-        run_settle[ch].push_back(256 * b1);
-        cmds.running[ch] = 0;
-      end
+    // Released once port 1 has written past the overrun of the tic's block
+    wait (smp_edges[1] > edge_of(1, 256 * (b1 + 4) + 48));
+    tb_top_meas.hold_loop_input(0);
+    foreach (held[k]) begin
+      overrun_valid[held[k]] = 1;
+      overrun_block[held[k]] = b1;
+      runners[held[k]].stop_valid = 1;
+      runners[held[k]].stop_block = b1 - 1;
+      run_settle[held[k]].push_back(256 * b1);
+      cmds.running[held[k]] = 0;
     end
-    check(overrun_valid[stopped], $sformatf("testbench: channel %0d not running into block %0d", stopped, b1));
 
-    wait_index(256 * (b1 + 3));
-    for (int ch = 0; ch < NC; ch++)
-      if (overrun_valid[ch]) begin
-        rd(ch_reg(ch, REG_CH_STATE), value);
-        if (ch == stopped)
-          check(value[0] == 0 && value[3:1] == STOP_CONFIG,
-                $sformatf("channel %0d CH_STATE 0x%h, expected stopped with CONFIG", ch, value));
-        else
-          check(value[0] == 0 && value[3:1] == STOP_OVERRUN && value[10],
-                $sformatf("channel %0d CH_STATE 0x%h, expected stopped with OVERRUN", ch, value));
-      end
+    wait_index(256 * (b1 + 7));
+    rd(ch_reg(held[1], REG_CH_STATE), value);
+    check(value[0] == 0 && value[3:1] == STOP_CONFIG && !value[10],
+          $sformatf("channel %0d CH_STATE 0x%h, expected stopped with CONFIG", held[1], value));
+    rd(ch_reg(held[0], REG_CH_STATE), value);
+    check(value[0] == 0 && value[3:1] == STOP_OVERRUN && value[10],
+          $sformatf("channel %0d CH_STATE 0x%h, expected stopped with OVERRUN", held[0], value));
+    foreach (free[k]) begin
+      rd(ch_reg(free[k], REG_CH_STATE), value);
+      check(value[0] == 1 && !value[10], $sformatf("channel %0d CH_STATE 0x%h, expected running", free[k], value));
+    end
     rd(REG_IRQ_STATUS, value);
-    check(value[IRQ_OVERRUN], $sformatf("IRQ_OVERRUN not set (IRQ_STATUS 0x%h)", value));
-    fire_tic(256 * (b1 + 5) + 64, 1);
-    wait_index(256 * (b1 + 10));
+    check(value[IRQ_OVERRUN] && value[IRQ_CFG_ERROR],
+          $sformatf("IRQ_STATUS 0x%h, expected OVERRUN and CFG_ERROR", value));
+    fire_tic(256 * (b1 + 8) + 64, 1);
+    wait_index(256 * (b1 + 12));
     check_all();
   endtask
 

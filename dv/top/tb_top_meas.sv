@@ -57,6 +57,18 @@ module tb_top_meas;
   int              meas_burst_from = 0;
   bit [31:0]       meas_drops;
 
+  // The loop engine's dump input held on both sides of its handshake, so no dump is taken or lost
+  task automatic hold_loop_input(bit hold);
+    @(negedge clk);
+    if (hold) begin
+      force dut.u_gnss.u_loop.i_dump_valid = '0;
+      force dut.u_gnss.u_loop.o_dump_ready = '0;
+    end else begin
+      release dut.u_gnss.u_loop.i_dump_valid;
+      release dut.u_gnss.u_loop.o_dump_ready;
+    end
+  endtask
+
   `include "grd_meas_checks.svh"
   `include "grd_meas_cases.svh"
 
