@@ -30,6 +30,13 @@ reason. A test that is known to fail is listed here and in
        earlier reads were normally flagged already, but a word read after
        the re-alignment whose place the old index had overwritten is not
        flagged. No test reaches this case.
+   * - START below a port's come-up index
+     - ``top_port_drift_gap`` and ``top_port_drift_gap_large`` fail. A
+       START queued before its port's sample reset, whose target lies below
+       the index at which the port comes up, runs and dumps instead of
+       overrunning. It does so whether the port comes up past the end of the
+       target's block or inside it, and the scheduler's assertion that no
+       running channel is scheduled below the come-up index fires.
    * - Bump-jumping false-lock misses
      - ``make false-lock`` corrects 197 of 200 double-estimator and 196
        of 200 bump-jumping trials, which meets the 95% target in both
