@@ -20,13 +20,6 @@ reason. A test that is known to fail is listed here and in
        can then run through ``K`` with no record for that tic. A tic fired
        in the block of an open tic (after a write of ``TIC_NEXT``) is
        skipped, because a channel takes one snapshot per pass.
-   * - START below a port's come-up index
-     - ``top_port_drift_gap`` and ``top_port_drift_gap_large`` fail. A
-       START queued before its port's sample reset, whose target lies below
-       the index at which the port comes up, runs and dumps instead of
-       overrunning. It does so whether the port comes up past the end of the
-       target's block or inside it, and the scheduler's assertion that no
-       running channel is scheduled below the come-up index fires.
    * - Bump-jumping false-lock misses
      - ``make false-lock`` corrects 197 of 200 double-estimator and 196
        of 200 bump-jumping trials, which meets the 95% target in both

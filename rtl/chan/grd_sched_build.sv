@@ -201,11 +201,6 @@ module grd_sched_build
     cur_cfg_ver     = '0;
     cur_commit_tic  = '0;
     cur_up_index    = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (cur_shadow_port == PORT_W'(p)) begin
-        cur_up_index = i_up_index[p];
-      end
-    end
     for (int l = 0; l < CPE; l++) begin
       if (cur_r == LOCAL_W'(l)) begin
         cur_run         = i_run[l];
@@ -219,6 +214,14 @@ module grd_sched_build
         cur_upd_pend    = i_upd_pend[l];
         cur_cfg_ver     = i_cfg_ver[l];
         cur_commit_tic  = i_commit_tic[l];
+      end
+    end
+
+    // Come-up index of the port the START will read, after the shadow port
+    // is known
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (cur_shadow_port == PORT_W'(p)) begin
+        cur_up_index = i_up_index[p];
       end
     end
   end
