@@ -229,9 +229,8 @@ module grd_chan
   assign upd_local = LOCAL_W'(upd_ch >> ENG_SHIFT);
 
   // The write index in the first cycle a port shows up is one past the
-  // sample it came up with, so the come-up index is taken one below it. A
-  // port counts as settled once that index has been held for a few cycles,
-  // and not in the cycle of a port down.
+  // sample it came up with. A port counts as settled once that index has been
+  // held for a few cycles, and not in the cycle of a port down.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       up_index_r <= '0;
@@ -240,7 +239,7 @@ module grd_chan
       for (int p = 0; p < NUM_PORTS; p++) begin
         up_hist_r[p] <= {up_hist_r[p][UP_SETTLE-2:0], i_port_up[p]};
         if (i_port_up[p] && !up_hist_r[p][0]) begin
-          up_index_r[p] <= i_wr_index[p] - SMP_IDX_W'(1);
+          up_index_r[p] <= i_wr_index[p];
         end
       end
     end

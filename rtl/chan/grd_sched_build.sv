@@ -183,6 +183,7 @@ module grd_sched_build
   logic         [          1:0]                cur_cfg_ver;
   logic         [SMP_IDX_W-1:0]                cur_commit_tic;
   logic         [SMP_IDX_W-1:0]                cur_up_index;
+  logic         [          8:0]                target_next;
 
   assign lim_all = (MAX_PORTS * BLK_IDX_W)'(i_lim_blk);
 
@@ -312,7 +313,7 @@ module grd_sched_build
       queue_rd_r <= state_r == BUILD_DECIDE && decide_ok && head_in_block;
       queue_data_r <= queue_rd_r;
       if (queue_data_r) begin
-        hdr_unwritten_r   <= hdr_below_up_r || (hdr_at_up_r && i_queue_rdata.target[7:0] < sel_up_ofs_r);
+        hdr_unwritten_r   <= hdr_below_up_r || (hdr_at_up_r && target_next < {1'b0, sel_up_ofs_r});
         unwritten_ready_r <= 1'b1;
       end
       decided_r <= state_r == BUILD_DECIDE && decide_ok;
@@ -439,6 +440,11 @@ module grd_sched_build
     o_active_wdata.port = hdr_port_r;
   end
 
+  // The START's target against the come-up index. The index held is one past
+  // the come-up sample, so the target lies below that sample when the target
+  // plus one lies below the index held.
+  assign target_next  = {1'b0, i_queue_rdata.target[7:0]} + 9'd1;
+
   // Pass contents
   assign o_pass_valid = state_r == BUILD_READY && !taken_r;
 
@@ -495,7 +501,7 @@ module grd_sched_build
     else $error("%m: START pass offered before its come-up check");
   a_unwritten_exact: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pass_valid && hdr_start_r |->
-          o_pass.unwritten == (i_queue_rdata.target < {sel_up_blk_r, sel_up_ofs_r}))
+          o_pass.unwritten == (i_queue_rdata.target + 1'b1 < {sel_up_blk_r, sel_up_ofs_r}))
     else $error("%m: START below the come-up index not marked, or marked above it");
   a_run_above_up: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == BUILD_DECIDE && decide_ok && !decide_start &&
