@@ -7,7 +7,9 @@
 // (1 GHz against one sample per 10 ns) and after about 1.2 ms with array mode on (0.6 ns against
 // one round per sample of the other port), where a ratio near 50 saturates the third round of
 // runs instead of a fourth. A reset of the port's sample domain then discards the erased samples
-// still owed, which would take over 10 ms to write.
+// still owed, which would take over 10 ms to write. With array mode off the victim is the
+// reference, because the drift check would take any other port down long before a run could
+// saturate.
 module tb_top_array_fast;
   `include "grd_top_harness.svh"
   `include "grd_e2e.svh"
@@ -39,7 +41,7 @@ module tb_top_array_fast;
 
   // Sticky port flags and interrupts cleared
   task automatic clear_flags();
-    for (int p = 0; p < NP; p++) wr(port_reg(p, REG_PORT_STATUS), 32'h6);
+    for (int p = 0; p < NP; p++) wr(port_reg(p, REG_PORT_STATUS), 32'hE);
     wr(REG_IRQ_STATUS, 32'hFFFF);
   endtask
 
@@ -109,8 +111,9 @@ module tb_top_array_fast;
     end
   endtask
 
-  // Array mode off: the saturated run takes the victim down and straight back up, and the other
-  // port is untouched
+  // Array mode off, the victim the reference: the saturated run takes the victim down and straight
+  // back up. The erased samples move T far ahead of the other port, which the drift check takes
+  // down and brings back re-aligned again and again, and which drops nothing.
   task automatic fast_off_case();
     longint unsigned w0[NP];
     longint unsigned w1[NP];
@@ -124,7 +127,7 @@ module tb_top_array_fast;
     bit [31:0] restarts;
 
     smp_pause();
-    read_write_indexes(32'h0, w0);
+    read_write_indexes(32'(VICTIM), w0);
     for (int p = 0; p < NP; p++) e0[p] = smp_edges[p];
     read_counts(down0, drop0);
     clear_flags();
@@ -136,14 +139,14 @@ module tb_top_array_fast;
     wait_change(port_reg(VICTIM, REG_DOWN_COUNT), down0[VICTIM], SATURATE_CYCLES, "array off", restarts);
     repeat (200) @(posedge clk);
     rd(port_reg(VICTIM, REG_PORT_STATUS), value);
-    check(value[0], $sformatf("array off: victim PORT_STATUS 0x%h after the restart", value));
+    check(value[0] && !value[3], $sformatf("array off: victim PORT_STATUS 0x%h after the restart", value));
     fast_off();
     reset_ports(NP'(1) << VICTIM, 80);
     wait_port_up(VICTIM);
     wait_samples(OTHER, 300);
 
     smp_pause();
-    read_write_indexes(32'h0, w1);
+    read_write_indexes(32'(VICTIM), w1);
     for (int p = 0; p < NP; p++) e1[p] = smp_edges[p];
     read_counts(down1, drop1);
     note($sformatf("array off: victim DOWN_COUNT %0d to %0d, DROP_COUNT %0d to %0d", down0[VICTIM],
@@ -154,16 +157,15 @@ module tb_top_array_fast;
     check(drop1[VICTIM] - drop0[VICTIM] >= RUN_SATURATED,
           $sformatf("array off: victim counted %0d drops", drop1[VICTIM] - drop0[VICTIM]));
     rd(port_reg(VICTIM, REG_PORT_STATUS), value);
-    check(value[2:0] == 3'b111,
+    check(value[3:0] == 4'h7,
           $sformatf("array off: victim PORT_STATUS 0x%h, expected up, overflow and discontinuity", value));
-    check(down1[OTHER] == down0[OTHER] && drop1[OTHER] == drop0[OTHER],
+    note($sformatf("array off: port %0d DOWN_COUNT %0d to %0d", OTHER, down0[OTHER], down1[OTHER]));
+    check(down1[OTHER] > down0[OTHER] && drop1[OTHER] == drop0[OTHER],
           $sformatf("array off: port %0d DOWN_COUNT %0d to %0d, DROP_COUNT %0d to %0d", OTHER, down0[OTHER],
                     down1[OTHER], drop0[OTHER], drop1[OTHER]));
-    check(w1[OTHER] - w0[OTHER] == e1[OTHER] - e0[OTHER],
-          $sformatf("array off: port %0d W advanced %0d over %0d edges", OTHER, w1[OTHER] - w0[OTHER],
-                    e1[OTHER] - e0[OTHER]));
     rd(port_reg(OTHER, REG_PORT_STATUS), value);
-    check(value[2:0] == 3'b001, $sformatf("array off: port %0d PORT_STATUS 0x%h", OTHER, value));
+    check(value[3:0] == 4'hD, $sformatf("array off: port %0d PORT_STATUS 0x%h, expected up, discontinuity and drift",
+                                        OTHER, value));
     check_aligned(OTHER, w1[OTHER], VICTIM, w1[VICTIM], "array off, after the reset");
     smp_resume();
     check_irq(IRQ_PORT_DOWN, 1, "array off");

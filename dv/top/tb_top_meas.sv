@@ -46,6 +46,8 @@ module tb_top_meas;
   // The channel's STOP in its runner stands for its port going down
   bit              port_stopped[NC];
   bit              consuming = 1;
+  // Port models fed in time order with the drift rule
+  bit              ordered_feed = 0;
   bit              consumer_running = 0;
   string           test_case;
   // Ring 1 error: AW number of the failing burst (-1 for none) and the cycle ENABLE was set again
@@ -54,6 +56,18 @@ module tb_top_meas;
   // Bursts logged before a core reset belong to the old ring
   int              meas_burst_from = 0;
   bit [31:0]       meas_drops;
+
+  // The loop engine's dump input held on both sides of its handshake, so no dump is taken or lost
+  task automatic hold_loop_input(bit hold);
+    @(negedge clk);
+    if (hold) begin
+      force dut.u_gnss.u_loop.i_dump_valid = '0;
+      force dut.u_gnss.u_loop.o_dump_ready = '0;
+    end else begin
+      release dut.u_gnss.u_loop.i_dump_valid;
+      release dut.u_gnss.u_loop.o_dump_ready;
+    end
+  endtask
 
   `include "grd_meas_checks.svh"
   `include "grd_meas_cases.svh"
