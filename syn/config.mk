@@ -46,6 +46,13 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# grd_chan's context macros are placed in one column at the die edge, and with
+# a 2 um halo the nets between them could not reach the core (global routing
+# overflowed at 40% and 35% utilization). A 5 um halo leaves them the tracks.
+ifeq ($(UNIT),grd_chan)
+export MACRO_PLACE_HALO = 5 5
+endif
+
 # Units have thousands of ports on a small die, so pins take every track
 export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
 
