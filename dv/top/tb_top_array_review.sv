@@ -404,7 +404,16 @@ module tb_top_array_review;
     for (int j = 0; j < NP; j++) begin
       int erased;
       erased = 0;
-      foreach (fe.ports[j].written[n]) erased += int'(fe.ports[j].written[n].sample.erased);
+      // The lanes below a come-up index in its word are erased by the come-up, not by the drops
+      foreach (fe.ports[j].written[n]) begin
+        bit fill;
+        fill = 0;
+        foreach (fe.ports[j].up_index[u])
+          if (fe.ports[j].written[n].index < fe.ports[j].up_index[u] &&
+              fe.ports[j].written[n].index >= (fe.ports[j].up_index[u] & ~64'(WORD_SAMPLES - 1)))
+            fill = 1;
+        if (!fill) erased += int'(fe.ports[j].written[n].sample.erased);
+      end
       check(erased == DROPS, $sformatf("overflow: the model erased %0d samples of beam %0d", erased, j));
     end
     smp_resume();
