@@ -209,6 +209,21 @@ module grd_sbuf_port
   assign o_drift    = off_r && check;
   assign o_mark_blk = mark_blk_r;
 
+  // Port downs not yet answered by a re-aligned sample. A port down reaches
+  // the buffer ahead of the samples still in the ingest pipeline, so after a
+  // run of restarts the last re-aligned samples arrive with the port up again.
+  logic [3:0] down_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      down_open_r <= '0;
+    end else if (i_port_down && !(i_wr_sel && i_wr_realign)) begin
+      down_open_r <= down_open_r + 4'd1;
+    end else if (!i_port_down && i_wr_sel && i_wr_realign && down_open_r != '0) begin
+      down_open_r <= down_open_r - 4'd1;
+    end
+  end
+
   // Write index checks
   // verilog_format: off
   a_index_step: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -236,8 +251,11 @@ module grd_sbuf_port
       i_port_down |=> !up_r)
     else $error("%m: port up right after going down");
   a_realign_from_down: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_sel && i_wr_realign |-> !up_r)
-    else $error("%m: re-aligned sample written while the port is up");
+      i_wr_sel && i_wr_realign |-> !up_r || down_open_r != '0)
+    else $error("%m: re-aligned sample written while the port is up with no port down open");
+  a_down_open_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_port_down |-> down_open_r != '1)
+    else $error("%m: too many port downs ahead of their re-aligned samples");
   a_drift_bounded: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       check && ($signed(w_r - i_time) > DRIFT_MAX || $signed(w_r - i_time) < DRIFT_MIN)
       |-> ##[0:PORT_DRIFT_CYCLES] (!up_r || !i_check_en))
