@@ -210,9 +210,23 @@ module grd_sbuf_port
   assign o_mark_blk = mark_blk_r;
 
   // Port downs not yet answered by a re-aligned sample. A port down reaches
-  // the buffer ahead of the samples still in the ingest pipeline, so after a
-  // run of restarts the last re-aligned samples arrive with the port up again.
+  // the buffer up to DOWN_LEAD cycles ahead of the samples still in the ingest
+  // pipeline, so after a run of restarts the last re-aligned samples arrive
+  // with the port up again.
+  localparam int DOWN_LEAD = 3 + NOTCHES * NOTCH_LAT;
+
   logic [3:0] down_open_r;
+  logic [3:0] down_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      down_age_r <= '1;
+    end else if (i_port_down) begin
+      down_age_r <= '0;
+    end else if (down_age_r != '1) begin
+      down_age_r <= down_age_r + 4'd1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -251,8 +265,8 @@ module grd_sbuf_port
       i_port_down |=> !up_r)
     else $error("%m: port up right after going down");
   a_realign_from_down: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_sel && i_wr_realign |-> !up_r || down_open_r != '0)
-    else $error("%m: re-aligned sample written while the port is up with no port down open");
+      i_wr_sel && i_wr_realign |-> !up_r || (down_open_r != '0 && 32'(down_age_r) < DOWN_LEAD))
+    else $error("%m: re-aligned sample written while the port is up with no recent port down open");
   a_down_open_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_port_down |-> down_open_r != '1)
     else $error("%m: too many port downs ahead of their re-aligned samples");
