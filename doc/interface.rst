@@ -1734,7 +1734,11 @@ Steps per dump
    peak lies between the taps of one side, where a ray can make the prompt
    larger than each of them. A tap whose sign is opposite to the prompt's
    counts by its size, because the side lobes of a BOC correlation and the
-   main peak seen from a side lobe have the opposite sign.
+   main peak seen from a side lobe have the opposite sign. In ``TRACK_DE``
+   each side has one tap, so an ``FL_SKEW`` at or above ``FL_RATIO`` adds
+   nothing. For BOCs(1,1) with the placements above we use ``FL_RATIO`` 48
+   and ``FL_SKEW`` 0 in ``TRACK_DE``, and ``FL_RATIO`` 56 and ``FL_SKEW`` 48
+   in ``TRACK_BJ``.
 
    Each side has its own counter, ``FLC_E`` for the early side and ``FLC_L``
    for the late side, incremented on a hit of its side (up to 255) and
@@ -1759,13 +1763,14 @@ Steps per dump
       * - ``TRACK_DE``
         - by the monitor
         - by the monitor
-        - neither side hits, and ``|delta_14| < 2^12`` (step 9)
+        - neither side hits, ``CL`` is set (step 4) and
+          ``|delta_14| < 2^12`` (step 9)
       * - ``TRACK_BJ``
         - step 12 makes a jump, or by the monitor
         - step 12 makes a jump, or ``BJ_THR`` is not 0 and either jump
           counter after step 12 is at least ``(BJ_THR + 1) >> 1``, or by the
           monitor
-        - neither side hits
+        - neither side hits and ``CL`` is set
       * - ``TRACK_CONV``
         - never
         - never
@@ -1818,24 +1823,32 @@ Steps per dump
    sides of a true lock unlike too, and ``FL_SKEW`` must lie between the
    two. Without noise this holds for BOCs(1,1) in ``TRACK_BJ`` with taps 1
    to 6 moved in code and subcarrier together, one eighth, one half and one
-   chip out, ``FL_RATIO`` of 52 and ``FL_SKEW`` of 48, under
-   one static second path of relative amplitude +0.5 or -0.5 at any delay
-   from 0.1 to 1.0 chip. Every stable point of the code loop 0.25 chip or
-   more off then hits on one side, and the point near the true delay hits on
-   neither. The side sums differ by at most 0.68 ``P2`` at a true lock and
-   by at least 0.80 ``P2`` at a false one.
+   chip out, ``FL_RATIO`` of 56 and ``FL_SKEW`` of 48, under one static
+   second path of relative amplitude +0.5 or -0.5 at any delay from 0.1 to
+   1.0 chip. Every stable point of the code loop 0.25 chip or more off then
+   hits on one side, and the point near the true delay hits on neither. At
+   a true lock no single tap exceeds 0.78 ``P2`` and the side sums differ by
+   at most 0.68 ``P2``, while every false point has a tap above 0.88 ``P2``
+   or side sums at least 0.80 ``P2`` apart. ``TRACK_DE`` has no such sweep.
 
    With noise a dump decides by chance, and the flag rests on the drift of
    ``AC``. A dump at a wrong lock that wins with a probability ``w`` below
    one half sets ``AV`` with a probability of about
    ``(w / (1 - w))^(4 CONFIRM)`` each time ``AC`` starts again from 0, so a
-   larger ``CONFIRM`` buys safety with confirmation time. A true lock must
-   win on more than half of its dumps to confirm at all, which a weak signal
+   larger ``CONFIRM`` buys safety with confirmation time. A lock a chip or
+   more off holds almost none of the direct path in its prompt, and its
+   ratios are then mostly noise, so its dumps win about half the time. Code
+   lock keeps such dumps from confirming, which needs ``CL_OFF`` above the
+   C/N0 that the channel reads at such a lock and ``CL_ON`` below what it
+   reads at a true one. For a direct path at 40 dB-Hz and one ray of half
+   its amplitude we use ``CL_ON`` 34 and ``CL_OFF`` 32 with ``CN0_LOG2`` 4.
+   A true lock must win on more than half of
+   its dumps, and hold code lock, to confirm at all, which a weak signal
    under a strong ray may not do. The rule gives no guarantee where a ray is
    stronger than half the direct path, where several rays add, or where the
    composite peak itself moves half a sub-chip or more from the direct path.
-   A channel that has lost the signal, where every tap is noise, makes both
-   sides hit often and never confirms.
+   A channel that has lost the signal, where every tap is noise, loses code
+   lock and never confirms.
 
    In ``TRACK_DE`` the taps alone let one wrong state through. After a start
    about a sub-chip off in code and subcarrier together, the SLL can hold a

@@ -560,7 +560,9 @@ module grd_loop_lock
       side_detect = side_on && flc_max_d >= profile_d.fl_thr && !commit_d && !i_correction
           && !i_jump;
       side_suspect = side_on && 9'(flc_max_d) >= half_thr;
-      side_win = !(hit_early_d || hit_late_d);
+      // Only a dump with code lock wins, because the in-phase ratios of a
+      // weak prompt are mostly noise.
+      side_win = !(hit_early_d || hit_late_d) && cl_r;
       if (track_d == TRACK_DE) begin
         next.flc_e = flc_early_d;
         next.flc_l = flc_late_d;
@@ -742,8 +744,8 @@ module grd_loop_lock
 
   a_bj_win_both_sides: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $past(i_decide) && out_r.beat[BEAT_WIN] && track_d != TRACK_CONV |->
-        !hit_early_d && !hit_late_d)
-    else $error("%m: dump won with a hit on one side of the monitor");
+        !hit_early_d && !hit_late_d && out_r.state.cl)
+    else $error("%m: dump won with a hit on one side of the monitor or without code lock");
 
   a_skew_off: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       step_r[5] && fl_skew_r == '0 |-> hit_early_r == (tap_hit_r[0] || tap_hit_r[2])
