@@ -20,15 +20,24 @@ reason. A test that is known to fail is listed here and in
        can then run through ``K`` with no record for that tic. A tic fired
        in the block of an open tic (after a write of ``TIC_NEXT``) is
        skipped, because a channel takes one snapshot per pass.
-   * - False-lock recovery with the comparison of the sides
-     - ``make false-lock`` has not been run on the monitor that compares the
-       two sides of the prompt (``FL_SKEW``), so the recovery share of both
-       modes and the flag check on the trials are not measured for it. The
-       separation of true and false locks in the specification (Lock
-       supervisor, step 7) was found without noise for the bump-jumping
-       layout only. The double-estimator layout, with side taps 0.8 chip out
-       and taps 3 and 4 outside the monitor, has no such sweep, and its
-       recovery rests on the trials alone.
+   * - False-lock recovery target
+     - ``make false-lock`` corrects 173 of 200 double-estimator trials
+       (86.5%) and 187 of 200 bump-jumping trials (93.5%) within 200
+       updates on seed 1, which misses the 95% target in both modes, so
+       ``false_lock`` fails. No dump of either mode has the flag set half a
+       sub-chip or more off. In the double estimator 24 of the 40 trials
+       under -0.5 at 0.75 chip miss. There only taps 5 and 6 form the sides,
+       and the second path makes the sides of a true lock unlike enough that
+       ``FL_SKEW`` 24 often keeps it from confirming within 200 updates. A
+       larger ``FL_SKEW`` or none recovers about 95% of the trials on seeds
+       2 to 7, but lets the flag stand on some seeds on a lock about 1.1
+       chip off under +0.5 at 0.6 chip (and once 0.62 chip off under -0.5
+       at 0.75 chip), and a smaller ``FL_RATIO`` costs more true locks than
+       it saves. The separation of true and false locks in the
+       specification (Lock supervisor, step 7) was found without noise for
+       the bump-jumping layout only. Most bump-jumping misses lie under
+       +0.5 at 0.6 and 0.7 chip, where every monitor tap sees mostly noise
+       from a start about 0.7 chip off and the re-jumps come late.
    * - Ambiguity-valid flag
      - The flag is watched in ``TRACK_DE`` and ``TRACK_BJ`` only while
        ``FL_THR`` is not 0, so software that turns the false-lock monitor

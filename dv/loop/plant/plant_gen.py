@@ -204,10 +204,11 @@ FOUR_POINT_TAPS = [(0, 0), (64, 64), (64, -64), (-64, 64), (-64, -64), (208, 416
 FOUR_POINT = 1 << 5
 
 # Static one-path multipath of "Advanced Receiver Design for Modernised GNSS
-# Signals", sections 5.5 and 6.9: relative amplitude +0.5 at the delays in
-# chips where the DET code loop locks falsely from a large initial error
-FALSE_LOCK_PATHS = (0.45, 0.6, 0.7)
-FALSE_LOCK_AMP = 0.5
+# Signals", sections 5.5, 5.5.2 and 6.9, as relative amplitude and delay in
+# chips: the delays where the DET code loop locks falsely from a large initial
+# error, then the cases where the bump-jumping channel does. The amplitude of
+# -0.5 is a second path in anti-phase. The trials take the cases in turn.
+FALSE_LOCK_PATHS = ((0.5, 0.45), (0.5, 0.6), (0.5, 0.7), (0.5, 0.85), (-0.5, 0.75))
 FALSE_LOCK_CN0 = 40.0
 FALSE_LOCK_TRIALS = 200
 FALSE_LOCK_UPDATES = 400
@@ -227,6 +228,11 @@ FL_CONFIRM = 5
 FL_RJ_LIMIT = 8
 FL_ALPHA = 1311
 BJ_THR = 11
+# FL_RATIO and FL_SKEW of the trials in each mode. Bump-jumping takes the
+# specification's values for its layout. In the double estimator, where only
+# taps 5 and 6 form the sides, FL_SKEW 24 was the setting tried on seeds 2 to 7
+# that kept the flag off every wrong lock.
+FL_MONITOR = {TRACK_DE: (FL_RATIO, 24), TRACK_BJ: (52, 48)}
 PROFILE_FIELDS = ("KP1", "KP2", "KP3", "KF0", "KF1", "KF2", "KD1", "KD2", "KS1", "KS2")
 
 
@@ -425,8 +431,9 @@ def build_false_lock(out_dir, seed, trials, four_point=False):
                       f"{', four-point' if four_point else ''}): slopes {code_slope:.4f} "
                       f"per chip, {sc_slope:.4f} per sub-chip")
     loop1 = (AID_SHIFT << 16) | AID_CODE
-    loop3 = FL_RATIO
     for track in tracks:
+        ratio_word, skew = FL_MONITOR[track]
+        loop3 = (skew << 16) | ratio_word
         taps = tap_table[track]
         factor = noise_factor(tap_covariance(kind, [(code / 256, sc / 256) for code, sc in taps]))
         chol = " ".join(f"{factor[i, j]:.17g}" for i in range(8) for j in range(i + 1))
@@ -434,14 +441,15 @@ def build_false_lock(out_dir, seed, trials, four_point=False):
         for trial in range(trials):
             case_id = trial + (0 if track == TRACK_DE else trials)
             rng = np.random.default_rng([seed, trial])
-            delay = FALSE_LOCK_PATHS[trial % len(FALSE_LOCK_PATHS)]
+            amp, delay = FALSE_LOCK_PATHS[trial % len(FALSE_LOCK_PATHS)]
+            path = f"{'p' if amp > 0 else 'm'}{round(delay * 100):03d}"
             error = rng.uniform(0.5, 1.0) * rng.choice((-1.0, 1.0))
             phase0 = rng.uniform(0, 1)
             case_seed = int(rng.integers(1, 2 ** 62))
             ch = case_id % FALSE_LOCK_CHANNELS
-            lines.append(f"case {case_id} {label}_mp{round(delay * 100):03d}_{trial:03d} {KINDS.index(kind)} {ratio} "
+            lines.append(f"case {case_id} {label}_{path}_{trial:03d} {KINDS.index(kind)} {ratio} "
                          f"{track} {loop0[track]} {loop1} {FALSE_LOCK_CN0:.17g} {case_seed} 0 0 0 0 {phase0:.17g} "
-                         f"{error:.17g} {delay:.17g} {FALSE_LOCK_AMP:.17g} 0 0 0 {FALSE_LOCK_UPDATES} {ch} 0 {loop3:x}")
+                         f"{error:.17g} {delay:.17g} {amp:.17g} 0 0 0 {FALSE_LOCK_UPDATES} {ch} 0 {loop3:x}")
             lines.append(f"taps {case_id} " + " ".join(f"{code} {sc}" for code, sc in taps))
             lines.append(f"chol {case_id} 0 {chol}")
     lines.append("end")
