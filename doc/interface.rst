@@ -1736,9 +1736,10 @@ Steps per dump
    counts by its size, because the side lobes of a BOC correlation and the
    main peak seen from a side lobe have the opposite sign. In ``TRACK_DE``
    each side has one tap, so an ``FL_SKEW`` at or above ``FL_RATIO`` adds
-   nothing. For BOCs(1,1) with the placements above we use ``FL_RATIO`` 48
-   and ``FL_SKEW`` 0 in ``TRACK_DE``, and ``FL_RATIO`` 56 and ``FL_SKEW`` 48
-   in ``TRACK_BJ``.
+   nothing. For BOCs(1,1) with the placements above we use ``FL_RATIO`` 48,
+   ``FL_SKEW`` 0 and ``FL_THR`` 12 in ``TRACK_DE``, and ``FL_RATIO`` 56,
+   ``FL_SKEW`` 48 and ``FL_THR`` 16 in ``TRACK_BJ``, both with ``CONFIRM`` 5
+   and the code-lock settings of step 7.
 
    Each side has its own counter, ``FLC_E`` for the early side and ``FLC_L``
    for the late side, incremented on a hit of its side (up to 255) and
