@@ -484,11 +484,13 @@ GNSS Signals", section 5.5.2). Each side has its own hit counter, and a
 detected false lock forces a re-jump towards the side with more hits.
 Repeated failed re-jumps or a loss of lock end the channel with reason
 ``LOCK`` and raise a reacquisition request. The ambiguity-valid flag needs
-positive evidence: neither side may hit on a programmed number of dumps more
-than not, with no jump, correction or suspicion in between, because a range
-one subcarrier cycle wrong must never be taken for a good one. The
-specification states the multipath under which this evidence separates true
-from false locks. Without the side taps the flag is never set in
+positive evidence: neither side may hit, with code lock held, on a
+programmed number of dumps more than not, with no jump, correction or
+suspicion in between, because a range one subcarrier cycle wrong must never
+be taken for a good one. Code lock matters at a lock a chip or more off,
+where the prompt holds almost none of the direct path and the side ratios
+are mostly noise. The specification states the multipath under which this
+evidence separates true from false locks. Without the side taps the flag is never set in
 double-estimator and bump-jumping modes. The
 symbol search slips the overlay only on sign changes inside two different
 symbols, so one wrong sign at the right alignment does not throw it off.

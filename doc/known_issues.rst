@@ -38,6 +38,18 @@ reason. A test that is known to fail is listed here and in
        the bump-jumping layout only. Most bump-jumping misses lie under
        +0.5 at 0.6 and 0.7 chip, where every monitor tap sees mostly noise
        from a start about 0.7 chip off and the re-jumps come late.
+   * - Code lock and the ambiguity-valid flag
+     - In ``TRACK_DE`` a lock about 1.1 chip off under +0.5 at 0.6 chip
+       wins about half of its dumps, because its prompt holds almost none
+       of the direct path. Only code lock keeps it from confirming, so the
+       flag is safe there only while ``CL_OFF`` lies above the C/N0 read at
+       such a lock. With ``CL_ON`` and ``CL_OFF`` of 0, as in the present
+       false-lock trials, the flag was set 1.08 chip off on one trial of
+       seed 1 with ``FL_SKEW`` 0. The thresholds depend on the signal
+       level, so a weaker direct path than the host assumed (35 dB-Hz
+       against settings for 40) leaves true locks without code lock and
+       without the flag. ``make false-lock`` does not yet run the trials
+       with code-lock thresholds.
    * - Ambiguity-valid flag
      - The flag is watched in ``TRACK_DE`` and ``TRACK_BJ`` only while
        ``FL_THR`` is not 0, so software that turns the false-lock monitor
