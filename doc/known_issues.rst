@@ -44,8 +44,8 @@ reason. A test that is known to fail is listed here and in
        of the direct path. Only code lock keeps it from confirming, so the
        flag is safe there only while ``CL_OFF`` lies above the C/N0 read at
        such a lock. With ``CL_ON`` and ``CL_OFF`` of 0, as in the present
-       false-lock trials, the flag was set 1.08 chip off on one trial of
-       seed 1 with ``FL_SKEW`` 0. The thresholds depend on the signal
+       false-lock trials, this is the lock on which the row above finds the
+       flag with ``FL_SKEW`` 0. The thresholds depend on the signal
        level, so a weaker direct path than the host assumed (35 dB-Hz
        against settings for 40) leaves true locks without code lock and
        without the flag. ``make false-lock`` does not yet run the trials
