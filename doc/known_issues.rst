@@ -50,6 +50,15 @@ reason. A test that is known to fail is listed here and in
        against settings for 40) leaves true locks without code lock and
        without the flag. ``make false-lock`` does not yet run the trials
        with code-lock thresholds.
+   * - Model behind the code-lock term of a win
+     - The specification lets a dump of ``TRACK_DE`` or ``TRACK_BJ`` win
+       only while ``CL`` is set (Lock supervisor, step 5), and the model
+       does not have that term yet. Wherever a test sets ``CL_ON`` above 0
+       and a dump without code lock would otherwise win, the model expects
+       flag bit 5 and ``AC`` one higher, so ``loop_random``,
+       ``loop_directed``, ``loop_lock`` and ``lock_random`` fail on the lock
+       beat. The trials of ``make false-lock`` and ``make loop-accuracy``
+       keep ``CL_ON`` at 0, where code lock is always held, and match.
    * - Ambiguity-valid flag
      - The flag is watched in ``TRACK_DE`` and ``TRACK_BJ`` only while
        ``FL_THR`` is not 0, so software that turns the false-lock monitor
