@@ -55,9 +55,9 @@ reason. A test that is known to fail is listed here and in
        only while ``CL`` is set (Lock supervisor, step 5), and the model
        does not have that term yet. Wherever a test sets ``CL_ON`` above 0
        and a dump without code lock would otherwise win, the model expects
-       flag bit 5 and ``AC`` one higher, so ``loop_random``,
-       ``loop_directed``, ``loop_lock`` and ``lock_random`` fail on the lock
-       beat. The trials of ``make false-lock`` and ``make loop-accuracy``
+       flag bit 5 and ``AC`` one higher, so every test of ``tb_loop``
+       (``loop_*``) and ``lock_random`` fail on the lock beat. The top-level
+       tests were not run against this. The trials of ``make false-lock`` and ``make loop-accuracy``
        keep ``CL_ON`` at 0, where code lock is always held, and match.
    * - Ambiguity-valid flag
      - The flag is watched in ``TRACK_DE`` and ``TRACK_BJ`` only while
