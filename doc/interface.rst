@@ -1829,8 +1829,8 @@ Steps per dump
    1.0 chip. Every stable point of the code loop 0.25 chip or more off then
    hits on one side, and the point near the true delay hits on neither. At
    a true lock no single tap exceeds 0.78 ``P2`` and the side sums differ by
-   at most 0.68 ``P2``, while every false point has a tap above 0.88 ``P2``
-   or side sums at least 0.80 ``P2`` apart. ``TRACK_DE`` has no such sweep.
+   at most 0.68 ``P2``, while at every false point they differ by at least
+   0.80 ``P2``. ``TRACK_DE`` has no such sweep.
 
    With noise a dump decides by chance, and the flag rests on the drift of
    ``AC``. A dump at a wrong lock that wins with a probability ``w`` below
