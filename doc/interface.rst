@@ -1848,8 +1848,9 @@ Steps per dump
    under a strong ray may not do. The rule gives no guarantee where a ray is
    stronger than half the direct path, where several rays add, or where the
    composite peak itself moves half a sub-chip or more from the direct path.
-   A channel that has lost the signal, where every tap is noise, loses code
-   lock and never confirms.
+   A channel that has lost the signal, where every tap is noise, makes both
+   sides hit often, and with the code-lock thresholds above it also loses
+   code lock, so it never confirms.
 
    In ``TRACK_DE`` the taps alone let one wrong state through. After a start
    about a sub-chip off in code and subcarrier together, the SLL can hold a
