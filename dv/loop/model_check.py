@@ -138,7 +138,7 @@ def lock(p, d, st, t, ns, e_p, correction, jump, bj_thr, handed_over, delta_14):
         side = 5 if st.flc_e >= st.flc_l else 6
         side_detect = fl_thr != 0 and m >= fl_thr and not d["commit"] and not correction and not jump
         side_suspect = fl_thr != 0 and m >= (fl_thr + 1) >> 1
-        won = not (hit_e or hit_l)
+        won = not (hit_e or hit_l) and st.cl == 1
         if track == 1:
             detected, suspect = side_detect, side_suspect
             won = won and -4096 < delta_14 < 4096

@@ -361,7 +361,7 @@ class grd_lock_model;
       side_detected = fl_thr != 0 && flc_max >= fl_thr && !commit && !lo.correction && !lo.jump;
       side_suspect = fl_thr != 0 && flc_max >= ((fl_thr + 1) >> 1);
       side = (s.flc_e >= s.flc_l) ? 5 : 6;
-      win = !hit_early && !hit_late;
+      win = !hit_early && !hit_late && s.cl;
     end else begin
       s.flc_e = 0;
       s.flc_l = 0;
