@@ -215,24 +215,23 @@ FALSE_LOCK_UPDATES = 400
 FALSE_LOCK_CHANNELS = 96
 
 # Settings of the false-lock trials: DLL and SLL bandwidths in Hz, the
-# DLL-to-SLL correction, the lock supervisor's monitor and the BJ threshold.
-# The DLL is wider than the reference's 1 Hz so that it pulls in from a
-# quarter chip or more within the 200 updates, and the SLL is wider than the
-# accuracy cases' so that it settles within them after a correction. The
-# monitor settings were tuned on seeds 2 to 7, not on the measured seed.
+# DLL-to-SLL correction, the lock supervisor and the BJ threshold. The DLL is
+# wider than the reference's 1 Hz so that it pulls in from a quarter chip or
+# more within the 200 updates, and the SLL is wider than the accuracy cases'
+# so that it settles within them after a correction. The monitor and code-lock
+# settings are the specification's for BOCs(1,1) at 40 dB-Hz with 1 ms dumps.
 FL_CODE_BW = 10.0
 FL_SC_BW = 6.0
-FL_RATIO = 48
-FL_THR = 16
 FL_CONFIRM = 5
 FL_RJ_LIMIT = 8
 FL_ALPHA = 1311
 BJ_THR = 11
-# FL_RATIO and FL_SKEW of the trials in each mode. Bump-jumping takes the
-# specification's values for its layout. In the double estimator, where only
-# taps 5 and 6 form the sides, FL_SKEW 24 was the setting tried on seeds 2 to 7
-# that kept the flag off every wrong lock.
-FL_MONITOR = {TRACK_DE: (FL_RATIO, 24), TRACK_BJ: (52, 48)}
+FL_CN0_LOG2 = 4
+FL_CN0_OFS = 300
+FL_CL_ON = 34
+FL_CL_OFF = 32
+# FL_RATIO, FL_SKEW and FL_THR of each mode
+FL_MONITOR = {TRACK_DE: (48, 0, 12), TRACK_BJ: (56, 48, 16)}
 PROFILE_FIELDS = ("KP1", "KP2", "KP3", "KF0", "KF1", "KF2", "KD1", "KD2", "KS1", "KS2")
 
 
@@ -354,11 +353,12 @@ def build(out_dir, seed, updates, warmup):
         gains, code_slope, sc_slope = profile(*key, tables[c["kind"]])
         words = [gain_word(gains[f]) for f in PROFILE_FIELDS]
         fields = [((e & 0x1F) << 16) | (m & 0xFFFF) for m, e in words]
-        # The double estimator's side taps watch the ambiguity as in the false-lock trials, with no
-        # stop on re-jumps, so that the flag check of every dump covers these cases too
+        # The double estimator's side taps watch the ambiguity with the false-lock trials' monitor,
+        # with no stop on re-jumps and no code-lock thresholds, so that the flag check of every
+        # dump covers these cases too
         de = key[1] == TRACK_DE
         lock0 = FL_CONFIRM << 24 if de else 0
-        lock1 = FL_THR << 16 if de else 0
+        lock1 = FL_MONITOR[TRACK_DE][2] << 16 if de else 0
         fields += [(FLL_COUNT << 16) | FLL_THR, (BETA << 16) | ALPHA, (STEP_LOG2 << 16) | NARROW, 0, lock0, lock1]
         profiles[key] = len(profiles)
         lines.append(f"profile {profiles[key]} " + " ".join(f"{w:08x}" for w in fields))
@@ -382,7 +382,7 @@ def build(out_dir, seed, updates, warmup):
                      f"{c['cn0']:.17g} {case_seed} {c['doppler'] + c['cmd_error']:.17g} {c['doppler']:.17g} "
                      f"{c['rate']:.17g} 0 {phase0:.17g} {code_err0:.17g} {c['mp_delay']:.17g} "
                      f"{c['mp_amp']:.17g} 0 {int(c['accuracy'])} {warmup} {updates} {ch} 0 "
-                     f"{FL_RATIO if c['track'] == TRACK_DE else 0:x}")
+                     f"{FL_MONITOR[TRACK_DE][0] if c['track'] == TRACK_DE else 0:x}")
         lines.append(f"taps {ch} " + " ".join(f"{code} {sc}" for code, sc in taps))
 
         # Noise factor of the tap table, and of each spacing that adaptive spacing can reach
@@ -422,8 +422,8 @@ def build_false_lock(out_dir, seed, trials, four_point=False):
                                               four_point)
         words = [gain_word(gains[f]) for f in PROFILE_FIELDS]
         fields = [((e & 0x1F) << 16) | (m & 0xFFFF) for m, e in words]
-        lock0 = FL_CONFIRM << 24
-        lock1 = (FL_RJ_LIMIT << 24) | (FL_THR << 16)
+        lock0 = (FL_CONFIRM << 24) | FL_CN0_LOG2
+        lock1 = (FL_RJ_LIMIT << 24) | (FL_MONITOR[track][2] << 16) | (FL_CL_OFF << 8) | FL_CL_ON
         fields += [(FLL_COUNT << 16) | FLL_THR, FL_ALPHA, 0, BJ_THR if track == TRACK_BJ else 0, lock0, lock1]
         lines.append(f"profile {number} " + " ".join(f"{w:08x}" for w in fields))
         loop0[track] = number | (1 << 7) | ((1 << 9) if track == TRACK_DE else 0) | (FOUR_POINT if four_point else 0)
@@ -432,7 +432,7 @@ def build_false_lock(out_dir, seed, trials, four_point=False):
                       f"per chip, {sc_slope:.4f} per sub-chip")
     loop1 = (AID_SHIFT << 16) | AID_CODE
     for track in tracks:
-        ratio_word, skew = FL_MONITOR[track]
+        ratio_word, skew, _ = FL_MONITOR[track]
         loop3 = (skew << 16) | ratio_word
         taps = tap_table[track]
         factor = noise_factor(tap_covariance(kind, [(code / 256, sc / 256) for code, sc in taps]))
@@ -449,7 +449,7 @@ def build_false_lock(out_dir, seed, trials, four_point=False):
             ch = case_id % FALSE_LOCK_CHANNELS
             lines.append(f"case {case_id} {label}_{path}_{trial:03d} {KINDS.index(kind)} {ratio} "
                          f"{track} {loop0[track]} {loop1} {FALSE_LOCK_CN0:.17g} {case_seed} 0 0 0 0 {phase0:.17g} "
-                         f"{error:.17g} {delay:.17g} {amp:.17g} 0 0 0 {FALSE_LOCK_UPDATES} {ch} 0 {loop3:x}")
+                         f"{error:.17g} {delay:.17g} {amp:.17g} 0 0 0 {FALSE_LOCK_UPDATES} {ch} {FL_CN0_OFS:x} {loop3:x}")
             lines.append(f"taps {case_id} " + " ".join(f"{code} {sc}" for code, sc in taps))
             lines.append(f"chol {case_id} 0 {chol}")
     lines.append("end")
