@@ -21,45 +21,16 @@ the suite without failing CI. Any other failure of a listed test fails CI.
        can then run through ``K`` with no record for that tic. A tic fired
        in the block of an open tic (after a write of ``TIC_NEXT``) is
        skipped, because a channel takes one snapshot per pass.
-   * - False-lock recovery target
-     - ``make false-lock`` corrects 173 of 200 double-estimator trials
-       (86.5%) and 187 of 200 bump-jumping trials (93.5%) within 200
-       updates on seed 1, which misses the 95% target in both modes, so
-       ``false_lock`` fails. No dump of either mode has the flag set half a
-       sub-chip or more off. In the double estimator 24 of the 40 trials
-       under -0.5 at 0.75 chip miss. There only taps 5 and 6 form the sides,
-       and the second path makes the sides of a true lock unlike enough that
-       ``FL_SKEW`` 24 often keeps it from confirming within 200 updates. A
-       larger ``FL_SKEW`` or none recovers about 95% of the trials on seeds
-       2 to 7, but lets the flag stand on some seeds on a lock about 1.1
-       chip off under +0.5 at 0.6 chip (and once 0.62 chip off under -0.5
-       at 0.75 chip), and a smaller ``FL_RATIO`` costs more true locks than
-       it saves. The separation of true and false locks in the
-       specification (Lock supervisor, step 7) was found without noise for
-       the bump-jumping layout only. Most bump-jumping misses lie under
-       +0.5 at 0.6 and 0.7 chip, where every monitor tap sees mostly noise
-       from a start about 0.7 chip off and the re-jumps come late.
    * - Code lock and the ambiguity-valid flag
      - In ``TRACK_DE`` a lock about 1.1 chip off under +0.5 at 0.6 chip
        wins about half of its dumps, because its prompt holds almost none
        of the direct path. Only code lock keeps it from confirming, so the
        flag is safe there only while ``CL_OFF`` lies above the C/N0 read at
-       such a lock. With ``CL_ON`` and ``CL_OFF`` of 0, as in the present
-       false-lock trials, this is the lock on which the row above finds the
-       flag with ``FL_SKEW`` 0. The thresholds depend on the signal
-       level, so a weaker direct path than the host assumed (35 dB-Hz
-       against settings for 40) leaves true locks without code lock and
-       without the flag. ``make false-lock`` does not yet run the trials
-       with code-lock thresholds.
-   * - Model behind the code-lock term of a win
-     - The specification lets a dump of ``TRACK_DE`` or ``TRACK_BJ`` win
-       only while ``CL`` is set (Lock supervisor, step 5), and the model
-       does not have that term yet. Wherever a test sets ``CL_ON`` above 0
-       and a dump without code lock would otherwise win, the model expects
-       flag bit 5 and ``AC`` one higher, so every test of ``tb_loop``
-       (``loop_*``) and ``lock_random`` fail on the lock beat. The top-level
-       tests were not run against this. The trials of ``make false-lock`` and ``make loop-accuracy``
-       keep ``CL_ON`` at 0, where code lock is always held, and match.
+       such a lock. The thresholds depend on the signal level, and
+       ``make false-lock`` runs the specification's settings for a direct
+       path at 40 dB-Hz only. A weaker direct path than the host assumed
+       (35 dB-Hz against settings for 40) leaves true locks without code
+       lock and without the flag, and no trial measures that.
    * - Ambiguity-valid flag
      - The flag is watched in ``TRACK_DE`` and ``TRACK_BJ`` only while
        ``FL_THR`` is not 0, so software that turns the false-lock monitor

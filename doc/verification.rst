@@ -1129,10 +1129,10 @@ The figures are those of the requirements and are not changed by results.
        off, corrected within 200 updates in at least 95% of 200 seeded trials,
        misses printed
      - ``make false-lock``
-     - missed in both modes: double estimator 173 of 200 (86.5%),
-       bump-jumping 187 of 200 (93.5%) (see the known issues); no dump of
-       either mode with the ambiguity-valid flag set on a combined range
-       half a sub-chip or more off
+     - met in both modes on seed 1: double estimator 195 of 200 (97.5%),
+       bump-jumping 194 of 200 (97.0%); no dump of either mode with the
+       ambiguity-valid flag set on a combined range half a sub-chip or more
+       off
    * - Throughput
      - Large build, all 96 channels at full rate for 10 ms, no sample-buffer
        overrun
@@ -1257,16 +1257,35 @@ first update from which the combined range stays within a quarter sub-chip of
 the truth with the ambiguity-valid flag set, to the end of its 400 updates,
 and the target must be met in each mode. Every miss is printed with its case,
 seed, start error and update count. The trials configure the loops as software
-would for this signal: in the double estimator side taps 5 and 6 at 208 and
--208 in code and 416 and -416 in subcarrier and an SLL bandwidth of 6 Hz, in
-bump-jumping the very early and very late taps one sub-chip out, side taps at
-256 and -256 in code and 512 and -512 in subcarrier and ``BJ_THR`` 11, and in
-both ``FL_THR`` 16, ``CONFIRM`` 5 and ``RJ_LIMIT`` 8
-(``dv/loop/plant/plant_gen.py``). The monitor's thresholds differ by mode.
-Bump-jumping uses the specification's ``FL_RATIO`` 52 and ``FL_SKEW`` 48 for
-its layout, and the double estimator ``FL_RATIO`` 48 and ``FL_SKEW`` 24. These
-settings were chosen on trial seeds 2 to 7, and the figure is measured on
-seed 1. It is printed per second path:
+would for this signal, with the specification's monitor and code-lock settings
+for BOCs(1,1) (Lock supervisor, steps 5 and 7), which are placed in
+``dv/loop/plant/plant_gen.py``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Double estimator
+     - Bump-jumping
+   * - Side taps 5 and 6 (code, subcarrier)
+     - (208, 416), (-208, -416)
+     - (256, 512), (-256, -512)
+   * - Very early and very late taps 3 and 4
+     - not used by the monitor
+     - (128, 256), (-128, -256)
+   * - ``FL_RATIO``, ``FL_SKEW``, ``FL_THR``
+     - 48, 0, 12
+     - 56, 48, 16
+   * - ``BJ_THR``
+     - 0
+     - 11
+
+Both modes use ``CONFIRM`` 5, ``RJ_LIMIT`` 8, ``CL_ON`` 34, ``CL_OFF`` 32,
+``CN0_LOG2`` 4 and ``CN0_OFS`` 300, with tap 7 three chips out as the noise
+correlator. The double estimator's SLL bandwidth is 6 Hz. On seed 1 ``make
+false-lock`` corrects 195 of 200 double-estimator trials (97.5%) and 194 of
+200 bump-jumping trials (97.0%) within 200 updates, so the target is met in
+both modes. Per second path:
 
 .. list-table::
    :header-rows: 1
@@ -1278,20 +1297,22 @@ seed 1. It is printed per second path:
      - 40 of 40
      - 40 of 40
    * - +0.5 at 0.6 chip
-     - 37 of 40
-     - 33 of 40
+     - 36 of 40
+     - 39 of 40
    * - +0.5 at 0.7 chip
-     - 40 of 40
+     - 39 of 40
      - 35 of 40
    * - +0.5 at 0.85 chip
      - 40 of 40
      - 40 of 40
    * - -0.5 at 0.75 chip
-     - 16 of 40
-     - 39 of 40
+     - 40 of 40
+     - 40 of 40
 
-A run of ``make false-lock`` takes about 16 s of wall-clock time with two
-jobs.
+The trial seed is the test's ``+seed`` plusarg. Run once on seeds 2 and 3, the
+same trials correct 95.5% and 95.5% of the double-estimator trials and 97.5%
+and 97.5% of the bump-jumping trials, with no wrong flag. A run of ``make
+false-lock`` takes about 19 s of wall-clock time with two jobs.
 
 Both plant runs also check the ambiguity-valid flag on every dump: a dump
 with the flag set and the combined range half a sub-chip or more from the
@@ -1299,11 +1320,12 @@ plant's true delay (half a chip for BPSK) fails ``make false-lock`` or
 ``make loop-accuracy``, and each such dump is printed with its case and seed.
 The loop-accuracy cases of the double estimator run the monitor so that the
 flag is watched there too (side taps half a chip out in code and subcarrier
-together, ``FL_THR`` 16, ``FL_RATIO`` 48, no comparison of the sides and no
-stop on re-jumps). On seed 1 it is set on 241,732 of the 242,000 dumps, never
-half a sub-chip or more off, no re-jump is made and the accuracy figures are
-those without the monitor. In ``make false-lock`` it is set on 116,658 of
-158,736 dumps, none of them half a sub-chip or more off.
+together, ``FL_THR`` 12, ``FL_RATIO`` 48, no comparison of the sides, no
+code-lock thresholds and no stop on re-jumps). On seed 1 it is set on 239,556
+of the 242,000 dumps, never half a sub-chip or more off, no re-jump is made
+and the accuracy figures are those without the monitor. In ``make false-lock``
+it is set on 124,997 of 160,000 dumps, none of them half a sub-chip or more
+off.
 
 ``false_lock_four_point``, which ``make false-lock`` also runs, repeats the 200
 double-estimator trials with ``FOUR_POINT`` discriminators. Taps 1 to 4 sit at
@@ -1312,10 +1334,10 @@ come from the four-point discriminator slopes, and the monitor and its side
 taps are those of the double-estimator trials. The flag is checked on every
 dump as above. We print the share of trials corrected within 200 updates but
 do not hold it to the target, because the requirement sets the target for the
-tracking modes and the monitor settings were chosen on the two-point trials.
-On seed 1 the flag is set on 55,258 of 80,000 dumps, none of them half a
-sub-chip or more off, and 168 of 200 trials (84.0%) are corrected within 200
-updates, 14 of the 40 under -0.5 at 0.75 chip.
+tracking modes.
+On seed 1 the flag is set on 62,553 of 80,000 dumps, none of them half a
+sub-chip or more off, and 195 of 200 trials (97.5%) are corrected within 200
+updates, 39 of the 40 under -0.5 at 0.75 chip.
 
 Symbol synchronization in noise
 -------------------------------
