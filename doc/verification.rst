@@ -264,14 +264,22 @@ throughput, ``grd_gnss_large``.
        noise of 1.5 levels rms per component. Six bump-jumping channels
        start 0.55 to 0.85 chip late with the true rates, with the taps of
        the bump-jumping trials, ``FL_RATIO`` 48, ``FL_SKEW`` 48, ``FL_THR``
-       16, ``CONFIRM`` 5, ``RJ_LIMIT`` 8 and ``BJ_THR`` 11. Some of them
-       reach a lock about 0.7 chip off, where the second path fills the
-       direct path's side lobe and the prompt is the largest tap. The flag
-       is checked on every record of the device and the model against the
-       generator's direct path. ``top_track_bj_antiphase_code`` repeats it with taps 1 to 4
+       16, ``CONFIRM`` 5, ``RJ_LIMIT`` 8, ``BJ_THR`` 11, ``CL_ON`` 30 and
+       ``CL_OFF`` 25. Some of them reach a lock about 0.7 chip off, where
+       the second path fills the direct path's side lobe and the prompt is
+       the largest tap. The flag is checked on every record of the device
+       and the model against the generator's direct path.
+       ``top_track_bj_antiphase_recommended`` runs the same case with the
+       specification's bump-jumping settings for BOCs(1,1) (``FL_RATIO``
+       56, ``CL_ON`` 34, ``CL_OFF`` 32 and ``CN0_LOG2`` 4), where a side
+       tap hits less often and the comparison of the sides does more of the
+       work. The signal is far stronger than 40 dB-Hz, so code lock holds
+       throughout and keeps no dump from winning there.
+       ``top_track_bj_antiphase_code`` repeats it with taps 1 to 4
        offset in code only, ``FL_RATIO`` 16, ``FL_THR`` 4, ``CONFIRM`` 2 and
        ``BJ_THR`` 3, where the monitor hits on nearly every dump and the
-       channels stop after ``RJ_LIMIT`` re-jumps. Both run in both builds. ``top_track_switch`` and
+       channels stop after ``RJ_LIMIT`` re-jumps. The first and the last run
+       in both builds. ``top_track_switch`` and
        ``top_track_switch_blended`` switch a channel from bump-jumping to the
        double estimator and back by commits in mid-track, in scalar and in
        blended control (RATE commands every 4,000 samples), with a

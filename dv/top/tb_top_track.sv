@@ -374,10 +374,12 @@ module tb_top_track;
   // (Figure 49). Six bump-jumping channels start 0.55 to 0.85 chip late with the true rates, and
   // some settle near 0.7 chip off, where the second path fills the direct path's negative side
   // lobe and the prompt can beat every monitor tap. The monitor compares the prompt's two sides
-  // with FL_SKEW 48. With code_only the settings are tighter and taps 1 to 4 move in code alone.
-  // On no record of the device or the model may the ambiguity flag be set with the combined
-  // range half a sub-chip or more off.
-  task automatic case_bj_antiphase(bit code_only);
+  // with FL_SKEW 48. With code_only the settings are tighter and taps 1 to 4 move in code alone,
+  // and with recommended the profile takes the specification's bump-jumping settings for
+  // BOCs(1,1), whose larger FL_RATIO leaves the side comparison more of the work. On no record
+  // of the device or the model may the ambiguity flag be set with the combined range half a
+  // sub-chip or more off.
+  task automatic case_bj_antiphase(bit code_only, bit recommended = 0);
     loop_design_t d;
     longint unsigned base;
     real samples;
@@ -385,7 +387,8 @@ module tb_top_track;
     int most_off;
     string what;
 
-    what = code_only ? "anti-phase second path, taps 1 to 4 in code only" : "anti-phase second path";
+    what = code_only ? "anti-phase second path, taps 1 to 4 in code only" :
+        recommended ? "anti-phase second path, recommended settings" : "anti-phase second path";
     add_loop_sat(0, '{
                  port: 0,
                  slot: 0,
@@ -406,15 +409,18 @@ module tb_top_track;
     d.code_slope = 6.0;
     d.bj_thr = code_only ? 3 : 11;
     confirm = code_only ? 2 : 5;
-    lock_profile(0, d, samples, lock0_word(3, 2, 60, 90, confirm),
-                 lock1_word(30, 25, code_only ? 4 : 16, 8));
+    if (recommended)
+      lock_profile(0, d, samples, lock0_word(4, 2, 60, 90, confirm), lock1_word(34, 32, 16, 8));
+    else
+      lock_profile(0, d, samples, lock0_word(3, 2, 60, 90, confirm),
+                   lock1_word(30, 25, code_only ? 4 : 16, 8));
     for (int ch = 0; ch < ANTI_CHANNELS; ch++) begin
       grd_tb_cfg_t c;
       c = bj_cfg(ch, 0, CTRL_SCALAR, loop_word0(0, 1, 0, 0, 0, 0, 0, 0));
       c.code_ofs[7] = 768;
       if (code_only) for (int j = 1; j <= 4; j++) c.sc_ofs[j] = 0;
       c.loop[2] = loop2_word(cn0_offset(samples), 0, 0, 0);
-      c.loop[3] = {8'h0, 8'(ANTI_SKEW), 8'h0, code_only ? 8'd16 : 8'd48};
+      c.loop[3] = {8'h0, 8'(ANTI_SKEW), 8'h0, code_only ? 8'd16 : recommended ? 8'd56 : 8'd48};
       setup_loop_channel_cfg(ch, 0, c);
     end
 
@@ -436,24 +442,28 @@ module tb_top_track;
     for (int ch = 0; ch < ANTI_CHANNELS; ch++) begin
       int off;
       int rejumps;
+      int unlocked;
       int n;
       bit stopped;
       off = 0;
       rejumps = 0;
+      unlocked = 0;
       n = got[ch].size();
       for (int k = 0; k < n; k++) begin
         if (real_abs(range_error(ch, got[ch][k])) >= 0.5) off++;
         if (got[ch][k].loop.lock_beat[67]) rejumps++;
+        if (!got[ch][k].loop_word0[11]) unlocked++;
       end
       if (off > most_off) most_off = off;
       stopped = n > 0 && got[ch][n-1].loop.lock_beat[64];
       void'(check_flag(ch, $sformatf("%s, channel %0d", what, ch)));
       note($sformatf(
-           "channel %0d: %0d records%s, %0d half a sub-chip or more off, %0d re-jumps, last record %0.3f sub-chip off with the flag %0d",
+           "channel %0d: %0d records%s, %0d half a sub-chip or more off, %0d without code lock, %0d re-jumps, last record %0.3f sub-chip off with the flag %0d",
            ch,
            n,
            stopped ? " (stopped)" : "",
            off,
+           unlocked,
            rejumps,
            (n > 0) ? range_error(ch, got[ch][n-1]) : 0.0,
            (n > 0) ? got[ch][n-1].loop_word0[13] : 1'b0
@@ -657,6 +667,7 @@ module tb_top_track;
       "bj_code_step": case_bj_code_step();
       "bj_antiphase": case_bj_antiphase(0);
       "bj_antiphase_code": case_bj_antiphase(1);
+      "bj_antiphase_recommended": case_bj_antiphase(0, 1);
       "switch": case_switch(0);
       "switch_blended": case_switch(1);
       default: fail($sformatf("unknown case %s", case_name));
