@@ -332,10 +332,12 @@ module grd_loop_lock
   localparam int MON = 4;
   localparam int DOT_W = 2 * TAP_W + 1;
   localparam int MON_LEVEL_W = DOT_W + 7;
+  localparam int HALF_W = TAP_W / 2;
 
   logic signed [        TAP_W-1:0] mon_tap_r     [MON] [2];
   logic        [          MON-1:0] mon_used_r;
-  logic signed [      2*TAP_W-1:0] mon_prod_r    [MON] [2];
+  logic signed [   TAP_W+HALF_W:0] mon_low_r     [MON] [2];
+  logic signed [ TAP_W+HALF_W-1:0] mon_high_r    [MON] [2];
   logic signed [        DOT_W-1:0] mon_dot_r     [MON];
   logic        [        DOT_W-1:0] mon_level_r   [MON];
   logic        [  MON_LEVEL_W-1:0] ratio_level_r;
@@ -373,15 +375,21 @@ module grd_loop_lock
   end
 
   always_ff @(posedge i_clk) begin
+    // Each product in two halves of the prompt, added with the other
+    // component in the next step, because the whole 16 x 16 product missed
+    // the clock in the large build
     if (step_r[0]) begin
       for (int j = 0; j < MON; j++) begin
-        mon_prod_r[j][0] <= mon_tap_r[j][0] * tap_r[0];
-        mon_prod_r[j][1] <= mon_tap_r[j][1] * tap_r[1];
+        for (int c = 0; c < 2; c++) begin
+          mon_low_r[j][c]  <= mon_tap_r[j][c] * $signed({1'b0, tap_r[c][HALF_W-1:0]});
+          mon_high_r[j][c] <= mon_tap_r[j][c] * $signed(tap_r[c][TAP_W-1:HALF_W]);
+        end
       end
     end
     if (step_r[1]) begin
       for (int j = 0; j < MON; j++) begin
-        mon_dot_r[j] <= DOT_W'(mon_prod_r[j][0]) + DOT_W'(mon_prod_r[j][1]);
+        mon_dot_r[j] <= (DOT_W'(mon_high_r[j][0]) <<< HALF_W) + DOT_W'(mon_low_r[j][0])
+            + (DOT_W'(mon_high_r[j][1]) <<< HALF_W) + DOT_W'(mon_low_r[j][1]);
       end
     end
 
