@@ -123,26 +123,24 @@ the suite without failing CI. Any other failure of a listed test fails CI.
        build. ``make ci`` does not run the equivalence proofs again, and
        ``dv/mutants/reprove.sh`` does (see the verification plan).
    * - Layout estimate of the tops
-     - Synthesis's layout estimate, which ``make synth`` prints, gives
-       -27.7 ps for the small top and -31.7 ps for the large top on the
-       paths from the sample-domain reset inputs ``i_smp_rst_n`` to the first
-       flop of their synchronizers, whose input delay in the constraints
-       leaves about 66 ps. ``grd_frontend``, which carries these
-       inputs, meets setup at both corners when laid out. The tops are not
-       laid out whole, so the estimate has not been checked against a
-       layout of either.
+     - Synthesis's layout estimate, which ``make synth`` prints, misses
+       2.5 ns by 371 ps for the small top and 388 ps for the large top, on
+       the paths from the sample-domain reset inputs ``i_smp_rst_n`` to the
+       first flop of their synchronizers, whose input delay in the
+       constraints leaves little of the period. The front end's
+       estimate was the same before the drift check was added (370 ps
+       against 369 ps by ``make synth UNIT=grd_frontend SIZE=small``). ``grd_frontend``, which carries these inputs, meets setup at
+       both corners when laid out. The tops are not laid out whole, so the
+       estimate has not been checked against a layout of either.
    * - Small top margin before layout
      - The last ``make synth UNIT=grd_gnss_small SIZE=small`` meets 2.5 ns
-       by 12.2 ps, on the lock supervisor's phase filter (``k_phase_r`` to
-       ``pf_r``), with the array's weight update next at +31.4 ps. A run a
-       few minutes earlier, on RTL that differed by one gate in the
-       acquisition engine, met it by 76.0 ps with a notch filter's gradient
-       product (``s2_pf_q_r`` to ``s3_grad_i_r``) as the worst path. The
-       notch coefficient's interpolation product, started by a flop of the
-       smallest drive that fed 40 loads, missed the large top's clock by
-       1.0 ps before its low offset was split. Such paths move by 60 to
-       100 ps between nearly equal netlists, so the small top's margin is
-       thin.
+       by 43.4 ps, on the array combiner's gain average (``issue_beam_r`` to
+       ``step_avg_r``), and ``make synth UNIT=grd_gnss_large SIZE=large`` by
+       159.1 ps. One run of the large top before the false-lock monitor's
+       products were split missed by 6.8 ps at those products, and earlier
+       runs of the small top met it by 12.2 to 76.0 ps on other paths. Such
+       paths move by 60 to 100 ps between nearly equal netlists, so the
+       tops' margin is thin.
    * - Layouts not run
      - Only ``grd_meas_merge``, ``grd_code_ram`` and ``grd_frontend`` are laid
        out at the large build's sizes. ``grd_host`` at the large size has more
@@ -165,7 +163,11 @@ the suite without failing CI. Any other failure of a listed test fails CI.
        ``top_dump_burst_large``, ``top_meas_write_hold_large``,
        ``top_meas_hold_period_large``, ``top_port_reset_large``,
        ``top_core_reset_large``, ``top_e2e_reset_large``,
-       ``props_top_meas_large``) run on the
+       ``props_top_meas_large``, ``top_meas_drift_slow_large``,
+       ``top_port_drift_fast_large``, ``top_port_drift_gap_large``,
+       ``top_port_drift_burst_large``, ``top_track_bj_antiphase_large``,
+       ``top_track_bj_antiphase_code_large`` and the array tests of the
+       large build) run on the
        simulator only, because Verilator takes about ten minutes to build
        the large top, so ``grd_gnss_large`` gets no coverage of its own.
        So do the strong-signal top runs (``top_acq_strong_bpsk``,

@@ -54,16 +54,16 @@ from every element with adaptive power-inversion weights, to null jammers.
 
 | Feature | State |
 |---|---|
-| Per-port asynchronous FIFO, erased samples on overflow, port watchdog | built |
+| Per-port asynchronous FIFO, erased samples on overflow, port watchdog, a drift check that takes a port more than a block off the time base down and brings it back re-aligned (`DRIFT`) | built |
 | DC-offset removal, pulse blanking, requantization, 16-bin histograms | built |
 | Two adaptive notch filters per port | built |
-| Sample buffer, 64-bit time base, tic, PPS, time mark | built |
+| Sample buffer with a stale check against the highest block written, 64-bit time base, tic, PPS, time mark | built |
 | Scheduler and context store, passes of 256 samples | built |
 | Correlator engines with NCOs, code and subcarrier replica, eight taps, epoch inside a vector, adaptive tap spacing, subcarrier hand-over from the code on entry to the double estimator | built |
 | Code RAM of 64 codes of 16,384 chips, overlay codes | built |
-| START, RATE and STOP with arrival checks, configuration commit | built |
+| START, RATE and STOP with arrival checks, configuration commit, a START below its port's come-up index overruns | built |
 | Loop engine: Costas PLL, FLL with handover, second- and third-order carrier filters, dot-product and normalized code and subcarrier discriminators, double estimator with DLL-to-SLL correction, adaptive spacing and four-point discriminators, bump-jumping, scalar, vector and blended control | built |
-| Lock supervisor: C/N0, phase and code lock, bit synchronization, symbol synchronization on overlay codes with slips on misfits in two symbols and the symbol start in `LOCK_SYNC`, false-lock monitor on side taps in both BOC tracking modes with re-jump, stop and reacquisition request, ambiguity-valid flag on side-tap evidence, cleared on the dump that spans a host code step (`HOST_STEP`) | built |
+| Lock supervisor: C/N0, phase and code lock, bit synchronization, symbol synchronization on overlay codes with slips on misfits in two symbols and the symbol start in `LOCK_SYNC`, false-lock monitor in both BOC tracking modes that compares the prompt's two sides in phase (`FL_RATIO`, `FL_SKEW`), with re-jump, stop and reacquisition request, ambiguity-valid flag on that evidence and code lock, cleared on the dump that spans a host code step (`HOST_STEP`) | built |
 | Command ring reader with an idle bit and a write-pointer range check, and command sources (registers, acquisition hand-off, ring) | built |
 | FFT acquisition engine with cached code spectra, block-exponent scaling, hand-off and reacquisition queue; BOC searches below two samples a sub-chip refused with status `BOC` | built |
 | AXI4-Lite registers and interrupts, dump and acquisition rings, a dump record FIFO that rides out a 1 us write stall | built |
@@ -105,39 +105,45 @@ list no data loss, corruption or hang inside the specification's rules,
 but array mode pairs the elements wrongly, with no status, when one
 element's sample clock breaks the integration rule or when a core reset
 follows a lone element reset without every element then being reset
-together. Both tops meet 2.5 ns before layout,
+together, and a port lost within about nine core cycles of coming up is
+reported up until its next sample. Both tops meet 2.5 ns before layout,
 and each of the 14 layouts of `make pnr` passes every check with its routed
 netlist proved equal to its RTL. The array mode misses the spread condition
 of two of its targets: over the 4 ms that `make nulling` measures, the SNR
 estimates spread by more than the 0.2 dB that targets 1 and 2 ask for, so
-those runs are listed as known failures (see the known issues). A review of
-the array RTL and the tests written for it found eight faults, SN-6 to SN-13
-in the design review, and each is fixed with a test that fails on the old
-design.
+those runs end on their own verdict, `MISSED spread`, the only failure that
+the known-failure list accepts for them (see the known issues).
+
+Every sample clock must come from one frequency reference. A port whose
+index drifts more than a block from the time base anyway (a clock off
+frequency, or a burst of fast edges) is taken down with `DRIFT` and comes
+back re-aligned, a START below its port's come-up index overruns, and the
+sample buffer checks reads against the highest block a port has written.
+The false-lock monitor compares the prompt's two sides in phase, so a
+bump-jumping lock 0.7 chip off under an anti-phase second path no longer
+confirms the ambiguity. These fixes and the time base at an enable cleared
+during enabling are DR-42 to DR-45 and SN-14 in the design review, each with
+a test that fails on the old design.
 
 What was run on this RTL:
 
-- `bash .ci/run` on a clean clone (`make ci`) of the tree before the last
-  fix, DR-41 in the design review, took 54.1 minutes. Every step passed but
-  the coverage step, which failed only on `top_acq_reacq_rejump` under
-  Verilator, the fault that DR-41 fixes: of 647 test runs on the two
-  simulators, 638 passed and 9 failed, the other 8 being the nulling runs of
-  the known failures. After the fix, `top_acq_reacq_rejump` and
-  `acq_boc_rule` pass on both simulators, and `make lint` passes. The whole
-  CI run was not repeated.
+- `bash .ci/run` on a clean clone (`make ci`), with the results below.
 - `make synth` of both tops.
-- `make pnr UNIT=<unit> SIZE=<build>` for each of the 14 layouts of `make
-  pnr`, one at a time. `make pnr` without UNIT runs the same layouts in turn
-  and was not run as one command.
+- `make pnr UNIT=<unit> SIZE=<build>` for the six layouts of the units that
+  changed (`grd_frontend` at both sizes, `grd_chan`, `grd_engine`,
+  `grd_loop` and `grd_host`), one at a time. The other eight layouts of
+  `make pnr` are of units whose RTL is unchanged since they were laid out.
+  `make pnr` without UNIT runs the 14 layouts in turn and was not run as one
+  command.
 - `make gate-xstart` and `make gate-e2e` on the small top's netlist.
-- `dv/mutants/reprove.sh` on every proved row of the mutant table (17
-  proofs, all proved).
+- `make mutants MUTANTS=<rows>` on the mutant rows whose lines moved and on
+  the old lines of the fixes (`dv/mutants/fixes.tsv`, F03 to F05).
 
 What was not run: layouts of the other units at the large build's sizes
 (`grd_loop` at its large size was laid out once and does not route clean,
 see the known issues) and of the tops whole, and gate-level runs of the
-large top. The equivalence proofs of the mutant table are not part of
-`make ci`.
+large top. The equivalence proofs of the mutant table (`dv/mutants/reprove.sh`)
+were not rerun, and are not part of `make ci`.
 
 ## Results
 
@@ -147,8 +153,11 @@ large top. The equivalence proofs of the mutant table are not part of
 | Post-correlation SNR loss, 200 random dumps of 512 samples to 20 ms | 0.011 dB (limit 0.15 dB) | `make snr` |
 | Code jitter against double precision, 35, 40 and 45 dB-Hz, 20,000 updates | within 0.022 dB in every case (limit 0.5 dB) | `make loop-accuracy` |
 | Double-estimator bias without multipath | at most 0.00028 chips (limit 0.002) | `make loop-accuracy` |
-| False-lock recovery, BOCs(1,1), 200 trials per mode | double estimator 98.5%, bump-jumping 98.0% corrected within 200 updates (target 95% each); no dump with the ambiguity-valid flag set half a sub-chip or more off | `make false-lock` |
+| False-lock recovery, BOCs(1,1), 200 trials per mode over five one-path multipath cases (+0.5 at 0.45, 0.6, 0.7 and 0.85 chip, -0.5 at 0.75 chip), starts 0.5 to 1 chip off, the specification's monitor settings | double estimator 97.5%, bump-jumping 97.0% corrected within 200 updates (target 95% each, seed 1); no dump with the ambiguity-valid flag set half a sub-chip or more off, at a direct path of 40 dB-Hz | `make false-lock` |
 | The same double-estimator trials with four-point discriminators | 97.5% corrected within 200 updates (printed, not held to a target); no dump with the ambiguity-valid flag set half a sub-chip or more off | `make false-lock` |
+| Bump-jumping channels started 0.55 to 0.85 chip late under a second path of -0.5 at 0.75 chip | the ambiguity-valid flag is never set on a range half a sub-chip or more off, in both builds | `make test T=top_track_bj_antiphase,top_track_bj_antiphase_large,top_track_bj_antiphase_recommended` |
+| A port 6% fast, a port 6% slow at a tic, a burst of fast edges | the port goes down with `DRIFT` and comes back re-aligned, channels started on it afterwards run without overrun, and the other port's channels at the tic do not overrun, in both builds | `make test T=top_port_drift_fast,top_meas_drift_slow,top_port_drift_burst` (and `_large`) |
+| A START that waited across its port's down and up, target below the come-up index | the pass overruns, no dump, in both builds | `make test T=top_port_drift_gap,top_port_drift_gap_large` |
 | Bump-jumping channel given a one-chip code step in mid-track | the ambiguity-valid flag is clear on the dump that spans the step, and the monitor re-jumps to the right peak | `make test T=top_track_bj_code_step` |
 | BOC(1,1) search at two samples a chip | refused with status `BOC` in both builds, by `GO` and by a reacquisition entry | `make test T=top_acq_boc_rule,top_acq_boc_rule_large` |
 | Symbol synchronization at 35 dB-Hz, overlays of 25 and 100 | every search within the specification's bound; 4 false slips in 19,305 counting dumps at the right alignment (specification's figure 19.8) | `make test T=lock_symsync_noise` |
@@ -161,8 +170,8 @@ large top. The equivalence proofs of the mutant table are not part of
 | Nulling target 2: gain over the reference element, one wideband jammer at J/N 40 dB | 15.7 to 22.0 dB over the four satellites (target 15 dB), **missed on the estimate spread** (0.7 to 2.3 dB over 4 ms) | `make nulling` |
 | Nulling target 3: beam 0's output power after a jammer at J/N 40 dB switches on | within 1 dB of its final value 0.031 ms after the switch (target 1 ms) | `make nulling` |
 | Channel at 50 dB-Hz through a jammer at J/N 30 dB switched on mid-track | keeps code and phase lock on an adaptive beam 0 and loses them on the raw element, in both builds | `make test T=top_array_lock,top_array_lock_raw,top_array_lock_large,top_array_lock_raw_large` |
-| Worst setup slack at 2.5 ns before layout, small top | +12.2 ps, no failing endpoint, 551,028 cells (worst path in the lock supervisor's phase filter, see the known issues) | `make synth UNIT=grd_gnss_small SIZE=small` |
-| Worst setup slack at 2.5 ns before layout, large top | +124.7 ps, no failing endpoint, 1,260,888 cells | `make synth UNIT=grd_gnss_large SIZE=large` |
+| Worst setup slack at 2.5 ns before layout, small top | +43.4 ps, no failing endpoint, 564,320 cells (worst path in the array combiner's gain average, see the known issues) | `make synth UNIT=grd_gnss_small SIZE=small` |
+| Worst setup slack at 2.5 ns before layout, large top | +159.1 ps, no failing endpoint, 1,275,545 cells | `make synth UNIT=grd_gnss_large SIZE=large` |
 | Gate level, small top from unknown values | 13 control outputs known in each of 4,096 cycles after reset | `make gate-xstart` |
 | Gate level, `top_e2e` on the synthesized small top | passes, 67 dump records checked, 198,677 core cycles (seed 1) | `make gate-e2e` |
 | Layout of the units at WC and BC | all 14 layouts pass every check, with every routed netlist proved equal to its RTL (table below) | `make pnr UNIT=<unit> SIZE=<build>` |
@@ -177,8 +186,11 @@ The tops are too large to lay out whole, so each unit that `grd_gnss`
 instantiates is laid out on its own at its build's parameters
 (`syn/units.list`), at the slow (WC) and fast (BC) ASAP7 corners with a
 2.5 ns core clock, each corner timed in a mode of its own. Every row was
-measured by `make pnr UNIT=<unit> SIZE=<build>` on this RTL with the
-constraints of `syn/`. Cells are synthesized and routed, the routed count
+measured by `make pnr UNIT=<unit> SIZE=<build>` with the constraints and
+settings of `syn/`, the rows of `grd_host`, `grd_frontend`, `grd_chan`,
+`grd_engine` and `grd_loop` on this RTL and the others on the same RTL of
+their units. `grd_chan` takes a 5 um halo around its context macros, which
+its global routing needed. Cells are synthesized and routed, the routed count
 without fill and tap cells. Slacks are in ps. Only `grd_meas_merge`,
 `grd_code_ram` and `grd_frontend` are laid out at the large build's sizes.
 
@@ -186,23 +198,22 @@ without fill and tap cells. Slacks are in ps. Only `grd_meas_merge`,
 |---|---|---|---|---|---|---|---|---|---|
 | `grd_cmd_src` | small | 1,232 / 2,905 | +1329.7 | +59.2 | +1389.5 | +20.2 | all routed, 0 | none | proved |
 | `grd_meas` | small | 6,234 / 8,667 | +313.4 | +41.8 | +874.2 | +16.2 | all routed, 0 | none | proved |
-| `grd_host` | small | 6,468 / 10,714 | +1269.4 | +63.2 | +1387.9 | +17.9 | all routed, 0 | none | proved |
+| `grd_host` | small | 6,439 / 10,719 | +1285.5 | +65.9 | +1381.3 | +17.3 | all routed, 0 | none | proved |
 | `grd_dma` | small | 18,632 / 23,737 | +238.4 | +53.8 | +864.9 | +21.6 | all routed, 0 | none | proved |
 | `grd_code_ram` | small | 4,160 / 7,621 | +1046.9 | +65.6 | +1297.8 | +24.2 | all routed, 0 | none | proved |
 | `grd_meas_merge` | small | 30,432 / 34,045 | +843.6 | +51.1 | +1317.9 | +21.4 | all routed, 0 | none | proved |
-| `grd_frontend` | small | 70,661 / 81,227 | +463.6 | +51.8 | +1241.9 | +17.0 | all routed, 0 | 30 inputs, longest 714.6 of 2,500 | proved |
-| `grd_chan` | small | 66,983 / 82,089 | +476.6 | +46.0 | +1102.1 | +17.0 | all routed, 0 | none | proved |
+| `grd_frontend` | small | 72,745 / 82,047 | +487.2 | +44.3 | +1251.1 | +16.4 | all routed, 0 | 30 inputs, longest 698.1 of 2,500 | proved |
+| `grd_chan` | small | 67,446 / 83,502 | +553.3 | +43.8 | +1171.6 | +16.6 | all routed, 0 | none | proved |
 | `grd_acq` | small | 81,734 / 91,537 | +463.8 | +25.5 | +1219.1 | +14.4 | all routed, 0 | none | proved |
-| `grd_engine` | small | 133,016 / 155,951 | +508.3 | +52.1 | +1100.0 | +16.8 | all routed, 0 | none | proved |
-| `grd_loop` | small | 146,703 / 172,852 | +453.6 | +43.7 | +1162.6 | +12.9 | all routed, 0 | none | proved |
+| `grd_engine` | small | 133,195 / 153,956 | +469.4 | +45.9 | +1156.1 | +13.9 | all routed, 0 | none | proved |
+| `grd_loop` | small | 155,252 / 177,526 | +403.1 | +44.8 | +1195.3 | +16.8 | all routed, 0 | none | proved |
 | `grd_meas_merge` | large | 112,604 / 124,456 | +687.1 | +47.0 | +1153.8 | +19.6 | all routed, 0 | none | proved |
 | `grd_code_ram` | large | 4,967 / 10,833 | +686.7 | +50.8 | +1162.1 | +25.0 | all routed, 0 | none | proved |
-| `grd_frontend` | large | 117,679 / 137,040 | +484.4 | +49.9 | +1260.5 | +14.6 | all routed, 0 | 60 inputs, longest 838.9 of 2,500 | proved |
+| `grd_frontend` | large | 121,983 / 140,286 | +461.7 | +49.7 | +1260.7 | +17.3 | all routed, 0 | 60 inputs, longest 776.1 of 2,500 | proved |
 
 The crossing check allows a synchronizer path's required time 20 ps past the
 2,500 ps bound, for the capture flop's setup time, which the slow corner
-gives as negative for some flops. Three paths of the large `grd_frontend`
-are required at up to 2501.5 ps, with 802 ps of delay.
+gives as negative for some flops. No path of the last layouts needed it.
 
 The targets, the make target that measures each one and its result are in
 [doc/verification.rst](doc/verification.rst). Missing features and unmet
