@@ -212,7 +212,9 @@ module grd_sbuf_port
   // Port downs not yet answered by a re-aligned sample. A port down reaches
   // the buffer up to DOWN_LEAD cycles ahead of the samples still in the ingest
   // pipeline, so after a run of restarts the last re-aligned samples arrive
-  // with the port up again.
+  // with the port up again. The count is dropped once no port down has come
+  // for longer than that lead, because an array enable takes the port down
+  // with no re-aligned sample of its own.
   localparam int DOWN_LEAD = 3 + NOTCHES * NOTCH_LAT;
 
   logic [3:0] down_open_r;
@@ -233,7 +235,9 @@ module grd_sbuf_port
       down_open_r <= '0;
     end else if (i_port_down && !(i_wr_sel && i_wr_realign)) begin
       down_open_r <= down_open_r + 4'd1;
-    end else if (!i_port_down && i_wr_sel && i_wr_realign && down_open_r != '0) begin
+    end else if (down_age_r == '1) begin
+      down_open_r <= '0;
+    end else if (i_wr_sel && i_wr_realign && down_open_r != '0) begin
       down_open_r <= down_open_r - 4'd1;
     end
   end
