@@ -999,7 +999,8 @@ statement whose items cover every value, and the arms that Verilator leaves
 uncounted (see Array combiner and ingest).
 
 ``make ci`` runs ``make coverage`` with ``J=7`` on 8 cores. Its last full run
-(in ``bash .ci/run`` on a clean clone of the release) merged all 166 runs:
+(in ``bash .ci/run`` on a clean clone, before the last fix of the buffer's
+re-alignment check) merged all 231 runs:
 
 .. list-table::
    :header-rows: 1
@@ -1009,22 +1010,22 @@ uncounted (see Array combiner and ingest).
      - ``make coverage``
    * - Lines
      - 90%
-     - 97.6% (8,452 of 8,660)
+     - 98.4% (9,614 of 9,769)
    * - Branches
      - 90%
-     - 97.8% (2,354 of 2,408)
+     - 98.1% (2,720 of 2,772)
    * - Cover points
      - All 40
      - 40 hit
 
 The least covered files are the notch filter's constant table
-``grd_notch_table`` (56% of lines, entries that no test reads),
-``grd_notch_coef`` (74% of lines), ``grd_cfg_store`` (88% of lines) and
+``grd_notch_table`` (70% of lines, entries that no test reads),
+``grd_notch_coef`` (78% of lines), ``grd_cfg_store`` (88% of lines) and
 ``grd_sched`` (81% of branches). The Verilator runs are a subset of the
 simulator's (see the known issues), so these figures do not include the
 large top, the strong-signal acquisition runs at the top or three other long
-top-level runs. The coverage step took 48.6 minutes of that run, side by
-side with the simulator's tests, and the Verilator runs of the top-level tests
+top-level runs. The coverage step took 79.0 minutes of that run, side by
+side with the simulator's tests and with synthesis and layout on the same machine, and the Verilator runs of the top-level tests
 are the largest part of it (see the known issues).
 
 Array combiner and ingest
@@ -1043,7 +1044,12 @@ followed by ``dv/scripts/coverage.py``, which are the two steps of
 ``make coverage``. It merged 46 of 47 runs, because
 ``top_array_enable_abort`` then failed on the fault that SN-13 of the design
 review has since fixed, and left no coverage file. The merge is a union, so a
-full ``make coverage`` can only raise these figures.
+full ``make coverage`` can only raise these figures. The last full ``make
+coverage`` above, after the drift check and the buffer's mark were added,
+gives every one of these files 100% of lines, and every branch but one of
+``grd_ingest`` (55 of 56) and of ``grd_array_pair`` (73 of 74);
+``grd_sbuf`` and ``grd_sbuf_port`` reach 40 of 40 and 80 of 80 lines and
+all their branches.
 
 .. list-table::
    :header-rows: 1
