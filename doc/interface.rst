@@ -367,8 +367,11 @@ Drift check
   ``b`` waits for ``T >= 256 (b + 1)``, so a port up to one block ahead of
   ``T`` loses at most one of its four blocks to that wait, and a tic's
   membership point waits for a slow port for at most one block. A stopped
-  sample clock still takes its port down through the watchdog first (2,048
-  core cycles are about 168 samples).
+  sample clock takes its port down through the watchdog first (2,048 core
+  cycles are about 168 samples) only while the port is within about 88
+  samples of ``T``. When the reference's clock stops, ``T`` stops with it,
+  so another port more than about 88 samples ahead of ``T`` drifts down
+  first.
 
 Sample buffer
   Each port keeps the last 1,024 samples (four blocks of 256). Block ``b``
