@@ -46,6 +46,7 @@ module grd_frontend
   smp_t                 wr_smp;
   logic                 wr_mark;
   logic                 wr_realign;
+  logic                 wr_up;
   logic                 wr_array;
   logic [SMP_IDX_W-1:0] wr_index;
   logic                 arr_time_valid;
@@ -75,15 +76,15 @@ module grd_frontend
   grd_ingest #(
       .NUM_PORTS(NUM_PORTS)
   ) u_ingest (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_smp_clk     (i_smp_clk),
-      .i_smp_rst_n   (i_smp_rst_n),
-      .i_smp_i       (i_smp_i),
-      .i_smp_q       (i_smp_q),
-      .i_time_mark   (i_time_mark),
-      .i_port_cfg    (i_port_cfg),
-      .i_slot        (slot_r),
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_smp_clk          (i_smp_clk),
+      .i_smp_rst_n        (i_smp_rst_n),
+      .i_smp_i            (i_smp_i),
+      .i_smp_q            (i_smp_q),
+      .i_time_mark        (i_time_mark),
+      .i_port_cfg         (i_port_cfg),
+      .i_slot             (slot_r),
       .i_port_up          (o_port_up),
       .i_ref_port         (i_tb_cfg.ref_port),
       .i_time             (time_now),
@@ -93,6 +94,7 @@ module grd_frontend
       .o_wr_smp           (wr_smp),
       .o_wr_mark          (wr_mark),
       .o_wr_realign       (wr_realign),
+      .o_wr_up            (wr_up),
       .o_wr_array         (wr_array),
       .o_wr_index         (wr_index),
       .o_port_down        (o_port_down),
@@ -125,6 +127,7 @@ module grd_frontend
       .i_wr_smp    (wr_smp),
       .i_wr_mark   (wr_mark),
       .i_wr_realign(wr_realign),
+      .i_wr_up     (wr_up),
       .i_wr_array  (wr_array),
       .i_wr_index  (wr_index),
       .i_port_down (o_port_down),
@@ -173,8 +176,8 @@ module grd_frontend
 
   // Samples as they are written, with their index, for the acquisition engine
   assign o_acq_smp_valid = wr_valid;
-  assign o_acq_smp_port  = wr_port;
-  assign o_acq_smp       = wr_smp;
+  assign o_acq_smp_port = wr_port;
+  assign o_acq_smp = wr_smp;
   assign o_acq_smp_index = wr_array ? wr_index : wr_realign ? time_now
       : o_wr_index[32'(wr_port) < NUM_PORTS ? wr_port : '0];
 

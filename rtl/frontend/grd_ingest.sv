@@ -31,6 +31,7 @@ module grd_ingest
     output smp_t                                                        o_wr_smp,
     output logic                                                        o_wr_mark,
     output logic                                                        o_wr_realign,
+    output logic                                                        o_wr_up,
     output logic                                                        o_wr_array,
     output logic         [SMP_IDX_W-1:0]                                o_wr_index,
     output logic         [NUM_PORTS-1:0]                                o_port_down,
@@ -61,20 +62,27 @@ module grd_ingest
   localparam int LEVEL_SCALE_W = DC_W;
   localparam logic signed [LEVEL_W:0] LEVEL_OFFSET = (LEVEL_W + 1)'(15);
 
+  // An array-off sample is written this many cycles after the head takes it:
+  // three head stages, the notches and requantization.
+  localparam int WRITE_LAT = 3 + NOTCHES * NOTCH_LAT + 1;
+
   // The array's port down follows its rounds to the buffer. From the decision,
-  // a round's last beam is written ARRAY_LAT + 14 cycles later, and the first
-  // beam of a round decided a frame after a down ARRAY_LAT + 15 cycles later.
-  // The down reaches the buffer DOWN_DELAY + 1 cycles after its decision, so it
-  // lands between the two.
+  // a round's first beam is written BEAM_FIRST_LAT cycles later and its last
+  // BEAM_LAST_LAT cycles later. The down reaches the buffer DOWN_DELAY + 1
+  // cycles after its decision. Rounds and downs are decided at frame ends and
+  // never together, so the down lands after the last beam of a round a frame
+  // before it and ahead of the first beam of a round a frame after it.
+  localparam int BEAM_FIRST_LAT = 1 + ARRAY_LAT + WRITE_LAT;
+  localparam int BEAM_LAST_LAT = TDM_SLOTS + ARRAY_LAT + WRITE_LAT;
   localparam int DOWN_DELAY = ARRAY_LAT + 12;
   localparam int ENABLE_GUARD = 16;
   localparam int DISABLE_GUARD = 32;
 
   // An array-off sample reaches T this many cycles after the head takes it:
-  // three head stages, the notches, requantization, the write index and the
-  // time base's two. The array head loads its count from T when the enable
-  // guard ends, so the guard must outlast every array-off sample in flight.
-  localparam int OFF_TIME_LAT = 3 + NOTCHES * NOTCH_LAT + 1 + 1 + 2;
+  // the write, the write index and the time base's two. The array head loads
+  // its count from T when the enable guard ends, so the guard must outlast
+  // every array-off sample in flight.
+  localparam int OFF_TIME_LAT = WRITE_LAT + 1 + 2;
 
   // Ports padded to the four slots, absent ports read as idle
   fe_entry_t   [ TDM_SLOTS-1:0]                                   fifo_data;
@@ -83,6 +91,7 @@ module grd_ingest
   logic        [ TDM_SLOTS-1:0]                                   port_head_up;
   logic        [ TDM_SLOTS-1:0][DROP_RUN_W-1:0]                   port_inserted;
   logic        [ TDM_SLOTS-1:0]                                   port_lost;
+  logic        [ TDM_SLOTS-1:0]                                   come_up;
   logic        [ TDM_SLOTS-1:0]                                   port_await;
   logic        [ TDM_SLOTS-1:0]                                   port_in_reset;
   port_cfg_t   [ TDM_SLOTS-1:0]                                   cfg;
@@ -98,6 +107,7 @@ module grd_ingest
   logic        [ NUM_PORTS-1:0]                                   port_go_up;
   logic        [ NUM_PORTS-1:0]                                   port_restart;
   logic        [ NUM_PORTS-1:0]                                   port_clear_await;
+  logic        [ NUM_PORTS-1:0]                                   port_go_down;
   logic        [ NUM_PORTS-1:0][DROP_RUN_W-1:0]                   port_drops;
 
   // Array head
@@ -205,7 +215,8 @@ module grd_ingest
   // Per-port FIFO, write side and head state
   for (genvar p = 0; p < TDM_SLOTS; p++) begin : g_port
     if (p < NUM_PORTS) begin : g_present
-      logic head_sel;
+      logic                 head_sel;
+      logic [WRITE_LAT-1:0] come_up_r;
 
       assign head_sel            = i_slot == PORT_W'(p);
       assign cfg[p]              = i_port_cfg[p];
@@ -248,6 +259,7 @@ module grd_ingest
           .o_up            (port_head_up[p]),
           .o_inserted      (port_inserted[p]),
           .o_lost          (port_lost[p]),
+          .o_go_down       (port_go_down[p]),
           .o_await         (port_await[p]),
           .o_in_reset      (port_in_reset[p]),
           .i_hist_valid    (s1_valid_r && !s1_erased_r && s1_port_r == PORT_W'(p)),
@@ -270,6 +282,24 @@ module grd_ingest
       for (genvar k = 0; k < NOTCHES; k++) begin : g_notch_freq
         assign notch_freq_port[p][k] = notch_freq[k][p];
       end
+
+      // Re-aligned samples of this port on their way to the buffer
+      // A port down reaches the buffer ahead of the samples still in the
+      // pipeline, so each port down clears the marks of the re-aligned samples
+      // it overtakes. Such a sample is still written at T but leaves the port
+      // down. A restart's own sample enters after the clear.
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          come_up_r <= '0;
+        end else begin
+          come_up_r <= {
+            come_up_r[WRITE_LAT-2:0] & ~{(WRITE_LAT - 1) {port_go_down[p]}},
+            head_sel && head_emit && head_realign
+          };
+        end
+      end
+
+      assign come_up[p] = come_up_r[WRITE_LAT-1];
     end else begin : g_absent
       assign fifo_data[p]      = '0;
       assign fifo_valid[p]     = 1'b0;
@@ -277,6 +307,7 @@ module grd_ingest
       assign port_head_up[p]   = 1'b0;
       assign port_inserted[p]  = '0;
       assign port_lost[p]      = 1'b0;
+      assign come_up[p]        = 1'b0;
       assign port_await[p]     = 1'b0;
       assign port_in_reset[p]  = 1'b0;
       assign cfg[p]            = '0;
@@ -597,11 +628,22 @@ module grd_ingest
       .o_notch_freq(notch_freq)
   );
 
+  // A beam's first round brings its port up, because the array's down is
+  // delayed to keep its order with the beams
+  assign o_wr_up      = o_wr_realign && (o_wr_array || come_up[o_wr_port]);
   assign o_arr_active = arr_active;
 
   // Parameter checks
   if (ENABLE_GUARD <= OFF_TIME_LAT) begin : g_short_guard
     $error("grd_ingest: ENABLE_GUARD must exceed the array-off latency to T (%0d)", OFF_TIME_LAT);
+  end
+  if (DOWN_DELAY + 1 <= BEAM_LAST_LAT - TDM_SLOTS || DOWN_DELAY + 1 >= BEAM_FIRST_LAT + TDM_SLOTS)
+  begin : g_down_order
+    $error("grd_ingest: the array's port down must reach the buffer between %0d and %0d",
+           BEAM_LAST_LAT - TDM_SLOTS, BEAM_FIRST_LAT + TDM_SLOTS);
+  end
+  if (DISABLE_GUARD <= DOWN_DELAY + 1) begin : g_short_disable
+    $error("grd_ingest: DISABLE_GUARD must outlast the array's port down (%0d)", DOWN_DELAY + 1);
   end
 
   // Pipeline checks
@@ -627,10 +669,30 @@ module grd_ingest
   a_beam_slot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       arr_out.valid |-> arr_out.port == s3_port_r)
     else $error("%m: beam left the combiner outside its port's slot");
+  a_wr_up_realign: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_up |-> o_wr_valid && o_wr_realign)
+    else $error("%m: sample that brings its port up is not re-aligned");
   a_round_frame: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       arr_emit_valid && i_slot != '0 |-> s1_valid_r && s1_array_r && s1_index_r == arr_emit_index
         && $past(arr_emit_tag) == arr_emit_tag)
     else $error("%m: round split across frames, indexes or tags");
   // verilog_format: on
+
+  // Up state of the buffer against the head, array mode off. The buffer takes
+  // a port down one cycle after its head, and brings it up once the head has
+  // been up for longer than the pipeline with no port down.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_up_check
+    // verilog_format: off
+    a_come_up_aligned: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        come_up[p] |-> o_wr_valid && o_wr_realign && !o_wr_array && o_wr_port == PORT_W'(p))
+      else $error("%m: come-up mark of port %0d missed its sample", p);
+    a_buffer_down: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !arr_active && !port_head_up[p] |=> !i_port_up[p])
+      else $error("%m: port %0d up in the buffer while its head holds it down", p);
+    a_buffer_up: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (!arr_active && port_head_up[p] && !port_go_down[p]) [* WRITE_LAT + 1] |-> i_port_up[p])
+      else $error("%m: port %0d down in the buffer with its head up", p);
+    // verilog_format: on
+  end
 
 endmodule

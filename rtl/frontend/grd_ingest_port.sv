@@ -38,6 +38,7 @@ module grd_ingest_port
     output logic                       o_up,
     output logic      [DROP_RUN_W-1:0] o_inserted,
     output logic                       o_lost,
+    output logic                       o_go_down,
     output logic                       o_await,
     output logic                       o_in_reset,
 
@@ -181,6 +182,7 @@ module grd_ingest_port
   assign o_up             = head_up_r;
   assign o_inserted       = inserted_r;
   assign o_lost           = lost;
+  assign o_go_down        = go_down;
   assign o_await          = await_r;
   assign o_in_reset       = in_reset;
 

@@ -3,7 +3,8 @@
 // Samples are staged until a word is full; the sixteenth sample goes straight
 // into the RAM write together with the fifteen staged ones, so a word is in the
 // RAM by the time the write index says it is complete. A re-aligned sample
-// takes its index from the time base and starts its word with erased samples.
+// takes its index from the time base and starts its word with erased samples,
+// and brings the port up unless a later port down has overtaken it.
 // A beam of array mode brings its round's index along and is written there.
 // The drift check compares the write index with the time base over two
 // cycles and asks for the port to go down when they are more than a block
@@ -16,6 +17,7 @@ module grd_sbuf_port
     input  logic                  i_rst_n,
     input  logic                  i_wr_sel,
     input  logic                  i_wr_realign,
+    input  logic                  i_wr_up,
     input  logic                  i_wr_array,
     input  logic [ SMP_IDX_W-1:0] i_wr_index,
     input  smp_t                  i_wr_smp,
@@ -109,7 +111,7 @@ module grd_sbuf_port
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_port_down) begin
       up_r <= 1'b0;
-    end else if (i_wr_sel && i_wr_realign) begin
+    end else if (i_wr_sel && i_wr_up) begin
       up_r <= 1'b1;
     end
   end
@@ -209,39 +211,6 @@ module grd_sbuf_port
   assign o_drift    = off_r && check;
   assign o_mark_blk = mark_blk_r;
 
-  // Port downs not yet answered by a re-aligned sample. A port down reaches
-  // the buffer up to DOWN_LEAD cycles ahead of the samples still in the ingest
-  // pipeline, so after a run of restarts the last re-aligned samples arrive
-  // with the port up again. The count is dropped once no port down has come
-  // for longer than that lead, because an array enable takes the port down
-  // with no re-aligned sample of its own.
-  localparam int DOWN_LEAD = 3 + NOTCHES * NOTCH_LAT;
-
-  logic [3:0] down_open_r;
-  logic [3:0] down_age_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      down_age_r <= '1;
-    end else if (i_port_down) begin
-      down_age_r <= '0;
-    end else if (down_age_r != '1) begin
-      down_age_r <= down_age_r + 4'd1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      down_open_r <= '0;
-    end else if (i_port_down && !(i_wr_sel && i_wr_realign)) begin
-      down_open_r <= down_open_r + 4'd1;
-    end else if (down_age_r == '1) begin
-      down_open_r <= '0;
-    end else if (i_wr_sel && i_wr_realign && down_open_r != '0) begin
-      down_open_r <= down_open_r - 4'd1;
-    end
-  end
-
   // Write index checks
   // verilog_format: off
   a_index_step: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -262,18 +231,18 @@ module grd_sbuf_port
   a_index_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_wr_sel |=> $stable(w_r))
     else $error("%m: write index moved without a sample");
+  a_up_is_realign: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_sel && i_wr_up |-> i_wr_realign)
+    else $error("%m: sample that is not re-aligned brings the port up");
   a_up_after_realign: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !up_r ##1 up_r |-> $past(i_wr_sel && i_wr_realign))
+      !up_r ##1 up_r |-> $past(i_wr_sel && i_wr_up))
     else $error("%m: port came up without a re-aligned sample");
   a_down_wins: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_port_down |=> !up_r)
     else $error("%m: port up right after going down");
   a_realign_from_down: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_sel && i_wr_realign |-> !up_r || (down_open_r != '0 && 32'(down_age_r) < DOWN_LEAD))
-    else $error("%m: re-aligned sample written while the port is up with no recent port down open");
-  a_down_open_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_port_down |-> down_open_r != '1)
-    else $error("%m: too many port downs ahead of their re-aligned samples");
+      i_wr_sel && i_wr_realign |-> !up_r)
+    else $error("%m: re-aligned sample written while the port is up");
   a_drift_bounded: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       check && ($signed(w_r - i_time) > DRIFT_MAX || $signed(w_r - i_time) < DRIFT_MIN)
       |-> ##[0:PORT_DRIFT_CYCLES] (!up_r || !i_check_en))

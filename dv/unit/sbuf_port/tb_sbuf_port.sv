@@ -36,6 +36,7 @@ module tb_sbuf_port;
       .i_rst_n     (rst_n),
       .i_wr_sel    (wr_sel),
       .i_wr_realign(wr_realign),
+      .i_wr_up     (wr_realign),
       .i_wr_array  (1'b0),
       .i_wr_index  ('0),
       .i_wr_smp    (wr_smp),

@@ -44,6 +44,7 @@ module tb_sbuf_stale;
       .i_wr_smp    (wr_smp),
       .i_wr_mark   (1'b0),
       .i_wr_realign(wr_realign),
+      .i_wr_up     (wr_realign),
       .i_wr_array  (1'b0),
       .i_wr_index  ('0),
       .i_port_down (port_down),
