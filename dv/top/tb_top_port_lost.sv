@@ -308,8 +308,9 @@ module tb_top_port_lost;
     ran[p>0][next_edge_variant]++;
     if (fault) met[p>0][next_edge_variant]++;
     note($sformatf(
-         "%s: %s",
+         "%s: %0d downs, %s",
          what,
+         downs,
          (errors == errors_before) ? "as specified" : $sformatf(
              "%0d checks failed%s", errors - errors_before, fault ? ", the fault was met" : ""
          )
