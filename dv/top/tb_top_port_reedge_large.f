@@ -1,0 +1,7 @@
+-f rtl/grd_gnss_large.f
+-f rtl/sim_macros.f
++incdir+dv/model
++incdir+dv/top
+dv/model/grd_model_pkg.sv
+dv/top/grd_tb_pkg.sv
+dv/top/tb_top_port_reedge_large.sv
