@@ -438,7 +438,8 @@ module tb_top_port_reedge;
     down_count(p, count);
     trial_check(count == count_held, $sformatf("DOWN_COUNT %0d -> %0d after the final release", count_held, count));
     rd(REG_IRQ_STATUS, irq);
-    trial_check(!irq[IRQ_PORT_DOWN], $sformatf("IRQ_PORT_DOWN set after the final release (IRQ_STATUS 0x%h)", irq));
+    trial_check(!irq[IRQ_PORT_DOWN] && !irq[IRQ_FIFO_OVERFLOW], $sformatf(
+                "IRQ_STATUS 0x%h after the final release, expected no PORT_DOWN or FIFO_OVERFLOW", irq));
     rd(port_reg(p, REG_HIST_SEQ), value);
     trial_check(64'(value - seq_before) == smp_edges[p] - first_edge, $sformatf(
                 "%0d samples written over %0d edges", value - seq_before, smp_edges[p] - first_edge));
