@@ -334,13 +334,3 @@ the suite without failing CI. Any other failure of a listed test fails CI.
        near 2 keep the beam's power average below the level that steps the
        gain down, so the limit flag at -8 cannot be raised, and
        ``array_edges_gain`` checks the flag at the upper limit only.
-   * - Port lost just after it comes up
-     - A port down reaches the sample buffer about nine core cycles ahead
-       of the samples still in the ingest pipeline. If a port is lost (a
-       reset of its sample domain or of its FIFO's write side) within those
-       cycles after the sample that brought it up or restarted it, that
-       sample is written after the port down and sets the buffer's up state
-       again. The port is then reported up with its ingest down until its
-       next sample re-aligns it. This was found by reading the design and
-       no test produces it. The check ``a_realign_from_down`` in
-       ``grd_sbuf_port`` fires on that next sample.

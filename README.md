@@ -105,8 +105,7 @@ list no data loss, corruption or hang inside the specification's rules,
 but array mode pairs the elements wrongly, with no status, when one
 element's sample clock breaks the integration rule or when a core reset
 follows a lone element reset without every element then being reset
-together, and a port lost within about nine core cycles of coming up is
-reported up until its next sample. Both tops meet 2.5 ns before layout,
+together. Both tops meet 2.5 ns before layout,
 and each of the 14 layouts of `make pnr` passes every check with its routed
 netlist proved equal to its RTL. The array mode misses the spread condition
 of two of its targets: over the 4 ms that `make nulling` measures, the SNR
