@@ -250,8 +250,8 @@ module grd_array_pair
   end
 
   // Actions on each element
-  // An element that is not live drops the entries from before its reset, then
-  // takes the entry that makes it live, in every state that decides.
+  // In every state that decides, an element that is not live drops the entries
+  // from before its reset, all those seen in reset included, then goes live.
   always_comb begin
     o_pop         = '0;
     o_insert      = '0;
@@ -268,11 +268,11 @@ module grd_array_pair
         o_pop[k]   = 1'b1;
         o_drops[k] = '1;
       end else if (decide && !i_live[k] && i_fifo_valid[k]) begin
-        if (i_await[k] && i_fifo_data[k].drops != '1
-            && i_inserted[k] != DROP_RUN_W'(INSERTED_FULL)) begin
+        if (i_in_reset[k] || (i_await[k] && i_fifo_data[k].drops != '1
+            && i_inserted[k] != DROP_RUN_W'(INSERTED_FULL))) begin
           o_pop[k]  = 1'b1;
           o_skip[k] = 1'b1;
-        end else if (!i_in_reset[k]) begin
+        end else begin
           o_pop[k]         = 1'b1;
           o_go_live[k]     = 1'b1;
           o_clear_await[k] = i_await[k];

@@ -335,18 +335,23 @@ module grd_ingest
     head_skip        = 1'b0;
     head_drops       = '0;
     if (fifo_valid[i_slot] && !port_lost[i_slot] && !arr_active) begin
-      if (port_await[i_slot]) begin
+      if (port_in_reset[i_slot]) begin
+        // An entry seen while the reset is seen was captured before it,
+        // restart mark or not, because a sample captured after the release
+        // reaches the head only once the release has crossed the reset
+        // synchronizer (a_release_seen_first in grd_ingest_port).
+        head_pop  = 1'b1;
+        head_skip = 1'b1;
+      end else if (port_await[i_slot]) begin
         // Waiting for the restart mark: entries from before the reset are
         // dropped. No more than a FIFO's worth can be left, so the wait ends
         // after that many even if the reset never reached the write side.
         if (head_entry.drops == '1 || port_inserted[i_slot] == DROP_RUN_W'(FIFO_DEPTH)) begin
-          if (!port_in_reset[i_slot]) begin
-            head_pop         = 1'b1;
-            head_emit        = 1'b1;
-            head_realign     = 1'b1;
-            head_go_up       = 1'b1;
-            head_clear_await = 1'b1;
-          end
+          head_pop         = 1'b1;
+          head_emit        = 1'b1;
+          head_realign     = 1'b1;
+          head_go_up       = 1'b1;
+          head_clear_await = 1'b1;
         end else begin
           head_pop  = 1'b1;
           head_skip = 1'b1;
@@ -669,6 +674,9 @@ module grd_ingest
   a_beam_slot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       arr_out.valid |-> arr_out.port == s3_port_r)
     else $error("%m: beam left the combiner outside its port's slot");
+  a_come_up_in_reset: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_emit && head_realign |-> !port_in_reset[i_slot] && !port_lost[i_slot])
+    else $error("%m: come-up sample taken while its port is in reset or lost");
   a_wr_up_realign: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_up |-> o_wr_valid && o_wr_realign)
     else $error("%m: sample that brings its port up is not re-aligned");
@@ -686,6 +694,9 @@ module grd_ingest
     a_come_up_aligned: assert property (@(posedge i_clk) disable iff (!i_rst_n)
         come_up[p] |-> o_wr_valid && o_wr_realign && !o_wr_array && o_wr_port == PORT_W'(p))
       else $error("%m: come-up mark of port %0d missed its sample", p);
+    a_come_up_clear: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        port_go_up[p] || port_restart[p] |-> !port_in_reset[p] && !port_lost[p])
+      else $error("%m: port %0d brought up while it is in reset or lost", p);
     a_buffer_down: assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !arr_active && !port_head_up[p] |=> !i_port_up[p])
       else $error("%m: port %0d up in the buffer while its head holds it down", p);

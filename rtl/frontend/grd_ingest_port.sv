@@ -253,20 +253,59 @@ module grd_ingest_port
       .o_seq   (hist_seq)
   );
 
-  assign o_dc_i                 = dc_i_r;
-  assign o_dc_q                 = dc_q_r;
-  assign o_port_down            = port_down_r;
-  assign o_evt_overflow         = overflow_r;
-  assign o_status.up            = i_port_up;
-  assign o_status.overflow      = overflow_r;
-  assign o_status.drop_count    = drop_count_r;
-  assign o_status.blank_count   = blank_count_r;
-  assign o_status.dc_i          = dc_i_r;
-  assign o_status.dc_q          = dc_q_r;
-  assign o_status.hist_seq      = hist_seq;
-  assign o_status.down_count    = down_count_r;
-  assign o_status.notch_freq    = i_notch_freq;
-  assign o_status.drift         = drift_r;
+  assign o_dc_i               = dc_i_r;
+  assign o_dc_q               = dc_q_r;
+  assign o_port_down          = port_down_r;
+  assign o_evt_overflow       = overflow_r;
+  assign o_status.up          = i_port_up;
+  assign o_status.overflow    = overflow_r;
+  assign o_status.drop_count  = drop_count_r;
+  assign o_status.blank_count = blank_count_r;
+  assign o_status.dc_i        = dc_i_r;
+  assign o_status.dc_q        = dc_q_r;
+  assign o_status.hist_seq    = hist_seq;
+  assign o_status.down_count  = down_count_r;
+  assign o_status.notch_freq  = i_notch_freq;
+  assign o_status.drift       = drift_r;
+
+  // FIFO occupancy and the samples pushed since the last release, for the
+  // check below. A flush of either side restarts both pointers at zero. The
+  // check reads the sample-domain counts in the core domain with no
+  // synchronizer, which only a simulation may do, and synthesis drops them.
+  localparam int COUNT_W = FIFO_DEPTH_LOG2 + 2;
+
+  logic [COUNT_W-1:0] push_count_r;
+  logic [COUNT_W-1:0] fresh_count_r;
+  logic [COUNT_W-1:0] pop_count_r;
+  logic [COUNT_W-1:0] occupancy;
+  logic               head_fresh;
+
+  always_ff @(posedge i_smp_clk) begin
+    if (!fifo_rst_n || wr_peer_down) begin
+      push_count_r  <= '0;
+      fresh_count_r <= '0;
+    end else begin
+      if (wr_valid && wr_ready) begin
+        push_count_r <= push_count_r + COUNT_W'(1);
+      end
+      if (!i_smp_rst_n) begin
+        fresh_count_r <= '0;
+      end else if (wr_valid && wr_ready && fresh_count_r != '1) begin
+        fresh_count_r <= fresh_count_r + COUNT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_fifo_peer_down) begin
+      pop_count_r <= '0;
+    end else if (i_pop) begin
+      pop_count_r <= pop_count_r + COUNT_W'(1);
+    end
+  end
+
+  assign occupancy  = push_count_r - pop_count_r;
+  assign head_fresh = i_smp_rst_n && o_fifo_valid && occupancy <= fresh_count_r;
 
   // Handshake checks
   // verilog_format: off
@@ -285,6 +324,13 @@ module grd_ingest_port
   a_drift_single: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       drift_down |=> !drift_down)
     else $error("%m: one drift taken twice");
+  // The head discards every entry that it sees while in_reset is set. A sample
+  // captured after a release crosses the FIFO's pointer synchronizer (three
+  // stages) after the release has crossed u_reset_sync (two), so it is never
+  // at the head then.
+  a_release_seen_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_reset |-> !head_fresh)
+    else $error("%m: sample captured after the release at the head while the reset is seen");
   // verilog_format: on
 
 endmodule
