@@ -68,8 +68,10 @@ module grd_ingest_wr
 
   // Drop run
   // The run saturates at all ones, which is also the restart mark after a reset
-  // or while the core side is down.
-  assign drop = !i_ready && !i_peer_down;
+  // or while the core side is down. An edge in reset offers no sample and drops
+  // none, although the FIFO's write side can then still read up and not ready
+  // when the core reset is asserted as well.
+  assign drop = o_valid && !i_ready && !i_peer_down;
 
   always_ff @(posedge i_smp_clk) begin
     if (!i_smp_rst_n || i_peer_down) begin
