@@ -341,7 +341,11 @@ Port up and down
   its index is the port's come-up index ``U[p]``. Drops that the sample
   carries and that were not yet replaced by erased samples are counted in
   ``DROP_COUNT`` (with ``OVERFLOW`` and ``IRQ_FIFO_OVERFLOW``) but not written,
-  except for a restart mark, which is not counted.
+  except for a restart mark, which is not counted. A sample that the ingest
+  took before the port went down can still be written after the down, but
+  only a sample taken after the port's last down brings it up. A port lost
+  within a few cycles of its come-up sample therefore goes down twice, with
+  both downs counted, and may never read up in between.
 
 Drift check
   With array mode off, a port that is up and is not the active reference
@@ -4169,8 +4173,9 @@ Core reset (``i_rst_n``)
 
 Sample-domain reset of port ``p`` alone
   The port goes down as above. Its FIFO is flushed logically: the entries
-  captured before the reset are discarded, and the sample captured at the
-  first edge after the release is the first one written. Other ports, the time
+  still in it when the core sees the reset were captured before the reset and
+  are discarded, and the sample captured at the first edge after the release
+  is the first one written. Other ports, the time
   base (through failover if ``p`` was the reference), the tic, PPS and every
   register keep running. When the reset ends and samples arrive again, the
   port comes up re-aligned to the time base.
