@@ -94,6 +94,23 @@ throughput, ``grd_gnss_large``.
      - ``grd_fifo``, ``grd_ram_1rw``, ``grd_ram_1r1w``
      - ``fifo``, ``ram``
      - Random traffic against a plain model, for flop and macro tilings.
+   * - Port up and down (``dv/unit/port_flap``, ``dv/unit/port_reedge``)
+     - ``grd_frontend``
+     - ``port_flap``, ``port_reedge_up``, ``port_reedge_one_edge``,
+       ``port_reedge_core_reset`` and their ``_large`` runs
+     - Ports lost by a reset or a stopped clock on the sample that brought
+       them up or on the next one, at swept sample-clock phases. A port in
+       reset must read down and ``T`` must follow the lowest port that is
+       up. A reset asserted within a core cycle of a restarted clock's first
+       edge, a reset released for a single edge, and the core and sample
+       resets together in mid-traffic must each leave the first capture
+       after the release as the port's first written sample, with no extra
+       port down and no drops.
+   * - Array head under element resets (``dv/unit/array_reset``)
+     - ``grd_array_pair``
+     - ``array_reset``, ``array_reset_large``
+     - Random FIFO heads and reset stretches. No entry seen while an
+       element's reset is seen may make the element live.
    * - Loop engine (``dv/loop``)
      - ``grd_loop``
      - ``loop_*`` (random, directed, FLL, rate, backpressure, reset, lock,
@@ -193,6 +210,20 @@ throughput, ``grd_gnss_large``.
        past it, so the port comes up above the target. That START must
        overrun with no dump, and a second START above the come-up index
        must run with every dump as the model's.
+   * - ``top_port_lost_reset``, ``top_port_relost``,
+       ``top_port_reedge_restart``, ``top_port_reedge_one_edge`` and their
+       ``_large`` runs
+     - A port lost one edge after the sample that brought it up, the
+       reference and another port in turn, at swept sample-clock phases.
+       ``lost_reset`` brings the port up by a reset's release, ``relost`` by
+       a restarted clock, a drift down and a restart mark, and
+       ``reedge_restart`` asserts the reset within a core cycle of a
+       restarted clock's first edge. Sixty cycles later the port must read
+       down, a START on it must be refused with ``LATE``, ``T`` must follow
+       the lowest port that is up, the tic and PPS must fire, and no other
+       port may go down. ``reedge_one_edge`` releases a reset for a single
+       edge. At the final release the first capture must be the first
+       sample written, by the histogram, with no later port down or drops.
    * - ``top_cmd_check``
      - Every reject reason on the register path, SLVERR, counters, the
        two-entry queue, and the access after a rejection.
