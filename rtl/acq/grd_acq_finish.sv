@@ -118,9 +118,10 @@ module grd_acq_finish
   logic        [      ACQ_BAND_W-1:0] band_sum;
   logic        [ACQ_BAND_CELLS_W-1:0] band_cells;
   logic        [   POWER_SHIFT_W-1:0] shift_r;
-  logic                               exclude_hi_r;
-  logic        [        SUM_HI_W-1:0] exclude_minuend;
-  logic        [        SUM_HI_W-1:0] exclude_band;
+  logic        [                 1:0] exclude_entry;
+  logic        [      ACQ_BAND_W-1:0] exclude_band_sum;
+  logic        [        SUM_HI_W-1:0] exclude_minuend_r;
+  logic        [        SUM_HI_W-1:0] exclude_band_r;
   logic        [          SUM_HI_W:0] exclude_diff;
   logic        [   POWER_SHIFT_W-1:0] shift_best;
 
@@ -259,15 +260,13 @@ module grd_acq_finish
     endcase
   end
 
-  // Band exclusion, one subtractor for both halves of the noise sum. The half
-  // is chosen by a flag registered from the state a cycle ahead, because the
-  // state decode in front of the subtract left it short of the cycle.
-  assign exclude_minuend = exclude_hi_r ? dividend_r[ACQ_SUM_W-1:SUM_LO_W]
-      : SUM_HI_W'(dividend_r[SUM_LO_W-1:0]);
-  assign exclude_band = exclude_hi_r ? SUM_HI_W'(band_sum >> SUM_LO_W)
-      : SUM_HI_W'(band_sum[SUM_LO_W-1:0]);
-  assign exclude_diff = {1'b0, exclude_minuend} - {1'b0, exclude_band}
-      - (SUM_HI_W + 1)'(exclude_hi_r && borrow_r);
+  // Band exclusion, one subtractor for both halves of the noise sum. Its
+  // operands are registered in the step ahead, because the half and entry
+  // selects in front of the subtract left it short of the cycle.
+  assign exclude_entry = state_r == FIN_EXCLUDE_HI ? entry_r + 1'b1 : entry_r;
+  assign exclude_band_sum = i_peaks[exclude_entry].valid ? i_peaks[exclude_entry].band_sum : '0;
+  assign exclude_diff = {1'b0, exclude_minuend_r} - {1'b0, exclude_band_r}
+      - (SUM_HI_W + 1)'(borrow_r);
 
   // Restoring divider step for the noise floor
   assign rem_shift = {rem_r, dividend_r[ACQ_SUM_W-1]};
@@ -275,11 +274,9 @@ module grd_acq_finish
   // Sequence
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= FIN_IDLE;
-      rec_valid_r  <= 1'b0;
-      exclude_hi_r <= 1'b0;
+      state_r     <= FIN_IDLE;
+      rec_valid_r <= 1'b0;
     end else begin
-      exclude_hi_r <= state_r == FIN_EXCLUDE_LO;
       case (state_r)
         FIN_IDLE: begin
           if (i_start) begin
@@ -377,6 +374,7 @@ module grd_acq_finish
 
   // Datapath of the sequence
   always_ff @(posedge i_clk) begin
+    borrow_r <= state_r == FIN_EXCLUDE_LO && exclude_diff[SUM_HI_W];
     case (state_r)
       FIN_IDLE: begin
         if (i_start) begin
@@ -389,23 +387,28 @@ module grd_acq_finish
           target_r    <= '0;
           floor_r     <= '0;
           shift_r     <= '0;
+          entry_r     <= '0;
         end
       end
       FIN_CELLS: begin
-        cells_r    <= ACQ_CELLS_W'(i_req.nd) * ACQ_CELLS_W'(i_req.s_len);
-        rem_r      <= '0;
-        dividend_r <= i_noise_sum;
-        quot_r     <= '0;
-        step_r     <= 7'(ACQ_SUM_W - 1);
-        entry_r    <= '0;
+        cells_r           <= ACQ_CELLS_W'(i_req.nd) * ACQ_CELLS_W'(i_req.s_len);
+        rem_r             <= '0;
+        dividend_r        <= i_noise_sum;
+        quot_r            <= '0;
+        step_r            <= 7'(ACQ_SUM_W - 1);
+        exclude_minuend_r <= SUM_HI_W'(i_noise_sum[SUM_LO_W-1:0]);
+        exclude_band_r    <= SUM_HI_W'(exclude_band_sum[SUM_LO_W-1:0]);
       end
       FIN_EXCLUDE_LO: begin
         dividend_r[SUM_LO_W-1:0] <= exclude_diff[SUM_LO_W-1:0];
-        borrow_r <= exclude_diff[SUM_HI_W];
+        exclude_minuend_r <= dividend_r[ACQ_SUM_W-1:SUM_LO_W];
+        exclude_band_r <= SUM_HI_W'(exclude_band_sum >> SUM_LO_W);
         cells_r <= cells_r - ACQ_CELLS_W'(band_cells);
       end
       FIN_EXCLUDE_HI: begin
         dividend_r[ACQ_SUM_W-1:SUM_LO_W] <= exclude_diff[SUM_HI_W-1:0];
+        exclude_minuend_r <= SUM_HI_W'(dividend_r[SUM_LO_W-1:0]);
+        exclude_band_r <= SUM_HI_W'(exclude_band_sum[SUM_LO_W-1:0]);
         entry_r <= entry_r + 1'b1;
       end
       FIN_DIVIDE: begin
@@ -585,9 +588,14 @@ module grd_acq_finish
       >= (SUM_HI_W + 1)'(band_sum >> SUM_LO_W) + (SUM_HI_W + 1)'(borrow_r)
       && cells_r != '0)
     else $error("%m: noise-floor bands larger than the noise sum or its cells");
-  a_exclude_half: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      exclude_hi_r == (state_r == FIN_EXCLUDE_HI))
-    else $error("%m: band exclusion half out of step with the sequence");
+  a_exclude_low_operands: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == FIN_EXCLUDE_LO |-> exclude_minuend_r == SUM_HI_W'(dividend_r[SUM_LO_W-1:0])
+      && exclude_band_r == SUM_HI_W'(band_sum[SUM_LO_W-1:0]) && !borrow_r)
+    else $error("%m: low band exclusion operands out of step with the sequence");
+  a_exclude_high_operands: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == FIN_EXCLUDE_HI |-> exclude_minuend_r == dividend_r[ACQ_SUM_W-1:SUM_LO_W]
+      && exclude_band_r == SUM_HI_W'(band_sum >> SUM_LO_W))
+    else $error("%m: high band exclusion operands out of step with the sequence");
   a_start_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start |-> state_r == FIN_IDLE)
     else $error("%m: finish started while busy");
