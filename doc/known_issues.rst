@@ -133,15 +133,17 @@ the suite without failing CI. Any other failure of a listed test fails CI.
        against 369 ps by ``make synth UNIT=grd_frontend SIZE=small``). ``grd_frontend``, which carries these inputs, meets setup at
        both corners when laid out. The tops are not laid out whole, so the
        estimate has not been checked against a layout of either.
-   * - Small top margin before layout
+   * - Tops' margin before layout
      - The last ``make synth UNIT=grd_gnss_small SIZE=small`` meets 2.5 ns
-       by 43.4 ps, on the array combiner's gain average (``issue_beam_r`` to
-       ``step_avg_r``), and ``make synth UNIT=grd_gnss_large SIZE=large`` by
-       159.1 ps. One run of the large top before the false-lock monitor's
-       products were split missed by 6.8 ps at those products, and earlier
-       runs of the small top met it by 12.2 to 76.0 ps on other paths. Such
-       paths move by 60 to 100 ps between nearly equal netlists, so the
-       tops' margin is thin.
+       by 162.9 ps, on the array's weight update, and ``make synth
+       UNIT=grd_gnss_large SIZE=large`` by 15.2 ps, on an engine's rate
+       setup (``hand_loop_parts_r``), whose RTL did not change. A run of the
+       small top one change earlier missed by 81.2 ps at the acquisition
+       finish's band exclusion, whose operands are now registered a step
+       ahead, and the large top met by 137.3 ps in that run. One run of the
+       large top before the false-lock monitor's products were split missed
+       by 6.8 ps at those products. Such paths move by 60 to 250 ps between
+       nearly equal netlists, so the tops' margin is thin.
    * - Layouts not run
      - Only ``grd_meas_merge``, ``grd_code_ram`` and ``grd_frontend`` are laid
        out at the large build's sizes. ``grd_host`` at the large size has more

@@ -178,8 +178,8 @@ were not rerun, and are not part of `make ci`.
 | Nulling target 2: gain over the reference element, one wideband jammer at J/N 40 dB | 15.7 to 22.0 dB over the four satellites (target 15 dB), **missed on the estimate spread** (0.7 to 2.3 dB over 4 ms) | `make nulling` |
 | Nulling target 3: beam 0's output power after a jammer at J/N 40 dB switches on | within 1 dB of its final value 0.031 ms after the switch (target 1 ms) | `make nulling` |
 | Channel at 50 dB-Hz through a jammer at J/N 30 dB switched on mid-track | keeps code and phase lock on an adaptive beam 0 and loses them on the raw element, in both builds | `make test T=top_array_lock,top_array_lock_raw,top_array_lock_large,top_array_lock_raw_large` |
-| Worst setup slack at 2.5 ns before layout, small top | +43.4 ps, no failing endpoint, 564,320 cells (worst path in the array combiner's gain average, see the known issues) | `make synth UNIT=grd_gnss_small SIZE=small` |
-| Worst setup slack at 2.5 ns before layout, large top | +159.1 ps, no failing endpoint, 1,275,545 cells | `make synth UNIT=grd_gnss_large SIZE=large` |
+| Worst setup slack at 2.5 ns before layout, small top | +162.9 ps, no failing endpoint, 564,319 cells (worst path in the array's weight update) | `make synth UNIT=grd_gnss_small SIZE=small` |
+| Worst setup slack at 2.5 ns before layout, large top | +15.2 ps, no failing endpoint, 1,276,454 cells (worst path in an engine's rate setup, see the known issues) | `make synth UNIT=grd_gnss_large SIZE=large` |
 | Gate level, small top from unknown values | 13 control outputs known in each of 4,096 cycles after reset | `make gate-xstart` |
 | Gate level, `top_e2e` on the synthesized small top | passes, 67 dump records checked, 198,677 core cycles (seed 1) | `make gate-e2e` |
 | Layout of the units at WC and BC | all 14 layouts pass every check, with every routed netlist proved equal to its RTL (table below) | `make pnr UNIT=<unit> SIZE=<build>` |
@@ -195,9 +195,8 @@ instantiates is laid out on its own at its build's parameters
 (`syn/units.list`), at the slow (WC) and fast (BC) ASAP7 corners with a
 2.5 ns core clock, each corner timed in a mode of its own. Every row was
 measured by `make pnr UNIT=<unit> SIZE=<build>` with the constraints and
-settings of `syn/`, the rows of `grd_host`, `grd_frontend`, `grd_chan`,
-`grd_engine` and `grd_loop` on this RTL and the others on the same RTL of
-their units. `grd_chan` takes a 5 um halo around its context macros, which
+settings of `syn/`, the rows of `grd_frontend` and `grd_acq` on this RTL
+and the others on the same RTL of their units. `grd_chan` takes a 5 um halo around its context macros, which
 its global routing needed. Cells are synthesized and routed, the routed count
 without fill and tap cells. Slacks are in ps. Only `grd_meas_merge`,
 `grd_code_ram` and `grd_frontend` are laid out at the large build's sizes.
@@ -210,14 +209,14 @@ without fill and tap cells. Slacks are in ps. Only `grd_meas_merge`,
 | `grd_dma` | small | 18,632 / 23,737 | +238.4 | +53.8 | +864.9 | +21.6 | all routed, 0 | none | proved |
 | `grd_code_ram` | small | 4,160 / 7,621 | +1046.9 | +65.6 | +1297.8 | +24.2 | all routed, 0 | none | proved |
 | `grd_meas_merge` | small | 30,432 / 34,045 | +843.6 | +51.1 | +1317.9 | +21.4 | all routed, 0 | none | proved |
-| `grd_frontend` | small | 72,745 / 82,047 | +487.2 | +44.3 | +1251.1 | +16.4 | all routed, 0 | 30 inputs, longest 698.1 of 2,500 | proved |
+| `grd_frontend` | small | 72,671 / 81,384 | +482.1 | +50.1 | +1252.5 | +16.0 | all routed, 0 | 30 inputs, longest 695.8 of 2,500 | proved |
 | `grd_chan` | small | 67,446 / 83,502 | +553.3 | +43.8 | +1171.6 | +16.6 | all routed, 0 | none | proved |
-| `grd_acq` | small | 81,734 / 91,537 | +463.8 | +25.5 | +1219.1 | +14.4 | all routed, 0 | none | proved |
+| `grd_acq` | small | 81,569 / 90,227 | +546.6 | +36.9 | +1202.0 | +16.2 | all routed, 0 | none | proved |
 | `grd_engine` | small | 133,195 / 153,956 | +469.4 | +45.9 | +1156.1 | +13.9 | all routed, 0 | none | proved |
 | `grd_loop` | small | 155,252 / 177,526 | +403.1 | +44.8 | +1195.3 | +16.8 | all routed, 0 | none | proved |
 | `grd_meas_merge` | large | 112,604 / 124,456 | +687.1 | +47.0 | +1153.8 | +19.6 | all routed, 0 | none | proved |
 | `grd_code_ram` | large | 4,967 / 10,833 | +686.7 | +50.8 | +1162.1 | +25.0 | all routed, 0 | none | proved |
-| `grd_frontend` | large | 121,983 / 140,286 | +461.7 | +49.7 | +1260.7 | +17.3 | all routed, 0 | 60 inputs, longest 776.1 of 2,500 | proved |
+| `grd_frontend` | large | 122,017 / 143,069 | +494.7 | +49.6 | +1250.0 | +17.1 | all routed, 0 | 60 inputs, longest 931.6 of 2,500 | proved |
 
 The crossing check allows a synchronizer path's required time 20 ps past the
 2,500 ps bound, for the capture flop's setup time, which the slow corner
