@@ -513,6 +513,66 @@ in the specification.
      - ``top_track_bj_antiphase``, ``top_track_bj_antiphase_code`` and
        their large-build runs, ``lock_skew``, ``false_lock`` (flag checked on
        every dump)
+   * - DR-46
+     - Port 0, the reference, comes up with the first sample after its reset
+       is released, and its reset is asserted again right after the next
+       edge. The port down reaches the buffer one cycle after the ingest
+       decides it, the come-up sample ten cycles after the head takes it, so
+       the sample is written after the down and brings the port up again.
+       The ingest holds the port down, so neither the watchdog nor the drift
+       check can take it down: ``PORT_STATUS.UP`` reads 1 in reset, a START
+       on the port is accepted, ``T`` stops, and port 1 goes down with
+       ``DRIFT`` over and over until the reset ends.
+     - high
+     - Each port keeps a line of marks for its re-aligned samples on their
+       way to the buffer, and a port down clears the marks of the samples it
+       overtakes. Only a marked sample brings the port up. An overtaken one
+       is still written at ``T`` and leaves the port down.
+     - ``top_port_lost_reset``, ``top_port_relost`` and their large-build
+       runs, ``port_flap`` (unit), the assertions ``a_buffer_down`` and
+       ``a_buffer_up`` in ``grd_ingest``, and the proof of the buffer's up
+       state (all fail on the old design)
+   * - DR-47
+     - Port 1's clock stops until the watchdog takes the port down, and its
+       reset is asserted within a core cycle after the restarted clock's
+       first edge. The head takes that sample as the come-up in the first
+       cycle in which the reset is seen, the reset keeps the ingest down, and
+       no port down is raised. The buffer has the port up for the whole
+       reset, its index frozen while ``T`` runs, and at the release the port
+       jumps forward with no port down, so a START taken in reset reads
+       places that were never written.
+     - high
+     - The head discards every entry that it sees while its port's reset is
+       seen, because each was captured before the reset. No come-up leaves
+       the head for a port that is lost or in reset.
+     - ``top_port_reedge_restart`` and its large-build run,
+       ``port_reedge_up`` (unit), the assertions ``a_come_up_in_reset`` and
+       ``a_come_up_clear`` (fail on the old design)
+   * - DR-48
+     - A port's reset is released for a single edge and asserted again. The
+       restart mark of that edge waits at the FIFO head through the second
+       reset and is written as the come-up sample at its release, ahead of
+       the first new capture, and the new restart mark then restarts the
+       port with a port down and 65,535 drops counted.
+     - medium
+     - As DR-47, the entry at the head is discarded while the reset is seen,
+       mark or not, in the array head too. The first capture after a release
+       crosses the FIFO's three-stage pointer synchronizer and the release
+       the two-stage reset synchronizer, so it reaches the head after the
+       reset is no longer seen.
+     - ``top_port_reedge_one_edge`` and its large-build run,
+       ``port_reedge_one_edge``, ``array_reset`` (units), the assertion
+       ``a_release_seen_first`` (fail on the old design)
+   * - DR-49
+     - The core reset and every sample reset are asserted together in
+       mid-traffic, and port 0's reset is seen at a single sample edge. The
+       write side's check ``a_run_counts`` counts that edge as a dropped
+       sample and fires, though an edge in reset offers no sample and the
+       specification has the write side count nothing in a core reset.
+     - low
+     - The check counts a drop only for a sample that is offered. The
+       design was right.
+     - ``port_reedge_core_reset`` (unit, fails on the old check)
 
 Spatial nulling
 ---------------
