@@ -1,15 +1,19 @@
 [tasks]
-prove
-cover
+prove cut proof
+cover cut reach
+fifo real proof
+fifo_cover real reach
 
 [options]
-prove: mode prove
-cover: mode cover
+proof: mode prove
+reach: mode cover
 cover: depth 40
+fifo_cover: depth 60
+real: multiclock on
 
 [engines]
-prove: abc pdr
-cover: smtbmc yices
+proof: abc pdr
+reach: smtbmc yices
 
 [script]
 # The front end of the small build, two ports and one engine, with array mode
@@ -25,11 +29,19 @@ cover: smtbmc yices
 # that the buffer's check can raise and keeps the 64-bit indexes out of the
 # proof. The combiner is replaced by one whose enable never sets, so the array
 # head stays off.
-read_slang --ignore-assertions grd_pkg.sv grd_ram_pkg.sv grd_sync.sv grd_array_pkg.sv grd_array_off.sv grd_hist.sv grd_notch_table.sv grd_notch_coef.sv grd_notch.sv grd_sim_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv grd_ram_macro_1r1w.sv grd_ram_1r1w.sv grd_async_fifo_link.sv grd_async_fifo.sv grd_ingest_wr.sv grd_ingest_port.sv grd_array_pair.sv grd_ingest_tail.sv grd_ingest.sv grd_sbuf_port.sv grd_sbuf.sv grd_timebase.sv grd_frontend.sv --top grd_frontend -G NUM_PORTS=2 -G NUM_ENGINES=1 --blackboxed-module grd_notch --blackboxed-module grd_ram_1r1w --blackboxed-module grd_async_fifo --blackboxed-module grd_ingest_wr --blackboxed-module grd_hist
-read_slang grd_pkg.sv grd_ingest_up_props.sv top.sv --top top
+#
+# The fifo tasks keep the FIFOs and their write sides, and let the core clock
+# and both sample clocks run at any rates and phases. Each sample reset changes
+# only at an edge of its own clock, and the core reset is released once.
+cut: read_slang --ignore-assertions grd_pkg.sv grd_ram_pkg.sv grd_sync.sv grd_array_pkg.sv grd_array_off.sv grd_hist.sv grd_notch_table.sv grd_notch_coef.sv grd_notch.sv grd_sim_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv grd_ram_macro_1r1w.sv grd_ram_1r1w.sv grd_async_fifo_link.sv grd_async_fifo.sv grd_ingest_wr.sv grd_ingest_port.sv grd_array_pair.sv grd_ingest_tail.sv grd_ingest.sv grd_sbuf_port.sv grd_sbuf.sv grd_timebase.sv grd_frontend.sv --top grd_frontend -G NUM_PORTS=2 -G NUM_ENGINES=1 --blackboxed-module grd_notch --blackboxed-module grd_ram_1r1w --blackboxed-module grd_async_fifo --blackboxed-module grd_ingest_wr --blackboxed-module grd_hist
+cut: read_slang grd_pkg.sv grd_ingest_up_props.sv top.sv --top top
+real: read_slang --ignore-assertions grd_pkg.sv grd_ram_pkg.sv grd_sync.sv grd_array_pkg.sv grd_array_off.sv grd_hist.sv grd_notch_table.sv grd_notch_coef.sv grd_notch.sv grd_sim_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv grd_ram_macro_1r1w.sv grd_ram_1r1w.sv grd_async_fifo_link.sv grd_async_fifo.sv grd_ingest_wr.sv grd_ingest_port.sv grd_array_pair.sv grd_ingest_tail.sv grd_ingest.sv grd_sbuf_port.sv grd_sbuf.sv grd_timebase.sv grd_frontend.sv --top grd_frontend -G NUM_PORTS=2 -G NUM_ENGINES=1 --blackboxed-module grd_notch --blackboxed-module grd_ram_1r1w --blackboxed-module grd_hist
+real: read_verilog -formal clock_rules.v
+real: read_slang -D REAL_FIFO grd_pkg.sv grd_ingest_up_props.sv top.sv --top top
 prep -top top
 cutpoint -blackbox
 flatten
+real: memory_map
 connect -set u_props.i_head_up u_dut.u_ingest.port_head_up[1:0]
 connect -set u_props.i_s1_valid u_dut.u_ingest.s1_valid_r
 connect -set u_props.i_s1_port u_dut.u_ingest.s1_port_r
@@ -107,7 +119,8 @@ module top
 ) (
     input logic                                    i_clk,
     input logic                                    i_rst_n,
-    input logic         [NUM_PORTS-1:0]            i_smp_clk,
+    input logic                                    i_smp_clk0,
+    input logic                                    i_smp_clk1,
     input logic         [NUM_PORTS-1:0]            i_smp_rst_n,
     input logic         [NUM_PORTS-1:0][RAW_W-1:0] i_smp_i,
     input logic         [NUM_PORTS-1:0][RAW_W-1:0] i_smp_q,
@@ -119,16 +132,30 @@ module top
 );
 
   logic                 first_r = 1'b1;
+  logic [NUM_PORTS-1:0] smp_clk;
   logic [NUM_PORTS-1:0] port_up;
 
   always_ff @(posedge i_clk) first_r <= 1'b0;
 
   am_reset_first: assume property (@(posedge i_clk) !first_r || !i_rst_n);
 
+  // Clocks of one bit each, because the multiclock flow names their flops
+  // after them
+  assign smp_clk = {i_smp_clk1, i_smp_clk0};
+
+`ifdef REAL_FIFO
+  grd_ingest_up_clocks u_clocks (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_smp_clk  (smp_clk),
+      .i_smp_rst_n(i_smp_rst_n)
+  );
+`endif
+
   grd_frontend u_dut (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_smp_clk         (i_smp_clk),
+      .i_smp_clk         (smp_clk),
       .i_smp_rst_n       (i_smp_rst_n),
       .i_smp_i           (i_smp_i),
       .i_smp_q           (i_smp_q),
@@ -173,5 +200,27 @@ module top
       .i_arr_active(),
       .i_port_up   (port_up)
   );
+
+endmodule
+
+[file clock_rules.v]
+module grd_ingest_up_clocks (
+    input       i_clk,
+    input       i_rst_n,
+    input [1:0] i_smp_clk,
+    input [1:0] i_smp_rst_n
+);
+
+  reg started_r = 1'b0;
+  reg released_r = 1'b0;
+
+  always @($global_clock) begin
+    started_r <= 1'b1;
+    if (started_r && $rose(i_clk) && i_rst_n) released_r <= 1'b1;
+    if (started_r && !$rose(i_clk)) assume ($stable(i_rst_n));
+    if (released_r) assume (i_rst_n);
+    if (started_r && !$rose(i_smp_clk[0])) assume ($stable(i_smp_rst_n[0]));
+    if (started_r && !$rose(i_smp_clk[1])) assume ($stable(i_smp_rst_n[1]));
+  end
 
 endmodule

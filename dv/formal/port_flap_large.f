@@ -1,0 +1,3 @@
+-f dv/unit/port_flap/files_large.f
+dv/formal/grd_ingest_up_props.sv
+dv/formal/grd_ingest_up_bind.sv
