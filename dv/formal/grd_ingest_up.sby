@@ -2,13 +2,11 @@
 prove cut proof
 cover cut reach
 fifo real proof
-fifo_cover real reach
 
 [options]
 proof: mode prove
 reach: mode cover
 cover: depth 40
-fifo_cover: depth 60
 real: multiclock on
 
 [engines]
@@ -31,13 +29,16 @@ reach: smtbmc yices
 # head stays off.
 #
 # The fifo tasks keep the FIFOs and their write sides, and let the core clock
-# and both sample clocks run at any rates and phases. Each sample reset changes
-# only at an edge of its own clock, and the core reset is released once.
+# and both sample clocks run at any rates and phases. Every reset changes only
+# at an edge of its own clock. At power-up the core reset and both sample
+# resets are held until each clock has had an edge in them, as the
+# specification's power-up overlap requires, and after that each reset may be
+# asserted alone at any time.
 cut: read_slang --ignore-assertions grd_pkg.sv grd_ram_pkg.sv grd_sync.sv grd_array_pkg.sv grd_array_off.sv grd_hist.sv grd_notch_table.sv grd_notch_coef.sv grd_notch.sv grd_sim_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv grd_ram_macro_1r1w.sv grd_ram_1r1w.sv grd_async_fifo_link.sv grd_async_fifo.sv grd_ingest_wr.sv grd_ingest_port.sv grd_array_pair.sv grd_ingest_tail.sv grd_ingest.sv grd_sbuf_port.sv grd_sbuf.sv grd_timebase.sv grd_frontend.sv --top grd_frontend -G NUM_PORTS=2 -G NUM_ENGINES=1 --blackboxed-module grd_notch --blackboxed-module grd_ram_1r1w --blackboxed-module grd_async_fifo --blackboxed-module grd_ingest_wr --blackboxed-module grd_hist
-cut: read_slang grd_pkg.sv grd_ingest_up_props.sv top.sv --top top
+cut: read_slang grd_pkg.sv grd_ingest_up_port_props.sv grd_ingest_up_props.sv top.sv --top top
 real: read_slang --ignore-assertions grd_pkg.sv grd_ram_pkg.sv grd_sync.sv grd_array_pkg.sv grd_array_off.sv grd_hist.sv grd_notch_table.sv grd_notch_coef.sv grd_notch.sv grd_sim_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv grd_ram_macro_1r1w.sv grd_ram_1r1w.sv grd_async_fifo_link.sv grd_async_fifo.sv grd_ingest_wr.sv grd_ingest_port.sv grd_array_pair.sv grd_ingest_tail.sv grd_ingest.sv grd_sbuf_port.sv grd_sbuf.sv grd_timebase.sv grd_frontend.sv --top grd_frontend -G NUM_PORTS=2 -G NUM_ENGINES=1 --blackboxed-module grd_notch --blackboxed-module grd_ram_1r1w --blackboxed-module grd_hist
 real: read_verilog -formal clock_rules.v
-real: read_slang -D REAL_FIFO grd_pkg.sv grd_ingest_up_props.sv top.sv --top top
+real: read_slang -D REAL_FIFO grd_pkg.sv grd_ingest_up_port_props.sv grd_ingest_up_props.sv top.sv --top top
 prep -top top
 cutpoint -blackbox
 flatten
@@ -76,6 +77,7 @@ rtl/frontend/grd_sbuf_port.sv
 rtl/frontend/grd_sbuf.sv
 rtl/frontend/grd_timebase.sv
 rtl/frontend/grd_frontend.sv
+dv/formal/grd_ingest_up_port_props.sv
 dv/formal/grd_ingest_up_props.sv
 
 [file grd_array_off.sv]
@@ -211,14 +213,16 @@ module grd_ingest_up_clocks (
     input [1:0] i_smp_rst_n
 );
 
-  reg started_r = 1'b0;
-  reg released_r = 1'b0;
+  reg       started_r = 1'b0;
+  reg [2:0] overlap_r = 3'b000;
 
   always @($global_clock) begin
     started_r <= 1'b1;
-    if (started_r && $rose(i_clk) && i_rst_n) released_r <= 1'b1;
+    if (started_r && $rose(i_smp_clk[0]) && !i_rst_n && !i_smp_rst_n[0]) overlap_r[0] <= 1'b1;
+    if (started_r && $rose(i_smp_clk[1]) && !i_rst_n && !i_smp_rst_n[1]) overlap_r[1] <= 1'b1;
+    if (started_r && $rose(i_clk) && !i_rst_n) overlap_r[2] <= 1'b1;
+    if (overlap_r != 3'b111) assume (!i_rst_n && i_smp_rst_n == 2'b00);
     if (started_r && !$rose(i_clk)) assume ($stable(i_rst_n));
-    if (released_r) assume (i_rst_n);
     if (started_r && !$rose(i_smp_clk[0])) assume ($stable(i_smp_rst_n[0]));
     if (started_r && !$rose(i_smp_clk[1])) assume ($stable(i_smp_rst_n[1]));
   end

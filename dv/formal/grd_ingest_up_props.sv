@@ -22,63 +22,22 @@ module grd_ingest_up_props
   // Head decision to the buffer's up state: three head stages, the notches,
   // requantization and the buffer's own register
   localparam int HEAD_TO_UP = 3 + NOTCHES * NOTCH_LAT + 1 + 1;
-  localparam int QUIET_W = $clog2(HEAD_TO_UP + 1);
 
-  logic [NUM_PORTS-1:0]              realign_left;
-  logic [NUM_PORTS-1:0]              quiet;
-  logic [NUM_PORTS-1:0][QUIET_W-1:0] quiet_r;
-  logic [NUM_PORTS-1:0][QUIET_W-1:0] age_r;
-  logic [NUM_PORTS-1:0]              head_up_r;
-  logic [NUM_PORTS-1:0]              lost_early_r;
-
+  // The checks of each port sit in a module of their own, because Verilator
+  // misjudges |=> inside a generate loop of more than one iteration
+  // A re-aligned sample in stage 1 left the head a cycle ago
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    // A re-aligned sample in stage 1 left the head a cycle ago
-    assign realign_left[p] = i_s1_valid && i_s1_realign && i_s1_port == PORT_W'(p);
-    assign quiet[p]        = !i_head_up[p] && !realign_left[p] && !i_arr_active;
-
-    // Cycles the head has held the port down with no re-aligned sample
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || !quiet[p]) begin
-        quiet_r[p] <= '0;
-      end else if (quiet_r[p] != QUIET_W'(HEAD_TO_UP)) begin
-        quiet_r[p] <= quiet_r[p] + QUIET_W'(1);
-      end
-    end
-
-    // Head taken down again before its re-aligned sample was written
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || realign_left[p]) begin
-        age_r[p] <= '0;
-      end else if (age_r[p] != QUIET_W'(HEAD_TO_UP)) begin
-        age_r[p] <= age_r[p] + QUIET_W'(1);
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      head_up_r[p] <= i_head_up[p];
-      if (!i_rst_n || realign_left[p]) begin
-        lost_early_r[p] <= 1'b0;
-      end else if (head_up_r[p] && !i_head_up[p] && 32'(age_r[p]) < HEAD_TO_UP - 2) begin
-        lost_early_r[p] <= 1'b1;
-      end
-    end
-
-    // verilog_format: off
-    a_down_reaches_buffer: assert property (@(posedge i_clk)
-        !i_rst_n || quiet_r[p] != QUIET_W'(HEAD_TO_UP) || !i_port_up[p])
-      else $error("%m: port %0d up in the buffer while the ingest head has held it down", p);
-
-    c_up: cover property (@(posedge i_clk) i_rst_n && i_head_up[p] && i_port_up[p]);
-    c_lost_after_up: cover property (@(posedge i_clk)
-        i_rst_n && lost_early_r[p] && quiet_r[p] == QUIET_W'(HEAD_TO_UP));
-`ifndef SYNTHESIS
-    // The same rule as a sequence, for the simulator
-    a_down_reaches_buffer_seq: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        quiet[p] [* HEAD_TO_UP] |=> !i_port_up[p])
-      else $error("%m: port %0d still up in the buffer %0d cycles after the ingest head took it down",
-                  p, HEAD_TO_UP);
-`endif
-    // verilog_format: on
+    grd_ingest_up_port_props #(
+        .PORT      (p),
+        .HEAD_TO_UP(HEAD_TO_UP)
+    ) u_port (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_head_up     (i_head_up[p]),
+        .i_realign_left(i_s1_valid && i_s1_realign && i_s1_port == PORT_W'(p)),
+        .i_arr_active  (i_arr_active),
+        .i_port_up     (i_port_up[p])
+    );
   end
 
 endmodule
