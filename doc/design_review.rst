@@ -547,7 +547,8 @@ in the specification.
        the head for a port that is lost or in reset.
      - ``top_port_reedge_restart`` and its large-build run,
        ``port_reedge_up`` (unit), the assertions ``a_come_up_in_reset`` and
-       ``a_come_up_clear`` (fail on the old design)
+       ``a_come_up_clear``, and the proof of the buffer's up state, which
+       found the case after a core reset (fail on the old design)
    * - DR-48
      - A port's reset is released for a single edge and asserted again. The
        restart mark of that edge waits at the FIFO head through the second

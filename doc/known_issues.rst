@@ -189,16 +189,6 @@ the suite without failing CI. Any other failure of a listed test fails CI.
        Power-up). A system that breaks that rule leaves the FIFO's reset
        handshake unknown in four-state simulation, and no test powers up
        without the overlap.
-   * - Port up in the buffer while its sample reset is held
-     - ``make formal`` fails ``grd_ingest_up_prove`` and
-       ``grd_ingest_up_fifo``. When the head takes a port's come-up sample
-       in the first core cycle in which that port's sample reset is seen,
-       before the wait for the restart mark is set, the head keeps the port
-       down but still sends the sample on as re-aligned. No port down
-       follows, so nothing clears its come-up mark, and the buffer brings the
-       port up while its sample domain is held in reset. In the traces of
-       both proofs this sample is the first one after a core reset. No
-       simulation test produces it yet.
    * - Time mark during an erasure backlog
      - A time mark on a sample dropped at a full FIFO is lost, and after a
        long burst the FIFO keeps dropping for a few hundred sample periods.

@@ -826,9 +826,8 @@ freely at reset, so it stands for every token. Simulation follows every slot
 and channel at once. Only the tracked channel gives no second token while its
 first is inside, so the other tokens may repeat any slot and channel, and two
 channels give each engine as many tokens as the pass gap allows. A token must leave with every field
-as it came, except the loop fields of a snapshot. The loop table's answers are
-left free in the proof, and the loop fields are checked against the model by
-the top-level tests. The wait counts cycles in which the assembler has at
+as it came, except the loop fields of a snapshot, which the proof does not
+compare and the top-level tests check against the model. The wait counts cycles in which the assembler has at
 least seven free entries and starts again at a cycle with fewer, because pass
 tokens go ahead of notes, so a note can wait for as long as room comes and
 goes. The helper properties read the merge's queues, note registers and

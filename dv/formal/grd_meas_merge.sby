@@ -28,9 +28,6 @@ connect -set u_props.i_queue_push u_dut.queue_push
 connect -set u_props.i_queue_ready u_dut.queue_ready
 connect -set u_props.i_note_push u_dut.note_push
 connect -set u_props.i_note_valid u_dut.note_valid_r
-# The loop table's answers are left free. Only the loop fields of a snapshot
-# depend on them, and the passage does not compare those.
-cutpoint u_dut.look_found u_dut.look_word0 u_dut.look_rho
 memory_map
 connect -set u_aids.i_queue0_count u_dut.g_queue[0].u_queue.count_r
 connect -set u_aids.i_queue1_count u_dut.g_queue[1].u_queue.count_r
