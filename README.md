@@ -54,7 +54,7 @@ from every element with adaptive power-inversion weights, to null jammers.
 
 | Feature | State |
 |---|---|
-| Per-port asynchronous FIFO, erased samples on overflow, port watchdog, a drift check that takes a port more than a block off the time base down and brings it back re-aligned (`DRIFT`) | built |
+| Per-port asynchronous FIFO, erased samples on overflow, port watchdog, a drift check that takes a port more than a block off the time base down and brings it back re-aligned (`DRIFT`), a port that comes up only with a sample taken after its last down and never while its reset is seen | built |
 | DC-offset removal, pulse blanking, requantization, 16-bin histograms | built |
 | Two adaptive notch filters per port | built |
 | Sample buffer with a stale check against the highest block written, 64-bit time base, tic, PPS, time mark | built |
@@ -80,7 +80,7 @@ from every element with adaptive power-inversion weights, to null jammers.
 | `make test-verilator` | The first seed of each test on Verilator, from a random initial state; the large top's tests, the strong-signal acquisition runs at the top and three other long top-level runs are left to the simulator |
 | `make coverage` | The Verilator tests with line, branch and cover-point coverage, checked against 90% and the test plan's cover points |
 | `make elab` | Synthesis reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs of ordering, loss, ownership and progress in the FIFOs, command sources, ring writer, DMA, scheduler, measurement assembler and token merge, and of one tag and one index in every slot of an array round |
+| `make formal` | SymbiYosys proofs of ordering, loss, ownership and progress in the FIFOs, command sources, ring writer, DMA, scheduler, measurement assembler and token merge, of one tag and one index in every slot of an array round, and of the sample buffer's up state against the ingest's |
 | `make mutants` | Deliberate one-line RTL faults run against the tests that must catch them |
 | `make snr` | Correlator SNR loss against a double-precision NumPy correlation |
 | `make loop-accuracy` | Loop jitter and bias on the correlation-level plant against the same loops in double precision, with the ambiguity-valid flag checked on every dump |
@@ -123,6 +123,14 @@ bump-jumping lock 0.7 chip off under an anti-phase second path no longer
 confirms the ambiguity. These fixes and the time base at an enable cleared
 during enabling are DR-42 to DR-45 and SN-14 in the design review, each with
 a test that fails on the old design.
+
+A port comes up only with a sample that the ingest took after its last down,
+so a port lost within a few cycles of its come-up sample stays down, and the
+head discards every entry that it sees while the port's reset is seen. A
+port in reset therefore reads down, a START on it is refused with `LATE`,
+and with the reference held the time base follows the next port. These are
+DR-46 to DR-48, each with top-level and unit tests that fail on the old
+design, and the buffer's up state is proved against the ingest's.
 
 What was run on this RTL:
 
