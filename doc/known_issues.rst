@@ -114,6 +114,10 @@ the suite without failing CI. Any other failure of a listed test fails CI.
        their limits, so the full proof is not part of CI. The closing record's
        counts and order at the writer are checked in simulation only. The full
        proof of the asynchronous FIFO was not shown to fail on a planted fault.
+       The proof of the buffer's up state runs on the small front end with
+       array mode off. Its cut task frees the notch filters, buffer RAMs,
+       histograms and FIFOs, and its FIFO task keeps the real FIFOs and
+       sample clocks. Array mode's up state is checked in simulation only.
    * - Mutant rows without a kill or a full-size proof
      - M104 is the table's one waived row. The reset value of the NCO's
        carrier base never reaches a valid vector, but the sequential proof of
@@ -169,7 +173,9 @@ the suite without failing CI. Any other failure of a listed test fails CI.
        ``props_top_meas_large``, ``top_meas_drift_slow_large``,
        ``top_port_drift_fast_large``, ``top_port_drift_gap_large``,
        ``top_port_drift_burst_large``, ``top_track_bj_antiphase_large``,
-       ``top_track_bj_antiphase_code_large`` and the array tests of the
+       ``top_track_bj_antiphase_code_large``, ``top_port_lost_reset_large``,
+       ``top_port_relost_large``, ``top_port_reedge_restart_large``,
+       ``top_port_reedge_one_edge_large`` and the array tests of the
        large build) run on the
        simulator only, because Verilator takes about ten minutes to build
        the large top, so ``grd_gnss_large`` gets no coverage of its own.
@@ -189,6 +195,20 @@ the suite without failing CI. Any other failure of a listed test fails CI.
        Power-up). A system that breaks that rule leaves the FIFO's reset
        handshake unknown in four-state simulation, and no test powers up
        without the overlap.
+   * - Time from a sample reset to the port reading down
+     - The specification gives no bound. With array mode off a port reads
+       down about four core cycles after its reset is seen, and the tests
+       read at 60 cycles. While the array head is enabling, a port lost
+       then reads up for up to about 45 cycles, until the enabling's own
+       port down, which no test measures.
+   * - An old restart mark behind a short reset
+     - The head discards the entries that it sees while a port's reset is
+       seen, one a slot, so a reset of one or two sample edges can end with
+       entries from before it still in the FIFO. If one of them is a restart
+       mark, the wait for the restart mark takes it as the come-up sample,
+       ahead of the first capture after the release. This needs a full
+       FIFO, a mark inside it and a reset of about one edge. It was found by
+       reading the design, and no test produces it.
    * - Time mark during an erasure backlog
      - A time mark on a sample dropped at a full FIFO is lost, and after a
        long burst the FIFO keeps dropping for a few hundred sample periods.
