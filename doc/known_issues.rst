@@ -196,9 +196,9 @@ the suite without failing CI. Any other failure of a listed test fails CI.
        handshake unknown in four-state simulation, and no test powers up
        without the overlap.
    * - Time from a sample reset to the port reading down
-     - The specification gives no bound. With array mode off a port reads
-       down about four core cycles after its reset is seen, and the tests
-       read at 60 cycles. While the array head is enabling, a port lost
+     - The specification gives no bound. With array mode off the buffer
+       has a port down about five core cycles after its reset is asserted,
+       and the tests read at 60 cycles. While the array head is enabling, a port lost
        then reads up for up to about 45 cycles, until the enabling's own
        port down, which no test measures.
    * - An old restart mark behind a short reset
