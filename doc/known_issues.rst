@@ -86,19 +86,14 @@ the suite without failing CI. Any other failure of a listed test fails CI.
        long run of hand-offs delays the ring's commands.
    * - CI time
      - ``make ci`` aims at half an hour and misses it. The last ``bash
-       .ci/run`` on a clean clone (eight cores, seven jobs) took 90.7
-       minutes with synthesis and layout running on the same machine: lint
-       0.6, the simulator's tests 80.3 and the Verilator runs with coverage
-       79.0 side by side on the seven job slots, then the formal proofs 5.8
-       and the mutants 4.6. The run before it, with nothing else running,
-       took 54.1 minutes. Most of it is the Verilator runs of the top-level
-       tests with coverage on, of which the longest, ``top_array_lock`` and
-       ``top_array_lock_raw``, take about 16 minutes each. Reaching the half
-       hour needs shorter Verilator top-level runs or fewer of them, which
-       was not done. That run was made on the tree before the last fix of
-       the buffer's re-alignment check, and its test step failed on
-       ``top_array_enable_clear_large`` seed 3, the fault that the fix
-       removes. The whole run was not repeated after the fix.
+       .ci/run`` on a clean clone (eight cores, seven jobs, nothing else
+       running) took 62.5 minutes: lint 0.6, the simulator's tests 57.2 and
+       the Verilator runs with coverage 56.1 side by side on the seven job
+       slots, then the formal proofs 2.5 and the mutants 2.9. Most of it is
+       the Verilator runs of the top-level tests with coverage on, of which
+       the longest, ``top_array_lock`` and ``top_array_lock_raw``, took
+       about 18 minutes each. Reaching the half hour needs shorter
+       Verilator top-level runs or fewer of them, which was not done.
    * - Formal proofs that are bounded, missing or simulation only
      - ``make formal`` proves the asynchronous FIFO's order in full at two
        entries of one bit, and only to 44 steps at four entries, where PDR does

@@ -135,25 +135,19 @@ design, and the buffer's up state is proved against the ingest's.
 What was run on this RTL:
 
 - `bash .ci/run` on a clean clone (`make ci`) of the tree before the last
-  change, a fix of the buffer's re-alignment check, took 90.7 minutes with
-  synthesis and layout running beside it. Every step passed but the
-  simulator's tests, which failed only on `top_array_enable_clear_large`
-  seed 3, where that check's count of open port downs saturated after
-  fifteen array enables: of 695 test runs on the two simulators, 686 passed,
-  8 were the nulling runs' known failures, and 1 was that run. After the
-  fix, `top_array_enable_clear(_large)`, `top_array_fast_off`,
-  `top_smp_overflow`, `top_port_drift_burst` and `make lint` pass. The whole
-  CI run was not repeated.
+  documentation changes took 62.5 minutes and passed: lint, elab, the
+  simulator's tests and the Verilator runs with coverage, the formal proofs
+  and the mutants. Of 763 test runs on the two simulators, 755 passed and 8
+  were the nulling runs' known failures.
 - `make synth` of both tops.
-- `make pnr UNIT=<unit> SIZE=<build>` for the six layouts of the units that
-  changed (`grd_frontend` at both sizes, `grd_chan`, `grd_engine`,
-  `grd_loop` and `grd_host`), one at a time. The other eight layouts of
-  `make pnr` are of units whose RTL is unchanged since they were laid out.
-  `make pnr` without UNIT runs the 14 layouts in turn and was not run as one
-  command.
+- `make pnr UNIT=<unit> SIZE=<build>` for the three layouts of the units
+  that changed (`grd_frontend` at both sizes and `grd_acq`), one at a time.
+  The other eleven layouts of `make pnr` are of units whose RTL is unchanged
+  since they were laid out. `make pnr` without UNIT runs the 14 layouts in
+  turn and was not run as one command.
 - `make gate-xstart` and `make gate-e2e` on the small top's netlist.
-- `make mutants MUTANTS=<rows>` on the mutant rows whose lines moved and on
-  the old lines of the fixes (`dv/mutants/fixes.tsv`, F03 to F05).
+- `make mutants MUTANTS=dv/mutants/fixes.tsv`: the old lines of the fixes,
+  F01 to F15, all killed.
 
 What was not run: layouts of the other units at the large build's sizes
 (`grd_loop` at its large size was laid out once and does not route clean,
@@ -191,10 +185,10 @@ were not rerun, and are not part of `make ci`.
 | Gate level, small top from unknown values | 13 control outputs known in each of 4,096 cycles after reset | `make gate-xstart` |
 | Gate level, `top_e2e` on the synthesized small top | passes, 67 dump records checked, 198,677 core cycles (seed 1) | `make gate-e2e` |
 | Layout of the units at WC and BC | all 14 layouts pass every check, with every routed netlist proved equal to its RTL (table below) | `make pnr UNIT=<unit> SIZE=<build>` |
-| Formal proofs at small sizes | 27 tasks pass: 14 full proofs (among them the asynchronous FIFO at two entries, the scheduler on two ports, the token merge's passage at two channels on two engines and one tag and one index in every slot of an array round), 2 bounded (the four-entry asynchronous FIFO to 44 steps, the closing record's 64-cycle bound at three channels to 36 steps), 11 cover tasks | `make formal` |
-| Line and branch coverage of the Verilator runs | 98.4% of lines (9,614 of 9,769), 98.1% of branches (2,720 of 2,772), goal 90%, all 40 cover points hit, over all 231 runs | `make coverage` |
+| Formal proofs at small sizes | 30 tasks pass: 16 full proofs (among them the sample buffer's up state against the ingest's, with cut and with real FIFOs, the asynchronous FIFO at two entries, the scheduler on two ports, the token merge's passage at two channels on two engines and one tag and one index in every slot of an array round), 2 bounded (the four-entry asynchronous FIFO to 44 steps, the closing record's 64-cycle bound at three channels to 36 steps), 12 cover tasks | `make formal` |
+| Line and branch coverage of the Verilator runs | 98.5% of lines (9,632 of 9,782), 98.2% of branches (2,726 of 2,776), goal 90%, all 40 cover points hit, over all 249 runs | `make coverage` |
 | Mutants (deliberate test bugs) | 109 rows: 91 killed, 17 proved equivalent, 1 waived, none surviving | `make mutants` |
-| CI time, eight cores, seven jobs | 90.7 minutes (aim 30) on a machine also running synthesis and layout; every step passed but the simulator's tests, as above | `make ci` |
+| CI time, eight cores, seven jobs | 62.5 minutes (aim 30), every step passed | `make ci` |
 
 ### Layout of the units
 
