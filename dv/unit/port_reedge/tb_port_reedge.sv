@@ -5,8 +5,8 @@
 // against the core clock and with sample clocks up to 6% fast. Expected
 // behaviour comes from the port and reset rules alone: the testbench logs the
 // codes of every edge and checks which of them are written, with a few cycles
-// for the synchronizers. +CASE selects come_up_reset, one_edge or core_reset,
-// and GRD_REEDGE_LARGE selects the large build.
+// for the synchronizers. +CASE selects come_up_reset, one_edge, core_reset or
+// full_reset, and GRD_REEDGE_LARGE selects the large build.
 module tb_port_reedge;
   import grd_pkg::*;
 
@@ -32,6 +32,13 @@ module tb_port_reedge;
 
   // Captures dropped after a core reset while the FIFO's reset handshake ends
   localparam int CORE_RESET_DROPS = 12;
+
+  // A full FIFO of 16 entries is discarded one entry per slot of four cycles
+  // while the core sees the reset. The cycle in which an up port is lost takes
+  // no entry, so 65 cycles cover every slot alignment.
+  localparam int FIFO_DEPTH = 16;
+  localparam int FULL_RESET_SEEN = 65;
+  localparam int FIFO_DEPTH_W = $clog2(FIFO_DEPTH);
 
   logic                                                        clk = 1'b0;
   logic                                                        rst_n;
@@ -125,6 +132,7 @@ module tb_port_reedge;
   real             smp_phase [NP];
   real             smp_period[NP];
   longint unsigned edges     [NP];
+  realtime         edge_at   [NP];
   edge_t           edge_log  [NP] [$];
 
   for (genvar p = 0; p < NP; p++) begin : g_smp
@@ -143,6 +151,7 @@ module tb_port_reedge;
           entry.taken = smp_rst_n[p] === 1'b1;
           edge_log[p].push_back(entry);
           edges[p]++;
+          edge_at[p] = $realtime;
           if (follow_req[p]) smp_rst_n[p] <= rst_req[p];
           #(smp_period[p] / 2.0);
           smp_clk[p] = 1'b0;
@@ -156,6 +165,7 @@ module tb_port_reedge;
   longint unsigned          down_events  [NP];
   longint unsigned          last_down_at [NP];
   longint unsigned          up_rise_at   [NP];
+  longint unsigned          up_rises     [NP];
   longint unsigned          cycle = 0;
   logic            [NP-1:0] up_prev = '0;
 
@@ -168,7 +178,10 @@ module tb_port_reedge;
           down_events[p]++;
           last_down_at[p] = cycle;
         end
-        if (port_up[p] && !up_prev[p]) up_rise_at[p] = cycle;
+        if (port_up[p] && !up_prev[p]) begin
+          up_rise_at[p] = cycle;
+          up_rises[p]++;
+        end
       end
       up_prev <= port_up;
     end else begin
@@ -183,6 +196,7 @@ module tb_port_reedge;
     ERR_FIRST,
     ERR_DOWN,
     ERR_DROP,
+    ERR_UPS,
     ERR_CASE
   } err_kind_e;
 
@@ -381,12 +395,175 @@ module tb_port_reedge;
     end
   endtask
 
+  // The core's view of each sample reset, and the FIFO's contents in the
+  // first cycle that sees it. They place and classify the full_reset trials
+  // and take no part in the checks.
+  logic [NP-1:0] core_in_reset;
+  int            seen_run      [NP];
+  int            seen_length   [NP];
+  int            seen_slot     [NP];
+  bit            seen_up       [NP];
+  int            seen_fill     [NP];
+  int            seen_mark     [NP];
+
+  for (genvar p = 0; p < NP; p++) begin : g_probe
+    assign core_in_reset[p] = u_dut.u_ingest.g_port[p].g_present.u_port.o_in_reset;
+
+    always @(posedge clk) begin
+      if (rst_n === 1'b1 && core_in_reset[p]) begin
+        if (seen_run[p] == 0) begin
+          logic      [FIFO_DEPTH_W:0] rd;
+          logic      [FIFO_DEPTH_W:0] wr;
+          fe_entry_t                  entry;
+          rd = u_dut.u_ingest.g_port[p].g_present.u_port.u_fifo.rd_bin_r;
+          wr = u_dut.u_ingest.g_port[p].g_present.u_port.u_fifo.wr_bin_r;
+          seen_slot[p] = int'(slot);
+          seen_up[p] = u_dut.u_ingest.g_port[p].g_present.u_port.o_up;
+          wr = wr - rd;
+          seen_fill[p] = int'(wr);
+          seen_mark[p] = 0;
+          for (int k = 0; k < seen_fill[p]; k++) begin
+            entry = u_dut.u_ingest.g_port[p].g_present.u_port.u_fifo.mem_r[FIFO_DEPTH_W'(rd+k)];
+            if (entry.drops == '1) seen_mark[p] = k + 1;
+          end
+        end
+        seen_run[p]++;
+      end else if (seen_run[p] != 0) begin
+        seen_length[p] = seen_run[p];
+        seen_run[p] = 0;
+      end
+    end
+  end
+
+  // A full FIFO with a restart mark behind older entries, then the last reset
+  // seen for exactly `seen` cycles. Sample edges at 225 to 400 MHz fill the
+  // FIFO, and a reset held for one of them puts a restart mark behind the
+  // backlog. The last reset starts after the edge whose slot alignment is
+  // `align` (cycles from the first cycle that sees it to the port's next
+  // slot), and its edges are spaced so that it ends exactly `seen` core cycles
+  // later. The port must then come up once, with the first capture after the
+  // release, and neither go down nor count drops again.
+  int full_trials   [4];
+  int full_with_mark[4];
+  int full_mark_max [4];
+
+  task automatic full_reset_trial(int p, int align, int seen);
+    real             fast;
+    real             nominal;
+    int              extra;
+    int              predicted;
+    int              spaced;
+    int              first_written;
+    longint unsigned first_edge;
+    longint unsigned drops;
+    longint unsigned downs;
+    longint unsigned rises;
+    string           when;
+
+    follow_req[p] = 1'b0;
+    nominal = smp_period[p];
+    expect_up(p, "the start of a full-FIFO trial");
+
+    // Backlog
+    fast = 1000.0 / $urandom_range(225, 400);
+    smp_period[p] = fast;
+    wait_edges(p, $urandom_range(60, 90));
+
+    // Earlier release, whose restart mark lands behind the backlog
+    #0.2;
+    smp_rst_n[p] = 1'b0;
+    wait_edges(p, 1);
+    #0.2;
+    smp_rst_n[p] = 1'b1;
+    wait_edges(p, 1);
+
+    // The last reset follows the first edge with the wanted alignment, and
+    // none that lies within 50 ps of a core edge
+    extra = 0;
+    forever begin
+      real offset;
+      #0.2;
+      offset = $realtime - CORE_PERIOD / 2.0;
+      offset = offset - CORE_PERIOD * $floor(offset / CORE_PERIOD);
+      predicted = (p - (int'(slot) + 2)) & 3;
+      if (offset > 0.05 && offset < CORE_PERIOD - 0.05 && (predicted == align || extra == 12))
+        break;
+      wait_edges(p, 1);
+      extra++;
+    end
+    smp_rst_n[p] = 1'b0;
+
+    // Edges in reset, the last one 0.2 ns ahead of the release
+    spaced = (seen * CORE_PERIOD) / 30.0;
+    if (spaced < 1) spaced = 1;
+    smp_period[p] = (seen * CORE_PERIOD - fast / 2.0) / (spaced - 0.5);
+    #(seen * CORE_PERIOD);
+    if ($realtime - edge_at[p] < 0.19 || $realtime - edge_at[p] > 0.21) begin
+      error(ERR_CASE, $sformatf("port %0d release %.3f ns after its edge", p, $realtime - edge_at[p]
+            ));
+    end
+    drops = port_status[p].drop_count;
+    downs = down_events[p];
+    rises = up_rises[p];
+    first_written = written[p].size();
+    first_edge = edges[p];
+    smp_rst_n[p] = 1'b1;
+    smp_period[p] = nominal;
+
+    // What the core saw
+    repeat (4) @(posedge clk);
+    if (seen_length[p] != seen || ((p - seen_slot[p]) & 3) != predicted) begin
+      error(ERR_CASE, $sformatf(
+            "port %0d reset seen for %0d cycles from slot %0d, meant %0d cycles at alignment %0d",
+            p,
+            seen_length[p],
+            seen_slot[p],
+            seen,
+            predicted
+            ));
+    end
+    full_trials[predicted]++;
+    if (seen_fill[p] == FIFO_DEPTH && seen_mark[p] != 0) begin
+      full_with_mark[predicted]++;
+      if (seen_mark[p] > full_mark_max[predicted]) full_mark_max[predicted] = seen_mark[p];
+    end
+
+    // Come-up after the last release
+    when = $sformatf(
+        "a reset seen for %0d cycles at alignment %0d (%0d entries, old mark at %0d, port %s)",
+        seen,
+        predicted,
+        seen_fill[p],
+        seen_mark[p],
+        seen_up[p] ? "up" : "down"
+    );
+    expect_up(p, when);
+    expect_first(p, first_written, first_edge, 0, when);
+    repeat (400) @(posedge clk);
+    if (down_events[p] != downs) begin
+      error(ERR_DOWN, $sformatf(
+            "port %0d went down %0d times after %s", p, down_events[p] - downs, when));
+    end
+    if (up_rises[p] != rises + 1) begin
+      error(ERR_UPS, $sformatf("port %0d came up %0d times after %s", p, up_rises[p] - rises, when
+            ));
+    end
+    if (port_status[p].drop_count != drops) begin
+      error(ERR_DROP, $sformatf(
+            "port %0d DROP_COUNT %0d -> %0d after %s", p, drops, port_status[p].drop_count, when));
+    end
+  endtask
+
   initial begin
     string test_case;
     int p;
     real tau;
+    int seen;
+    int align;
 
     if (!$value$plusargs("CASE=%s", test_case)) test_case = "come_up_reset";
+    if (!$value$plusargs("SEEN=%d", seen)) seen = FULL_RESET_SEEN;
+    if (!$value$plusargs("ALIGN=%d", align)) align = -1;
     port_cfg = '0;
     tb_cfg = '0;
     tb_cfg.ref_port = '0;
@@ -400,6 +577,8 @@ module tb_port_reedge;
       rst_req[k] = 1'b0;
       edges[k] = 0;
       down_events[k] = 0;
+      up_rises[k] = 0;
+      seen_run[k] = 0;
     end
 
     // Power-up: both resets overlap, then every port comes up
@@ -426,6 +605,9 @@ module tb_port_reedge;
           tau = (trial % 3 == 0) ? 0.0 : $urandom_range(1, 299) / 10.0;
           core_reset_trial(tau);
         end
+        "full_reset": begin
+          full_reset_trial(1 + trial % (NP - 1), align < 0 ? trial % 4 : align, seen);
+        end
         default: begin
           error(ERR_CASE, $sformatf("no case %s", test_case));
           break;
@@ -440,10 +622,23 @@ module tb_port_reedge;
         error(ERR_CASE, "the reset offsets did not reach both sides of the come-up");
       end
     end
+    if (test_case == "full_reset") begin
+      for (int a = 0; a < 4; a++) begin
+        $display(
+            "alignment %0d: %0d trials, %0d with a full FIFO holding an old mark, the latest at %0d",
+            a, full_trials[a], full_with_mark[a], full_mark_max[a]);
+      end
+    end
+    if (test_case == "full_reset") begin
+      bit reached = 1'b0;
+      for (int a = 0; a < 4; a++) if (full_mark_max[a] == FIFO_DEPTH) reached = 1'b1;
+      if (!reached) error(ERR_CASE, "no trial had an old mark as the last of a full FIFO");
+    end
     $display("%0d trials of %s", TRIALS, test_case);
-    $display("errors: %0d up in reset, %0d not up, %0d first samples, %0d downs, %0d drops",
-             kind_errors[ERR_RESET], kind_errors[ERR_NOT_UP], kind_errors[ERR_FIRST],
-             kind_errors[ERR_DOWN], kind_errors[ERR_DROP]);
+    $display(
+        "errors: %0d up in reset, %0d not up, %0d first samples, %0d downs, %0d drops, %0d come-ups",
+        kind_errors[ERR_RESET], kind_errors[ERR_NOT_UP], kind_errors[ERR_FIRST],
+        kind_errors[ERR_DOWN], kind_errors[ERR_DROP], kind_errors[ERR_UPS]);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
