@@ -494,7 +494,7 @@ module tb_port_reedge;
     smp_rst_n[p] = 1'b0;
 
     // Edges in reset, the last one 0.2 ns ahead of the release
-    spaced = (seen * CORE_PERIOD) / 30.0;
+    spaced = int'((seen * CORE_PERIOD) / 30.0);
     if (spaced < 1) spaced = 1;
     smp_period[p] = (seen * CORE_PERIOD - fast / 2.0) / (spaced - 0.5);
     #(seen * CORE_PERIOD);
@@ -630,7 +630,8 @@ module tb_port_reedge;
       end
     end
     if (test_case == "full_reset") begin
-      bit reached = 1'b0;
+      bit reached;
+      reached = 1'b0;
       for (int a = 0; a < 4; a++) if (full_mark_max[a] == FIFO_DEPTH) reached = 1'b1;
       if (!reached) error(ERR_CASE, "no trial had an old mark as the last of a full FIFO");
     end
