@@ -802,8 +802,8 @@ channels, a pass while the two channels run on different ports, a pass after
 a loop update, a token ahead of the member count, a tic closed with a dropped
 record, one closed behind another open tic and a closing record that waited.
 For each unit a one-line fault on a copy of the RTL was shown to fail its
-proof, but not yet for the full proof of the asynchronous FIFO. On the old
-assembler, which closed a tic only in a cycle without a token, the closing
+proof, but not yet for the full proof of the asynchronous FIFO. With an
+assembler that closes a tic only in a cycle without a token, the closing
 bound task finds a counterexample at step 8 with the bound set to 4 (three
 tokens of the next tic arrive back to back). On the loaded build machine the
 full asynchronous FIFO proof took 407 s, and each task has a limit of 20
@@ -1072,14 +1072,13 @@ and ``top_meas_all_down_failover``. The run was
 ``make test SIM=verilator COVERAGE=1 FIRST_SEED=1 T=`` with these names,
 followed by ``dv/scripts/coverage.py``, which are the two steps of
 ``make coverage``. It merged 46 of 47 runs, because
-``top_array_enable_abort`` then failed on the fault that SN-13 of the design
-review has since fixed, and left no coverage file. The merge is a union, so a
-full ``make coverage`` can only raise these figures. The last full ``make
-coverage`` above, after the drift check and the buffer's mark were added,
-gives every one of these files 100% of lines, and every branch but one of
-``grd_ingest`` (55 of 56) and of ``grd_array_pair`` (73 of 74);
-``grd_sbuf`` and ``grd_sbuf_port`` reach 40 of 40 and 80 of 80 lines and
-all their branches.
+``top_array_enable_abort`` failed in that run and left no coverage file. The
+merge is a union, so a full ``make coverage`` can only raise these figures.
+The last full ``make coverage`` above, after the drift check and the
+buffer's mark were added, gives every one of these files 100% of lines, and
+every branch but one of ``grd_ingest`` (55 of 56) and of ``grd_array_pair``
+(73 of 74); ``grd_sbuf`` and ``grd_sbuf_port`` reach 40 of 40 and 80 of 80
+lines and all their branches.
 
 .. list-table::
    :header-rows: 1
@@ -1161,8 +1160,8 @@ synchronizer flop that resolves late in silicon can, so the arms are kept
 in the figures rather than excluded. The exit of ``grd_array_pair``'s
 enabling state on a cleared ``EN`` counted as hit in that run only through
 the cycles before reset of runs that start from a random state, because the
-test that drives it, ``top_array_enable_abort``, failed then. It passes since
-the fix and runs in ``make coverage``.
+test that drives it, ``top_array_enable_abort``, failed in that run. It
+passes and runs in ``make coverage``.
 
 Targets
 -------
@@ -1556,7 +1555,7 @@ empty last column while its unit ran in CI, which fails on a survivor.
      - M105
      - does not build, dropped again
 
-The code phase add of ``grd_pass_setup`` is now split into a low and a high
+The code phase add of ``grd_pass_setup`` is split into a low and a high
 half, so M111 drops the update step from the low half. ``engine_steps``, the
 test of M30, steps only by multiples of the rate, whose low half is zero, and
 M111 survives it, so its row names ``engine_random``, whose random loop steps
@@ -1604,12 +1603,12 @@ register given with ``-d`` may differ while a condition on the gold copy's
 registers holds. For M07 ``pps_end_r`` may differ while the PPS hold is at
 its reset value of six and ``pps_end_cmp_r`` while the hold is five or more,
 and for M23 ``pps_start_cmp_r`` while the hold is six. The hold gates
-``o_pps`` and the PPS advance, so both rows are proved, and neither needs its
-former waiver. For M91 ``side_plus_r`` may differ while ``side_tested_r`` is
-low, and ``grd_acq_finish`` reads it only while that is high. Both methods
-were shown to fail on observable rows (M21 and M79 with ``-b``, M89 and M43
-with ``-s``), and the M07 proof fails without its conditions or with the
-hold condition on ``pps_end_cmp_r`` widened to every value.
+``o_pps`` and the PPS advance, so both rows are proved. For M91
+``side_plus_r`` may differ while ``side_tested_r`` is low, and
+``grd_acq_finish`` reads it only while that is high. Both methods were
+shown to fail on observable rows (M21 and M79 with ``-b``, M89 and M43 with
+``-s``), and the M07 proof fails without its conditions or with the hold
+condition on ``pps_end_cmp_r`` widened to every value.
 
 The ``-s`` miter compares outputs in every cycle, also data whose valid
 signal is low, so it can report a difference that no consumer sees. That is
@@ -1658,10 +1657,10 @@ one row more than their share. Channel control, the common blocks, the top and
 the engine were drawn first, and the acquisition engine, the loop engine and
 one more common row after the other units' last changes were merged. Of the 35
 new rows 17 are control faults and 18 datapath faults. M74 (two synchronizer
-flops instead of three) survived ``async_fifo`` at first, so its testbench now
-checks that no entry is read before its write pointer has crossed the three
-flops, which kills it. The restored rows M104 and M106 to M111 were not drawn
-and add one row to chan, two to host and four to engine.
+flops instead of three) is killed by ``async_fifo``, whose testbench checks
+that no entry is read before its write pointer has crossed the three flops.
+The restored rows M104 and M106 to M111 were not drawn and add one row to
+chan, two to host and four to engine.
 
 The array combiner's rows M112 to M121 were drawn once its tests passed, from
 the files ``rtl/frontend/grd_array*.sv`` and against ``top_array_beams``.
