@@ -4180,6 +4180,14 @@ Sample-domain reset of port ``p`` alone
   register keep running. When the reset ends and samples arrive again, the
   port comes up re-aligned to the time base.
 
+  The core discards one entry in each of the port's slots, so the flush needs
+  the reset to be seen for 65 core cycles when the FIFO is full. A full FIFO
+  needs sample edges faster than the ingest serves them, which the rule of
+  Ports forbids. If the FIFO is full and the core sees the reset for fewer
+  than 65 cycles, a restart mark from an earlier release can remain. The
+  port then comes up with that older sample and restarts at the new restart
+  mark, with a second port down and 65,535 added to ``DROP_COUNT``.
+
 Core reset in array mode
   The array registers, shadows and live beams return to their reset values
   (array mode off, identity weights, fixed beams, gain exponent 0), the power

@@ -196,14 +196,6 @@ the suite without failing CI. Any other failure of a listed test fails CI.
        and the tests read at 60 cycles. While the array head is enabling, a port lost
        then reads up for up to about 45 cycles, until the enabling's own
        port down, which no test measures.
-   * - An old restart mark behind a short reset
-     - The head discards the entries that it sees while a port's reset is
-       seen, one a slot, so a reset of one or two sample edges can end with
-       entries from before it still in the FIFO. If one of them is a restart
-       mark, the wait for the restart mark takes it as the come-up sample,
-       ahead of the first capture after the release. This needs a full
-       FIFO, a mark inside it and a reset of about one edge. It was found by
-       reading the design, and no test produces it.
    * - Time mark during an erasure backlog
      - A time mark on a sample dropped at a full FIFO is lost, and after a
        long burst the FIFO keeps dropping for a few hundred sample periods.
