@@ -97,7 +97,8 @@ throughput, ``grd_gnss_large``.
    * - Port up and down (``dv/unit/port_flap``, ``dv/unit/port_reedge``)
      - ``grd_frontend``
      - ``port_flap``, ``port_reedge_up``, ``port_reedge_one_edge``,
-       ``port_reedge_core_reset`` and their ``_large`` runs
+       ``port_reedge_core_reset``, ``port_reedge_full`` and their ``_large``
+       runs
      - Ports lost by a reset or a stopped clock on the sample that brought
        them up or on the next one, at swept sample-clock phases. A port in
        reset must read down and ``T`` must follow the lowest port that is
@@ -105,7 +106,9 @@ throughput, ``grd_gnss_large``.
        edge, a reset released for a single edge, and the core and sample
        resets together in mid-traffic must each leave the first capture
        after the release as the port's first written sample, with no extra
-       port down and no drops.
+       port down and no drops. The same holds for a full FIFO holding a
+       restart mark from an earlier release, with the last reset seen for
+       the specification's 65 cycles at each of the four slot alignments.
    * - Array head under element resets (``dv/unit/array_reset``)
      - ``grd_array_pair``
      - ``array_reset``, ``array_reset_large``
