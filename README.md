@@ -113,24 +113,9 @@ estimates spread by more than the 0.2 dB that targets 1 and 2 ask for, so
 those runs end on their own verdict, `MISSED spread`, the only failure that
 the known-failure list accepts for them (see the known issues).
 
-Every sample clock must come from one frequency reference. A port whose
-index drifts more than a block from the time base anyway (a clock off
-frequency, or a burst of fast edges) is taken down with `DRIFT` and comes
-back re-aligned, a START below its port's come-up index overruns, and the
-sample buffer checks reads against the highest block a port has written.
-The false-lock monitor compares the prompt's two sides in phase, so a
-bump-jumping lock 0.7 chip off under an anti-phase second path no longer
-confirms the ambiguity. These fixes and the time base at an enable cleared
-during enabling are DR-42 to DR-45 and SN-14 in the design review, each with
-a test that fails on the old design.
-
-A port comes up only with a sample that the ingest took after its last down,
-so a port lost within a few cycles of its come-up sample stays down, and the
-head discards every entry that it sees while the port's reset is seen. A
-port in reset therefore reads down, a START on it is refused with `LATE`,
-and with the reference held the time base follows the next port. These are
-DR-46 to DR-48, each with top-level and unit tests that fail on the old
-design, and the buffer's up state is proved against the ingest's.
+Every sample clock must come from one frequency reference. The
+specification's Ports section gives that rule, and its Sample path and
+Resets sections give what a port does when a clock breaks it.
 
 What was run on this RTL:
 
