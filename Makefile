@@ -40,7 +40,7 @@ VERILATOR_SKIP = perf_large perf_large_10ms perf_loop perf_loop_10ms top_commit_
 	top_e2e_reset_large top_meas_hold_period_large props_top_meas_large top_meas_drift_slow_large \
 	top_track_bj_antiphase_large top_track_bj_antiphase_code_large \
 	top_port_drift_fast_large top_port_drift_gap_large top_port_drift_burst_large top_port_lost_reset_large top_port_relost_large \
-	top_port_reedge_restart_large top_port_reedge_one_edge_large \
+	top_port_reedge_restart_large top_port_reedge_one_edge_large top_port_full_reset_large \
 	top_vector_filter top_vector_blended top_lock_reacq top_acq_strong_bpsk top_acq_strong_boc \
 	$(shell awk '/^top_array[a-z0-9_]*_large /{ print $$1 }' dv/top/tests.list)
 

@@ -1,0 +1,2 @@
+-f dv/top/files.f
+dv/top/tb_top_port_full_reset.sv
