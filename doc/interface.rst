@@ -4175,10 +4175,11 @@ Sample-domain reset of port ``p`` alone
   The port goes down as above. Its FIFO is flushed logically: the entries
   still in it when the core sees the reset were captured before the reset and
   are discarded, and the sample captured at the first edge after the release
-  is the first one written. Other ports, the time
-  base (through failover if ``p`` was the reference), the tic, PPS and every
-  register keep running. When the reset ends and samples arrive again, the
-  port comes up re-aligned to the time base.
+  is the first one written. Drops that the discarded entries carry and that
+  were not yet replaced by erased samples are not counted in ``DROP_COUNT``.
+  Other ports, the time base (through failover if ``p`` was the reference),
+  the tic, PPS and every register keep running. When the reset ends and
+  samples arrive again, the port comes up re-aligned to the time base.
 
   The core discards one entry in each of the port's slots, so the flush needs
   the reset to be seen for 65 core cycles when the FIFO is full. A full FIFO

@@ -227,6 +227,15 @@ throughput, ``grd_gnss_large``.
        port may go down. ``reedge_one_edge`` releases a reset for a single
        edge. At the final release the first capture must be the first
        sample written, by the histogram, with no later port down or drops.
+   * - ``top_port_full_reset`` and its ``_large`` run
+     - Port 1 at 239 MHz for 79 edges fills its FIFO, then a sample reset of
+       one edge and, two edges later, one held for 8 to 12 edges at the
+       nominal rate, at swept phases against the slot frame. The first
+       capture after the last release must be the first sample written (by
+       the histogram), ``DOWN_COUNT`` must rise by one (two if a sample
+       between the resets was written), ``DROP_COUNT`` must rise by less
+       than 65,535 and by no more than the captures not written, and the
+       port must end up, aligned with port 0.
    * - ``top_cmd_check``
      - Every reject reason on the register path, SLVERR, counters, the
        two-entry queue, and the access after a rejection.
