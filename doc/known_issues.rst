@@ -87,9 +87,9 @@ the suite without failing CI. Any other failure of a listed test fails CI.
    * - CI time
      - ``make ci`` aims at half an hour and misses it. The last ``bash
        .ci/run`` on a clean clone (eight cores, seven jobs, nothing else
-       running) took 62.5 minutes: lint 0.6, the simulator's tests 57.2 and
-       the Verilator runs with coverage 56.1 side by side on the seven job
-       slots, then the formal proofs 2.5 and the mutants 2.9. Most of it is
+       running) took 72.0 minutes: lint 0.6, the simulator's tests 65.3 and
+       the Verilator runs with coverage 63.9 side by side on the seven job
+       slots, then the formal proofs 3.8 and the mutants 3.0. Most of it is
        the Verilator runs of the top-level tests with coverage on, of which
        the longest, ``top_array_lock`` and ``top_array_lock_raw``, took
        about 18 minutes each. Reaching the half hour needs shorter

@@ -1041,8 +1041,7 @@ statement whose items cover every value, and the arms that Verilator leaves
 uncounted (see Array combiner and ingest).
 
 ``make ci`` runs ``make coverage`` with ``J=7`` on 8 cores. Its last full run
-(in ``bash .ci/run`` on a clean clone, before the last fix of the buffer's
-re-alignment check) merged all 231 runs:
+(in ``bash .ci/run`` on a clean clone) merged all 252 runs:
 
 .. list-table::
    :header-rows: 1
@@ -1052,45 +1051,30 @@ re-alignment check) merged all 231 runs:
      - ``make coverage``
    * - Lines
      - 90%
-     - 98.4% (9,614 of 9,769)
+     - 98.5% (9,637 of 9,782)
    * - Branches
      - 90%
-     - 98.1% (2,720 of 2,772)
+     - 98.2% (2,727 of 2,776)
    * - Cover points
      - All 40
      - 40 hit
 
 The least covered files are the notch filter's constant table
-``grd_notch_table`` (70% of lines, entries that no test reads),
+``grd_notch_table`` (74% of lines, entries that no test reads),
 ``grd_notch_coef`` (78% of lines), ``grd_cfg_store`` (88% of lines) and
-``grd_sched`` (81% of branches). The Verilator runs are a subset of the
+``grd_sched`` (83% of branches). The Verilator runs are a subset of the
 simulator's (see the known issues), so these figures do not include the
 large top, the strong-signal acquisition runs at the top or three other long
-top-level runs. The coverage step took 79.0 minutes of that run, side by
-side with the simulator's tests and with synthesis and layout on the same machine, and the Verilator runs of the top-level tests
-are the largest part of it (see the known issues).
+top-level runs. The coverage step took 63.9 minutes of that run, side by
+side with the simulator's tests, and the Verilator runs of the top-level
+tests are the largest part of it (see the known issues).
 
 Array combiner and ingest
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The combiner (``grd_array*``), the ingest with its array head
-(``grd_ingest*``, ``grd_array_pair``), the time base and the sample buffer
-were measured on the tests that reach them, first seeds: the array unit
-tests, the small build's ``top_array_*`` tests, ``top_smp_basic``,
-``top_smp_overflow``, ``top_smp_dc``, ``top_timebase``, ``top_port_reset``,
-``top_core_reset``, ``top_notch_one``, ``top_notch_reset``,
-``top_meas_port_reset``, ``top_meas_stopped_clock``, ``top_meas_all_down``
-and ``top_meas_all_down_failover``. The run was
-``make test SIM=verilator COVERAGE=1 FIRST_SEED=1 T=`` with these names,
-followed by ``dv/scripts/coverage.py``, which are the two steps of
-``make coverage``. It merged 46 of 47 runs, because
-``top_array_enable_abort`` failed in that run and left no coverage file. The
-merge is a union, so a full ``make coverage`` can only raise these figures.
-The last full ``make coverage`` above, after the drift check and the
-buffer's mark were added, gives every one of these files 100% of lines, and
-every branch but one of ``grd_ingest`` (55 of 56) and of ``grd_array_pair``
-(73 of 74); ``grd_sbuf`` and ``grd_sbuf_port`` reach 40 of 40 and 80 of 80
-lines and all their branches.
+In the last full ``make coverage`` above, the combiner (``grd_array*``), the
+ingest with its array head (``grd_ingest*``, ``grd_array_pair``), the time
+base and the sample buffer reach every line and branch:
 
 .. list-table::
    :header-rows: 1
@@ -1111,20 +1095,20 @@ lines and all their branches.
      - 100% (36 of 36)
      - 100% (10 of 10)
    * - ``grd_array_lms``
-     - 100% (153 of 153)
+     - 100% (152 of 152)
      - 100% (45 of 45)
    * - ``grd_array_regs``
-     - 100% (154 of 154)
-     - 100% (55 of 55)
+     - 100% (157 of 157)
+     - 100% (53 of 53)
    * - ``grd_array_pair``
-     - 100% (188 of 188)
-     - 98.6% (69 of 70)
+     - 100% (193 of 193)
+     - 100% (74 of 74)
    * - ``grd_ingest``
-     - 100% (144 of 144)
-     - 98.1% (53 of 54)
+     - 100% (155 of 155)
+     - 100% (56 of 56)
    * - ``grd_ingest_port``
-     - 100% (49 of 49)
-     - 100% (18 of 18)
+     - 100% (70 of 70)
+     - 100% (28 of 28)
    * - ``grd_ingest_tail``
      - 100% (33 of 33)
      - 100% (8 of 8)
@@ -1132,14 +1116,14 @@ lines and all their branches.
      - 100% (17 of 17)
      - 100% (6 of 6)
    * - ``grd_timebase``
-     - 100% (118 of 118)
-     - 100% (30 of 30)
+     - 100% (116 of 116)
+     - 100% (32 of 32)
    * - ``grd_sbuf``
-     - 100% (29 of 29)
+     - 100% (40 of 40)
      - 100% (10 of 10)
    * - ``grd_sbuf_port``
-     - 100% (21 of 21)
-     - 100% (19 of 19)
+     - 100% (66 of 66)
+     - 100% (29 of 29)
 
 Verilator does not count the arms of an ``if`` that end in a ``return``
 inside a function, so their points read zero however often the arms run.
@@ -1161,19 +1145,6 @@ until its drop run saturates, with array mode off (the port restarts) and
 on (the restart mark is a pairing error). With array mode off that port
 must be the reference, because the drift check takes any other port down
 first.
-
-Two branches stay unhit. In ``grd_ingest`` and ``grd_array_pair`` a port
-that has a new entry at its FIFO's head (a restart mark, or any entry after
-a FIFO's worth of discarded ones) while the core still sees its sample
-domain in reset is left waiting. The release reaches the core through two
-flops and the entry's write pointer through three, so no simulation without
-metastability gets there. A
-synchronizer flop that resolves late in silicon can, so the arms are kept
-in the figures rather than excluded. The exit of ``grd_array_pair``'s
-enabling state on a cleared ``EN`` counted as hit in that run only through
-the cycles before reset of runs that start from a random state, because the
-test that drives it, ``top_array_enable_abort``, failed in that run. It
-passes and runs in ``make coverage``.
 
 Targets
 -------

@@ -120,17 +120,15 @@ Resets sections give what a port does when a clock breaks it.
 What was run on this RTL:
 
 - `bash .ci/run` on a clean clone (`make ci`) of the tree before the last
-  documentation changes took 62.5 minutes and passed: lint, elab, the
+  documentation changes took 72.0 minutes and passed: lint, elab, the
   simulator's tests and the Verilator runs with coverage, the formal proofs
-  and the mutants. Of 763 test runs on the two simulators, 755 passed and 8
+  and the mutants. Of 775 test runs on the two simulators, 767 passed and 8
   were the nulling runs' known failures.
-- `make synth` of both tops.
-- `make pnr UNIT=<unit> SIZE=<build>` for the three layouts of the units
-  that changed (`grd_frontend` at both sizes and `grd_acq`), one at a time.
-  The other eleven layouts of `make pnr` are of units whose RTL is unchanged
-  since they were laid out. `make pnr` without UNIT runs the 14 layouts in
-  turn and was not run as one command.
-- `make gate-xstart` and `make gate-e2e` on the small top's netlist.
+- `make synth` of both tops, `make pnr UNIT=<unit> SIZE=<build>` of
+  `grd_frontend` at both sizes and of `grd_acq`, `make gate-xstart` and
+  `make gate-e2e`, on the same RTL. The other eleven layouts of `make pnr`
+  are of units whose RTL is unchanged since they were laid out. `make pnr`
+  without UNIT runs the 14 layouts in turn and was not run as one command.
 - `make mutants MUTANTS=dv/mutants/fixes.tsv`: the old lines of the fixes,
   F01 to F15, all killed.
 
@@ -171,9 +169,9 @@ were not rerun, and are not part of `make ci`.
 | Gate level, `top_e2e` on the synthesized small top | passes, 67 dump records checked, 198,677 core cycles (seed 1) | `make gate-e2e` |
 | Layout of the units at WC and BC | all 14 layouts pass every check, with every routed netlist proved equal to its RTL (table below) | `make pnr UNIT=<unit> SIZE=<build>` |
 | Formal proofs at small sizes | 30 tasks pass: 16 full proofs (among them the sample buffer's up state against the ingest's, with cut and with real FIFOs, the asynchronous FIFO at two entries, the scheduler on two ports, the token merge's passage at two channels on two engines and one tag and one index in every slot of an array round), 2 bounded (the four-entry asynchronous FIFO to 44 steps, the closing record's 64-cycle bound at three channels to 36 steps), 12 cover tasks | `make formal` |
-| Line and branch coverage of the Verilator runs | 98.5% of lines (9,632 of 9,782), 98.2% of branches (2,726 of 2,776), goal 90%, all 40 cover points hit, over all 249 runs | `make coverage` |
+| Line and branch coverage of the Verilator runs | 98.5% of lines (9,637 of 9,782), 98.2% of branches (2,727 of 2,776), goal 90%, all 40 cover points hit, over all 252 runs | `make coverage` |
 | Mutants (deliberate test bugs) | 109 rows: 91 killed, 17 proved equivalent, 1 waived, none surviving | `make mutants` |
-| CI time, eight cores, seven jobs | 62.5 minutes (aim 30), every step passed | `make ci` |
+| CI time, eight cores, seven jobs | 72.0 minutes (aim 30), every step passed | `make ci` |
 
 ### Layout of the units
 
